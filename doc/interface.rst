@@ -1,0 +1,1013 @@
+Chengde-MBIST interface specification
+=====================================
+
+Chengde-MBIST tests, diagnoses and repairs the embedded SRAMs of a chip. Each
+memory sits behind a collar that takes it over in test mode. Collars are
+grouped, and each group has a sequencer with four contexts that broadcast march
+operations to the collars of their batches, one operation per cycle. A central
+scheduler launches batches under a power budget, and a host drives everything
+through APB or JTAG.
+
+This document gives what is seen at the top-level ports and registers, in
+enough detail to write the reference model and the tests from it. Internal
+formats that the units share (the op word and the element descriptor) are
+given at the end, because the collar behaviour is defined in their terms.
+
+Sizes
+-----
+
+The packages ``cmb_pkg`` (types, encodings, memory-type table) and
+``cmb_cfg_pkg`` (the instance table of one build) fix every size. Each build
+has its own ``cmb_cfg_pkg``, picked by its file list.
+
+.. list-table:: Memory types
+   :header-rows: 1
+
+   * - type
+     - number
+     - words x bits
+     - ports
+     - mux
+     - rows
+     - spare rows / cols
+     - latency
+     - organization
+     - weight
+     - write mask
+     - row twist
+     - column reverse
+     - odd mirror
+   * - spad
+     - 0
+     - 4,096 x 144
+     - 1RW
+     - 4
+     - 1,024
+     - 2 / 2
+     - 2
+     - interleaved
+     - 8
+     - 16 x 9
+     - yes
+     - no
+     - yes
+   * - cache
+     - 1
+     - 8,192 x 64
+     - 1RW
+     - 8
+     - 1,024
+     - 4 / 2
+     - 3
+     - interleaved
+     - 6
+     - 8 x 8
+     - no
+     - yes
+     - no
+   * - buf
+     - 2
+     - 1,536 x 128
+     - 1RW
+     - 4
+     - 384
+     - 2 / 1
+     - 2
+     - interleaved
+     - 6
+     - none
+     - yes
+     - yes
+     - no
+   * - fifo
+     - 3
+     - 2,048 x 72
+     - 1R1W
+     - 4
+     - 512
+     - 2 / 1
+     - 1
+     - sub-array
+     - 4
+     - 8 x 9
+     - no
+     - no
+     - yes
+   * - rf
+     - 4
+     - 256 x 256
+     - 1RW
+     - 1
+     - 256
+     - none
+     - 1
+     - adjacent
+     - 3
+     - 32 x 8
+     - no
+     - no
+     - no
+   * - ta
+     - 5
+     - 64 x 16
+     - 1RW
+     - 4
+     - 16
+     - 2 / 2
+     - 1
+     - interleaved
+     - 2
+     - 2 x 8
+     - yes
+     - yes
+     - yes
+   * - tb
+     - 6
+     - 40 x 8
+     - 1RW
+     - 2
+     - 20
+     - 2 / 1
+     - 3
+     - adjacent
+     - 1
+     - none
+     - yes
+     - no
+     - no
+   * - tc
+     - 7
+     - 32 x 12
+     - 1R1W
+     - 2
+     - 16
+     - 1 / 1
+     - 2
+     - sub-array
+     - 1
+     - 2 x 6
+     - no
+     - no
+     - yes
+   * - td
+     - 8
+     - 16 x 4
+     - 1RW
+     - 2
+     - 8
+     - none
+     - 1
+     - adjacent
+     - 1
+     - 4 x 1
+     - no
+     - no
+     - no
+
+Types ta to td exist for tests. The builds are:
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - build
+     - file list
+     - groups x collars
+     - memory types by memory number
+   * - chip
+     - ``rtl/chip.f``
+     - 8 x 24
+     - groups 0 to 3: 8 spad, 4 buf, 4 fifo, 8 rf; groups 4 to 7: 8 cache,
+       4 spad, 4 fifo, 8 rf
+   * - tb_one
+     - ``rtl/tb_one.f``
+     - 1 x 4
+     - ta, tb, tc, td
+   * - tb_mix
+     - ``rtl/tb_mix.f``
+     - 2 x 3
+     - buf, rf, tb, fifo, ta, td
+
+Memory number m belongs to group ``m / NUM_COLLARS`` at collar
+``m % NUM_COLLARS``.
+
+Top-level ports
+---------------
+
+``cmb_top`` has flat ports only. Per-memory buses are packed arrays indexed by
+memory number, at the widths of ``cmb_pkg`` (address 13, data 256, mask 32,
+row 10, IO 8, 4 spare rows, 2 spare columns). A memory uses the low bits of
+each field and its unused bits are driven 0.
+
+.. list-table:: Clock, reset and host ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - test logic, collars and APB clock, 425 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - system reset, active low; asserted asynchronously, released through a
+       synchronizer, so the logic sees a synchronous reset
+   * - ``tck``
+     - in
+     - 1
+     - JTAG clock, up to 50 MHz
+   * - ``trst_n``
+     - in
+     - 1
+     - JTAG reset, active low, asynchronous
+   * - ``tms``, ``tdi``
+     - in
+     - 1
+     - JTAG mode select and data in, sampled on the rising edge of ``tck``
+   * - ``tdo``
+     - out
+     - 1
+     - JTAG data out, changes on the falling edge of ``tck``
+   * - ``tdo_en``
+     - out
+     - 1
+     - high in Shift-IR and Shift-DR
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 address (byte address, bits 1:0 ignored)
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes; a write with any strobe low is refused
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready; low during system reset
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error response
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_EN)``
+   * - ``repair_ready``
+     - out
+     - 1
+     - the power-up repair load has finished
+
+.. list-table:: eFuse macro ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``efuse_addr``
+     - out
+     - 8
+     - word address (256 words of 32 bits)
+   * - ``efuse_rd``
+     - out
+     - 1
+     - read strobe; data valid on ``efuse_rdata`` two cycles later
+   * - ``efuse_rdata``
+     - in
+     - 32
+     - read data
+   * - ``efuse_pgm``
+     - out
+     - 1
+     - program pulse for the bit at ``efuse_addr``, ``efuse_bit``
+   * - ``efuse_bit``
+     - out
+     - 5
+     - bit within the word to program
+
+.. list-table:: Per-memory ports (index m = memory number)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per memory
+     - description
+   * - ``func_rd_en``, ``func_wr_en``
+     - in
+     - 1
+     - functional read and write enables
+   * - ``func_rd_addr``, ``func_wr_addr``
+     - in
+     - 13
+     - functional addresses
+   * - ``func_wr_data``
+     - in
+     - 256
+     - functional write data
+   * - ``func_wr_mask``
+     - in
+     - 32
+     - functional write mask, one bit per byte
+   * - ``func_rd_data``
+     - out
+     - 256
+     - the macro's read data, passed through
+   * - ``mem_test``
+     - out
+     - 1
+     - the memory is taken over by a test
+   * - ``mem_rd_en``, ``mem_wr_en``
+     - out
+     - 1
+     - macro read and write enables
+   * - ``mem_rd_addr``, ``mem_wr_addr``
+     - out
+     - 13
+     - macro addresses
+   * - ``mem_wr_data``
+     - out
+     - 256
+     - macro write data
+   * - ``mem_wr_mask``
+     - out
+     - 32
+     - macro write mask
+   * - ``mem_rd_data``
+     - in
+     - 256
+     - macro read data
+   * - ``mem_rep_row_en``
+     - out
+     - 4
+     - spare row enables
+   * - ``mem_rep_row``
+     - out
+     - 4 x 10
+     - physical row replaced by each spare row
+   * - ``mem_rep_col_en``
+     - out
+     - 2
+     - spare column enables
+   * - ``mem_rep_col_io``
+     - out
+     - 2 x 8
+     - data bit (IO) replaced by each spare column
+
+Memory bus rules
+~~~~~~~~~~~~~~~~
+
+Every macro, single-port or two-port, takes reads on the read port
+(``rd_en``, ``rd_addr``) and writes on the write port (``wr_en``,
+``wr_addr``, ``wr_data``, ``wr_mask``). A single-port macro must never see
+both enables in one cycle. Read data appears on ``rd_data`` exactly the type's
+read latency L cycles after the cycle in which ``rd_en`` was high at a rising
+edge of ``clk``. Write mask bit j enables bits ``[j*b +: b]``, with b the type's
+byte width. A type without a write mask ignores ``wr_mask``, and the collar
+drives it 0 there.
+
+In functional mode (``mem_test`` low) every ``mem_*`` request output equals the
+matching ``func_*`` input combinationally, with no register on the way.
+``func_rd_data`` always equals ``mem_rd_data``. In test mode the collar drives
+the macro from its own registers and ignores the ``func_*`` inputs.
+
+The repair port outputs hold the repair register of each repairable collar in
+both modes. A spare row replaces one physical row (every column select in it).
+A spare column replaces one IO in every row, spare rows included, so a cell
+under both lies in the spare column. Where two enabled spares of one kind name
+the same row or IO, the higher-numbered one wins.
+
+Clocks and resets
+-----------------
+
+``clk`` clocks everything except the TAP and the TCK half of the JTAG bridge.
+Every flop uses a synchronous reset, except the TAP controller and its
+instruction register, which ``trst_n`` resets asynchronously as IEEE 1149.1
+requires. The only clock crossings are the JTAG bridge and the reset-state
+signals beside it, and they sit behind ``cmb_sync`` wrappers.
+
+System reset alone (``rst_n`` low)
+   Every register returns to its reset value, every test stops and every
+   memory returns to functional mode in the first cycle of reset. ``pready``
+   is low while reset is asserted, so no APB transfer completes. A JTAG access
+   open at the time, or started during reset, is reported as not done
+   (``JST_NONE``) and is never executed later. After reset ends, the system
+   side of the bridge ignores a request that is already high until it has
+   seen it low once, and keeps its reset indication towards the TCK side
+   asserted until then, so that the TCK side always learns of a reset, however
+   short, even with TCK stopped.
+
+JTAG reset alone (``trst_n`` low, or Test-Logic-Reset)
+   Only the TAP and its registers reset. A running test, including one in a
+   retention delay, continues and finishes normally. An access already handed
+   to the system side completes there once, and its answer is discarded.
+   Until the TCK side has seen the acknowledge low after the reset, a scan
+   captures ``JST_PENDING`` and its Update-DR starts nothing. The controller
+   follows TMS from the first rising edge of ``tck`` after ``trst_n`` rises.
+
+Repair-ready
+   ``repair_ready`` rises after the power-up repair load that follows every
+   system reset. Until then START and BURN are refused with NOT_READY. In this
+   release the load is empty and ``repair_ready`` rises two cycles after reset
+   ends.
+
+Register map
+------------
+
+Registers are 32 bits wide at word addresses. An access to an address not
+listed here, a write to a read-only register, or a write with a strobe low is
+refused: APB answers with ``pslverr`` and JTAG with ``JST_ERR``, the read data
+is 0, and nothing changes. A refused write has no effect. "Refused while
+busy" means refused while STATUS.BUSY is set.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x434D_0100
+     - block identifier
+   * - 0x004
+     - CTRL
+     - WO
+     - 0
+     - commands, see below; reads return 0
+   * - 0x008
+     - STATUS
+     - RO
+     - see fields
+     - [0] BUSY, [1] DONE, [2] PAUSED, [3] ABORTED, [4] PASS, [5] FAIL,
+       [6] LOG_FULL, [7] REPAIR_READY, [8] FUSE_BUSY, [9] ERROR
+   * - 0x00C
+     - ERROR
+     - RW1C
+     - 0
+     - [0] PROG_ERR, [1] BUDGET_ERR, [2] NOT_READY, [3] CMD_ERR
+   * - 0x010
+     - MODE
+     - RW, refused while busy
+     - 0x0000_0300
+     - [1:0] DIAG_MODE (0 go/no-go, 1 first fail, 2 full log), [4]
+       REPAIR_MODE, [11:8] MAX_PASSES
+   * - 0x014
+     - BUDGET
+     - RW, refused while busy
+     - 0x0000_FFFF
+     - [15:0] test-power budget in weight units
+   * - 0x018
+     - PROG_SEL
+     - RW, refused while busy
+     - 2
+     - [3:0] program: 0 program RAM, 1 MATS+, 2 March C-
+   * - 0x01C
+     - IRQ_EN
+     - RW
+     - 0
+     - [0] DONE, [1] LOG_FULL, [2] ERROR
+   * - 0x020
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] DONE, [1] LOG_FULL, [2] ERROR
+   * - 0x024
+     - CYCLES_LO
+     - RO
+     - 0
+     - [31:0] of the test cycle count
+   * - 0x028
+     - CYCLES_HI
+     - RO
+     - 0
+     - [7:0] bits 39:32 of the test cycle count
+   * - 0x02C
+     - SESSIONS
+     - RO
+     - 0
+     - [9:0] batches launched by the last START
+   * - 0x030
+     - GROUP_FAIL
+     - RO
+     - 0
+     - bit g: a memory of group g failed in the last test
+   * - 0x040 + 4w, w = 0 to 7
+     - MEM_EN[w]
+     - RW, refused while busy
+     - every present memory enabled
+     - bit i enables memory 32w + i; bits of absent memories read 0 and
+       ignore writes
+   * - 0x080
+     - RESULT_SEL
+     - RW
+     - 0
+     - [7:0] memory number; a write fetches that memory's results and
+       completes once they are in RESULT_STATUS and RESULT_COLFAIL; a number
+       beyond the table is refused
+   * - 0x084
+     - RESULT_STATUS
+     - RO
+     - 0
+     - [0] TESTED, [1] FAIL, [25:16] SESSION
+   * - 0x0A0 + 4w, w = 0 to 7
+     - RESULT_COLFAIL[w]
+     - RO
+     - 0
+     - bits 32w+31 to 32w of the column-fail vector
+   * - 0x400 + 16e + 4w
+     - PROG_RAM[e][w]
+     - RW, writes refused while busy
+     - 0
+     - word w (0 to 3) of program RAM element e (0 to 31)
+
+CTRL commands
+~~~~~~~~~~~~~
+
+A CTRL write sets exactly one command bit. A write with no bit or more than
+one bit set is refused and sets ERROR.CMD_ERR.
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - bit
+     - command
+     - outcome
+   * - 0
+     - START
+     - Refused (error response, ERROR.NOT_READY) before repair-ready. Refused
+       (error response) while busy. Otherwise accepted: DONE, ABORTED, PASS,
+       FAIL, GROUP_FAIL, SESSIONS, the cycle count and every memory's results
+       clear, BUSY sets, and the program is checked. A program error or a
+       budget error sets the matching ERROR bit, raises IRQ_STATUS.ERROR,
+       clears BUSY and runs nothing. Otherwise batches launch until every
+       enabled memory has run once; then BUSY clears, DONE sets and
+       IRQ_STATUS.DONE rises. With no memory enabled DONE follows at once.
+   * - 1
+     - ABORT
+     - While busy: every context stops at its next op boundary, ops in flight
+       complete, memories return to functional mode, no further batch
+       launches, then BUSY clears and ABORTED and DONE set (IRQ_STATUS.DONE
+       rises). While idle: no effect.
+   * - 2
+     - PAUSE
+     - While busy: every context holds at its next op boundary; a context in a
+       retention delay keeps counting and holds at the first op after the
+       delay; no batch launches. PAUSED sets once every running context is
+       held with nothing in flight. While idle or paused: no effect.
+   * - 3
+     - RESUME
+     - While paused or pausing: issue and launches go on from where they
+       stopped, and PAUSED clears. Otherwise no effect.
+   * - 4
+     - CONTINUE
+     - Diagnose-and-continue (log not built in this release): no effect.
+   * - 5
+     - BURN
+     - Refused with ERROR.NOT_READY before repair-ready. Fuse programming is
+       not built in this release: refused with an error response.
+
+STATUS.PASS is set with DONE when no memory failed and the test was not
+aborted. STATUS.FAIL is set as soon as any memory fails. STATUS.ERROR is the OR
+of the ERROR register. The test cycle count runs from the cycle after START is
+accepted to the cycle in which DONE sets, and holds its value until the next
+START.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+APB and JTAG share the register block through a fixed-priority arbiter: when
+both present a request in one cycle, APB goes first, and a waiting JTAG
+request is served before a second APB access. Each access is atomic, so the
+order between the two masters is their arrival order with that rule. A
+command written while another is still in progress is handled in the state
+it finds: PAUSE then ABORT aborts; START during an ABORT drain is refused
+because BUSY is still set. A RESULT_SEL write while busy is served and returns
+the results as they stand.
+
+JTAG access
+-----------
+
+The TAP is an IEEE 1149.1 controller with a 4-bit instruction register.
+Capture-IR loads 0b0001. Test-Logic-Reset selects IDCODE.
+
+.. list-table:: Instructions
+   :header-rows: 1
+
+   * - code
+     - name
+     - data register
+   * - 0x1
+     - IDCODE
+     - 32 bits, 0x1C3B_0001
+   * - 0x8
+     - REGACC
+     - 50 bits, register access
+   * - 0xF
+     - BYPASS
+     - 1 bit
+   * - others
+     - BYPASS
+     - 1 bit
+
+The REGACC register is shifted least significant bit first.
+
+.. list-table:: REGACC data register
+   :header-rows: 1
+
+   * - bits
+     - shifted in (Update-DR)
+     - captured (Capture-DR)
+   * - 31:0
+     - write data
+     - read data of the last completed read, else 0
+   * - 43:32
+     - register byte address
+     - address of the last access
+   * - 47:44
+     - ignored
+     - 0
+   * - 49:48
+     - command: 0 none, 1 read, 2 write, 3 none
+     - status of the last access: 0 OK, 1 error response, 2 pending,
+       3 not done
+
+Update-DR with a read or write command hands the access to the system side.
+The next Capture-DR reports its status. A scan that captured pending starts no
+access at its Update-DR, and the answer stays for a later capture, so the host
+repeats that scan's request. A scan with command none starts nothing and is
+how the host polls. Status "not done" means the access was dropped because of
+a system reset, or that no access has been made since the TAP reset.
+
+Program format
+--------------
+
+A program is a list of march elements, ended by an END element. The program
+RAM holds 32 elements of 128 bits, read and written as four words. Word 0
+holds bits 31:0.
+
+.. list-table:: Element fields
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - 1:0
+     - kind
+     - 0 march, 1 retention delay, 2 end, 3 reserved
+   * - 3:2
+     - order
+     - 0 up, 1 down, 2 either (runs up), 3 reserved
+   * - 4
+     - walk
+     - 0 fast column, 1 fast row
+   * - 5
+     - complement
+     - 1: alternate each address with its mirror
+   * - 9:6
+     - op count
+     - 1 to 8
+   * - 13:10
+     - background set
+     - 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe, 4 uCFst,
+       5 rCFst, 6 crCFst, 7 cCFst, 8 uCFdst levels, 9 crCFdst
+   * - 15:14
+     - background index mode
+     - 0 fixed, 1 loop (iteration plus index), 2 the loop's last level,
+       3 reserved
+   * - 25:16
+     - background index
+     - fixed index, or offset in loop mode
+   * - 27:26
+     - intra-word class
+     - 0 always, 1 skip on sub-array types, 2 adjacent types only,
+       3 reserved
+   * - 28
+     - loop begin
+     - first element of the loop body
+   * - 29
+     - loop end
+     - last element of the loop body
+   * - 31:30
+     - loop count mode
+     - 0 fixed, 1 ceil(log2 B) plus count, 2 B plus count, 3 reserved
+   * - 39:32
+     - loop count
+     - fixed count, or the amount added in modes 1 and 2
+   * - 47:40
+     - hammer count
+     - a hammer op is issued max(1, count) times in a row
+   * - 51:48
+     - mask pattern
+     - byte j of a masked op is enabled when bit (j mod 4) is set
+   * - 55:52
+     - delay shift
+     - a delay lasts ``delay_count << delay_shift`` cycles
+   * - 63:56
+     - reserved
+     - 0
+   * - 64+5k+4 : 64+5k
+     - op k (k = 0 to 7)
+     - [0] write, [2:1] data source (0 D, 1 not D, 2 P, 3 not P),
+       [3] hammer, [4] byte mask
+   * - 127:104
+     - delay count
+     - retention delay in cycles, before the shift
+
+Only the first ``op count`` ops of an element are used. Fields a kind does not
+use are ignored. A loop spans the elements from the one with loop begin to the
+one with loop end, which may be the same element, and its count comes from the
+loop-begin element.
+
+Program check
+~~~~~~~~~~~~~
+
+At START the selected program is checked before anything runs. It is refused
+with PROG_ERR when any of these hold:
+
+- no END element within the program's length (32 elements in RAM);
+- a reserved kind, order, index mode, intra-word class or count mode in a
+  march element;
+- a background set number above 9;
+- a march element with op count 0 or above 8;
+- a loop end without an open loop, a loop begin inside an open loop, or END
+  inside an open loop;
+- a fixed-mode loop count of 0.
+
+It is refused with BUDGET_ERR when the weight of an enabled memory's type
+exceeds BUDGET.
+
+Built-in programs
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: ROM programs
+   :header-rows: 1
+
+   * - select
+     - name
+     - march notation (D is the solid background, 0)
+     - ops per word
+   * - 1
+     - MATS+
+     - ⇕(wD); ⇑(rD, w¬D); ⇓(r¬D, wD)
+     - 5
+   * - 2
+     - March C-
+     - ⇕(wD); ⇑(rD, w¬D); ⇑(r¬D, wD); ⇓(rD, w¬D); ⇓(r¬D, wD); ⇕(rD)
+     - 10
+
+Each element uses the solid set at index 0, fast-column walking and no
+complement, and the program ends with an END element.
+
+Test execution
+--------------
+
+Each enabled memory runs the program once. A memory's op stream is the
+sequence of its macro accesses, defined here independently of scheduling.
+
+Element passes
+~~~~~~~~~~~~~~
+
+The program is run element by element. A loop body runs once for each
+iteration i = 0, 1, ... up to the largest count among the memories of the
+batch. A memory of width B has its own count for a loop: the loop count in
+fixed mode, ceil(log2 B) plus the loop count in mode 1, B plus the loop count
+in mode 2. One run of one march element (in one iteration) is a pass.
+
+A memory takes part in a pass unless one of these holds:
+
+- the element's intra-word class is 1 and the type is sub-array, or the class
+  is 2 and the type is not adjacent;
+- some op of the element has the byte-mask flag and the type has no write
+  mask;
+- the pass is in iteration i and i is not below the memory's own count.
+
+In a pass it takes part in, a memory of depth N visits its N addresses in the
+element's walk order. At each address it runs the element's ops in order, and
+an op with the hammer flag runs max(1, hammer count) times in a row. A memory
+that does not take part does nothing during the pass. A retention delay
+element issues nothing for its delay, on every memory of the batch. Retention
+delays are counted once per iteration when inside a loop.
+
+Address walk
+~~~~~~~~~~~~
+
+A type has depth N, column mux M and R = N / M rows. The walk is defined on
+physical coordinates, row r and column select c, through a walk index k from
+0 to N-1:
+
+- fast column (walk 0): c = k mod M, r = k div M;
+- fast row (walk 1): r = k mod R, c = k div R.
+
+For step s = 0 to N-1 of an ascending pass, k = s without complement. With
+complement, k = s/2 for even s and k = N-1-(s-1)/2 for odd s, so the walk
+alternates an address with its mirror and an odd depth's middle address is
+visited once. A descending pass visits the ascending sequence in reverse:
+step s of a descending pass is step N-1-s of the ascending one. With N = 1,536
+and complement, ascending is 0, 1535, 1, 1534, ..., 767, 768 and descending is
+768, 767, 769, 766, ..., 1535, 0. Order "either" runs ascending.
+
+The macro pins take the logical address a. The type's scramble relates it to
+the physical coordinates:
+
+- column select: c = a mod M, bit-reversed over log2 M bits where the type
+  has column reverse;
+- row: r = (a div M), with bit 0 inverted when bit 1 is set where the type has
+  row twist (rows 2 and 3 swap, 6 and 7 swap, and so on).
+
+Both steps are their own inverse, so the collar walks (r, c) and drives the
+address a that maps to it.
+
+Data backgrounds
+~~~~~~~~~~~~~~~~
+
+A background is a pattern of B bits that may depend on the physical row r and
+the physical column of each bit. Data bit i of the word at column select c
+lies in physical column ``p = i*M + c``, or ``i*M + (M-1-c)`` for odd i where
+the type has odd mirror. For the pattern with index j of a set, bit i is:
+
+.. list-table:: Background sets
+   :header-rows: 1
+
+   * - set
+     - indices
+     - bit i
+   * - 0 solid
+     - any
+     - 0
+   * - 1 checkerboard
+     - any
+     - (r + p) mod 2
+   * - 2 row stripe
+     - any
+     - r mod 2
+   * - 3 column stripe
+     - any
+     - p mod 2
+   * - 4 uCFst
+     - 0 to ceil(log2 B)
+     - 0 for j = 0, else bit j-1 of i
+   * - 5 rCFst
+     - 0 to 1
+     - 0 for j = 0, else i mod 2
+   * - 6 crCFst
+     - 0 to 3
+     - j = 0: 0; j = 1: (i mod 3 = 2); j = 2: (i mod 3 = 0); j = 3: (i mod 3
+       not 1)
+   * - 7 cCFst
+     - 0 to B
+     - 0 for j = 0, else (i = j-1)
+   * - 8 uCFdst, 9 crCFdst
+     - reserved
+     - 0 in this release
+
+An index beyond a set's range gives the all-zero pattern. With the element's
+index j for the pass (the fixed index; the iteration plus the index in loop
+mode; the memory's own count minus 1 in last-level mode), the data sources
+are: D the pattern j, not D its inverse, P the pattern j-1 (pattern 0 when
+j = 0), not P its inverse. Together with the inverse of each pattern, sets 4
+to 7 are the documents' 2(log2 B+1), 4, 8 and 2B+2 backgrounds (Converting
+March Tests for Bit-Oriented Memories into Tests for Word-Oriented Memories,
+Section 3).
+
+Operations at the pins
+~~~~~~~~~~~~~~~~~~~~~~
+
+A write drives ``wr_en`` with ``wr_addr`` = a, ``wr_data`` = its source data
+(bits above B are 0) and ``wr_mask`` = every byte enabled, or for an op with
+the byte-mask flag, byte j enabled when bit (j mod 4) of the mask pattern is
+set. A read drives ``rd_en`` with ``rd_addr`` = a and expects its source data,
+or for an op with the byte-mask flag, the source data in enabled bytes and its
+inverse in the others. A read fails when the B data bits returned differ from
+the expected data in any bit.
+
+Within one pass a memory's ops are issued on consecutive cycles, one per
+cycle, unless its context holds. Between passes the only gaps are retention
+delays and holds.
+
+Results
+~~~~~~~
+
+Each memory keeps, from START on: TESTED (it was launched), FAIL (a read
+failed), SESSION (the session number of its batch) and the column-fail vector
+(bit i set when data bit i failed on any read). The session number counts
+launches from 0 at START. STATUS.FAIL and GROUP_FAIL are the OR of the
+memories' FAIL flags.
+
+Scheduling
+~~~~~~~~~~
+
+The scheduler runs each enabled memory once, in batches of memories of one
+group and one type, each batch on a free context of its group, so that the sum
+of the weights of the running batches never exceeds BUDGET. The rule that
+picks batches is given in the scheduler chapter (doc/scheduler.rst). Every
+memory's op stream is the same whatever the schedule.
+
+Diagnosis records
+-----------------
+
+The diagnosis log is not built in this release. Its records will be 96 bits,
+read as three words:
+
+.. list-table:: Record format
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 9:0
+     - session
+   * - 0
+     - 17:10
+     - memory number
+   * - 0
+     - 30:18
+     - logical address
+   * - 1
+     - 5:0
+     - element index
+   * - 1
+     - 15:6
+     - loop iteration
+   * - 1
+     - 18:16
+     - op index
+   * - 2
+     - 7:0
+     - lowest failing bit
+   * - 2
+     - 15:8
+     - highest failing bit
+   * - 2
+     - 19:16
+     - failing bit count, saturating at 15
+
+The session is stored with each fail when it is captured in the collar, so a
+record left in a collar queue keeps the session of the pass that saw it.
+
+Internal formats
+----------------
+
+These formats pass between units inside the block. They are fixed here
+because the collar behaviour above is produced from them.
+
+Op word
+~~~~~~~
+
+Each context drives one op word per cycle to the collars of its batch.
+
+.. list-table:: Op word (``op_word_t``)
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - valid
+     - an op is issued this cycle
+   * - first
+     - first op of a pass; the collar starts the walk of the descriptor it
+       received last
+   * - last
+     - last op at this address; the collar moves to the next address after it
+   * - write
+     - write (1) or read (0)
+   * - src
+     - data source
+   * - mask
+     - byte-mask flag
+   * - op_index
+     - op position within the element, for the log
+
+Element descriptor
+~~~~~~~~~~~~~~~~~~
+
+Before every pass the context sends that pass's descriptor (``desc_t``) with
+``desc_valid``, at least two cycles before the pass's first op and after the
+previous pass's first op. It carries the element index, the iteration and
+whether the element is in a loop, the order (either resolved to up), walk,
+complement, background set, index mode and index, intra-word class, loop count
+mode and count, whether any op has the byte-mask flag, and the mask pattern.
+The collar decides from it and its own type whether it takes part, and which
+index is its last level. The context computes the same to set the element
+barrier, the number of steps of the pass, which is the largest depth among the
+collars that take part. A pass in which no collar takes part costs no cycle.

@@ -1,0 +1,46 @@
+// Batch launch and control from the scheduler to one group
+interface cmb_launch_if;
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+
+  logic                    test_start;
+  logic                    launch;
+  logic [CTX_W-1:0]        launch_ctx;
+  logic [NUM_COLLARS-1:0]  launch_collars;
+  logic [SESSION_W-1:0]    launch_session;
+  logic                    hold;
+  logic                    abort;
+
+  logic [NUM_CONTEXTS-1:0] ctx_busy;
+  logic [NUM_CONTEXTS-1:0] ctx_done;
+  logic                    held;
+  logic                    any_fail;
+
+  modport sched(
+    output test_start,
+    output launch,
+    output launch_ctx,
+    output launch_collars,
+    output launch_session,
+    output hold,
+    output abort,
+    input  ctx_busy,
+    input  ctx_done,
+    input  held,
+    input  any_fail
+  );
+
+  modport group(
+    input  test_start,
+    input  launch,
+    input  launch_ctx,
+    input  launch_collars,
+    input  launch_session,
+    input  hold,
+    input  abort,
+    output ctx_busy,
+    output ctx_done,
+    output held,
+    output any_fail
+  );
+endinterface

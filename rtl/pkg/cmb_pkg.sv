@@ -1,0 +1,300 @@
+// Types, encodings and the memory-type table shared by every unit
+package cmb_pkg;
+
+  // Bus and field widths
+  localparam int unsigned ADDR_W          = 13;
+  localparam int unsigned DATA_W          = 256;
+  localparam int unsigned MASK_W          = 32;
+  localparam int unsigned ROW_W           = 10;
+  localparam int unsigned COL_W           = 3;
+  localparam int unsigned IO_W            = 8;
+  localparam int unsigned MAX_SPARE_ROWS  = 4;
+  localparam int unsigned MAX_SPARE_COLS  = 2;
+  localparam int unsigned REG_ADDR_W      = 12;
+  localparam int unsigned REG_DATA_W      = 32;
+  localparam int unsigned ELEM_IDX_W      = 6;
+  localparam int unsigned ITER_W          = 10;
+  localparam int unsigned BG_INDEX_W      = 10;
+  localparam int unsigned SESSION_W       = 10;
+  localparam int unsigned BUDGET_W        = 16;
+  localparam int unsigned WEIGHT_W        = 8;
+  localparam int unsigned CYCLE_W         = 40;
+  localparam int unsigned SYND_COUNT_W    = 4;
+  localparam int unsigned NUM_CONTEXTS    = 4;
+  localparam int unsigned CTX_W           = 2;
+  localparam int unsigned MAX_OPS         = 8;
+  localparam int unsigned PROG_RAM_ELEMS  = 32;
+  localparam int unsigned PROG_SEL_W      = 4;
+  localparam int unsigned IDCODE          = 32'h1C3B_0001;
+
+  // Memory organization and port style
+  typedef enum logic [1:0] {
+    ORG_ADJACENT    = 2'd0,
+    ORG_INTERLEAVED = 2'd1,
+    ORG_SUBARRAY    = 2'd2
+  } org_e;
+
+  // One row of the memory-type table
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned two_port;
+    int unsigned mux;
+    int unsigned rows;
+    int unsigned spare_rows;
+    int unsigned spare_cols;
+    int unsigned latency;
+    org_e        org;
+    int unsigned weight;
+    int unsigned mask_bytes;
+    int unsigned byte_bits;
+    int unsigned row_twist;
+    int unsigned col_reverse;
+    int unsigned odd_mirror;
+  } mem_type_t;
+
+  // Type numbers
+  localparam int unsigned TYPE_SPAD  = 0;
+  localparam int unsigned TYPE_CACHE = 1;
+  localparam int unsigned TYPE_BUF   = 2;
+  localparam int unsigned TYPE_FIFO  = 3;
+  localparam int unsigned TYPE_RF    = 4;
+  localparam int unsigned TYPE_TA    = 5;
+  localparam int unsigned TYPE_TB    = 6;
+  localparam int unsigned TYPE_TC    = 7;
+  localparam int unsigned TYPE_TD    = 8;
+  localparam int unsigned NUM_TYPES  = 9;
+  localparam int unsigned TYPE_W     = 4;
+
+  // Memory-type table (chip types first, then small test types)
+  localparam mem_type_t MEM_TYPES [NUM_TYPES] = '{
+    '{depth: 4096, width: 144, two_port: 0, mux: 4, rows: 1024, spare_rows: 2, spare_cols: 2,
+      latency: 2, org: ORG_INTERLEAVED, weight: 8, mask_bytes: 16, byte_bits: 9,
+      row_twist: 1, col_reverse: 0, odd_mirror: 1},
+    '{depth: 8192, width: 64, two_port: 0, mux: 8, rows: 1024, spare_rows: 4, spare_cols: 2,
+      latency: 3, org: ORG_INTERLEAVED, weight: 6, mask_bytes: 8, byte_bits: 8,
+      row_twist: 0, col_reverse: 1, odd_mirror: 0},
+    '{depth: 1536, width: 128, two_port: 0, mux: 4, rows: 384, spare_rows: 2, spare_cols: 1,
+      latency: 2, org: ORG_INTERLEAVED, weight: 6, mask_bytes: 0, byte_bits: 0,
+      row_twist: 1, col_reverse: 1, odd_mirror: 0},
+    '{depth: 2048, width: 72, two_port: 1, mux: 4, rows: 512, spare_rows: 2, spare_cols: 1,
+      latency: 1, org: ORG_SUBARRAY, weight: 4, mask_bytes: 8, byte_bits: 9,
+      row_twist: 0, col_reverse: 0, odd_mirror: 1},
+    '{depth: 256, width: 256, two_port: 0, mux: 1, rows: 256, spare_rows: 0, spare_cols: 0,
+      latency: 1, org: ORG_ADJACENT, weight: 3, mask_bytes: 32, byte_bits: 8,
+      row_twist: 0, col_reverse: 0, odd_mirror: 0},
+    '{depth: 64, width: 16, two_port: 0, mux: 4, rows: 16, spare_rows: 2, spare_cols: 2,
+      latency: 1, org: ORG_INTERLEAVED, weight: 2, mask_bytes: 2, byte_bits: 8,
+      row_twist: 1, col_reverse: 1, odd_mirror: 1},
+    '{depth: 40, width: 8, two_port: 0, mux: 2, rows: 20, spare_rows: 2, spare_cols: 1,
+      latency: 3, org: ORG_ADJACENT, weight: 1, mask_bytes: 0, byte_bits: 0,
+      row_twist: 1, col_reverse: 0, odd_mirror: 0},
+    '{depth: 32, width: 12, two_port: 1, mux: 2, rows: 16, spare_rows: 1, spare_cols: 1,
+      latency: 2, org: ORG_SUBARRAY, weight: 1, mask_bytes: 2, byte_bits: 6,
+      row_twist: 0, col_reverse: 0, odd_mirror: 1},
+    '{depth: 16, width: 4, two_port: 0, mux: 2, rows: 8, spare_rows: 0, spare_cols: 0,
+      latency: 1, org: ORG_ADJACENT, weight: 1, mask_bytes: 4, byte_bits: 1,
+      row_twist: 0, col_reverse: 0, odd_mirror: 0}
+  };
+
+  // Microcode element fields
+  typedef enum logic [1:0] {
+    KIND_MARCH = 2'd0,
+    KIND_DELAY = 2'd1,
+    KIND_END   = 2'd2,
+    KIND_RSVD  = 2'd3
+  } kind_e;
+
+  typedef enum logic [1:0] {
+    ORDER_UP     = 2'd0,
+    ORDER_DOWN   = 2'd1,
+    ORDER_EITHER = 2'd2,
+    ORDER_RSVD   = 2'd3
+  } order_e;
+
+  typedef enum logic {
+    WALK_FAST_COL = 1'b0,
+    WALK_FAST_ROW = 1'b1
+  } walk_e;
+
+  typedef enum logic [1:0] {
+    SRC_D  = 2'd0,
+    SRC_ND = 2'd1,
+    SRC_P  = 2'd2,
+    SRC_NP = 2'd3
+  } src_e;
+
+  typedef enum logic [3:0] {
+    BG_SOLID      = 4'd0,
+    BG_CHECKER    = 4'd1,
+    BG_ROW_STRIPE = 4'd2,
+    BG_COL_STRIPE = 4'd3,
+    BG_UCFST      = 4'd4,
+    BG_RCFST      = 4'd5,
+    BG_CRCFST     = 4'd6,
+    BG_CCFST      = 4'd7,
+    BG_UCFDST     = 4'd8,
+    BG_CRCFDST    = 4'd9
+  } bg_set_e;
+
+  typedef enum logic [1:0] {
+    BGM_FIXED = 2'd0,
+    BGM_LOOP  = 2'd1,
+    BGM_LAST  = 2'd2,
+    BGM_RSVD  = 2'd3
+  } bg_mode_e;
+
+  typedef enum logic [1:0] {
+    INTRA_ALL          = 2'd0,
+    INTRA_UNRESTRICTED = 2'd1,
+    INTRA_RESTRICTED   = 2'd2,
+    INTRA_RSVD         = 2'd3
+  } intra_e;
+
+  typedef enum logic [1:0] {
+    LOOP_FIXED = 2'd0,
+    LOOP_LOG2B = 2'd1,
+    LOOP_B     = 2'd2,
+    LOOP_RSVD  = 2'd3
+  } loop_mode_e;
+
+  typedef struct packed {
+    logic mask;
+    logic hammer;
+    src_e src;
+    logic write;
+  } op_t;
+
+  // One march element, 128 bits, read as four 32-bit words (word 0 in bits 31:0)
+  typedef struct packed {
+    logic [23:0]       delay_count;
+    op_t [MAX_OPS-1:0] ops;
+    logic [7:0]        reserved;
+    logic [3:0]        delay_shift;
+    logic [3:0]        mask_pattern;
+    logic [7:0]        hammer_count;
+    logic [7:0]        loop_count;
+    loop_mode_e        loop_mode;
+    logic              loop_end;
+    logic              loop_begin;
+    intra_e            intra;
+    logic [BG_INDEX_W-1:0] bg_index;
+    bg_mode_e          bg_mode;
+    bg_set_e           bg_set;
+    logic [3:0]        op_count;
+    logic              complement;
+    walk_e             walk;
+    order_e            order;
+    kind_e             kind;
+  } elem_t;
+
+  localparam int unsigned ELEM_W     = $bits(elem_t);
+  localparam int unsigned ELEM_WORDS = ELEM_W / REG_DATA_W;
+
+  // Op word: one per cycle from a context to its collars
+  typedef struct packed {
+    logic       valid;
+    logic       first;
+    logic       last;
+    logic       write;
+    src_e       src;
+    logic       mask;
+    logic [2:0] op_index;
+  } op_word_t;
+
+  // Element descriptor: sent ahead of every element pass
+  typedef struct packed {
+    logic [ELEM_IDX_W-1:0] elem_index;
+    logic [ITER_W-1:0]     iteration;
+    logic                  in_loop;
+    order_e                order;
+    walk_e                 walk;
+    logic                  complement;
+    bg_set_e               bg_set;
+    bg_mode_e              bg_mode;
+    logic [BG_INDEX_W-1:0] bg_index;
+    intra_e                intra;
+    loop_mode_e            loop_mode;
+    logic [7:0]            loop_count;
+    logic                  has_mask;
+    logic [3:0]            mask_pattern;
+  } desc_t;
+
+  // Compressed syndrome of one failing read
+  typedef struct packed {
+    logic [IO_W-1:0]         low_bit;
+    logic [IO_W-1:0]         high_bit;
+    logic [SYND_COUNT_W-1:0] count;
+  } syndrome_t;
+
+  // Per-memory results, brought to the register block by the readback bus
+  typedef struct packed {
+    logic                 tested;
+    logic                 fail;
+    logic [SESSION_W-1:0] session;
+    logic [DATA_W-1:0]    col_fail;
+  } result_t;
+
+  // Program select values
+  localparam logic [PROG_SEL_W-1:0] PROG_RAM       = 4'd0;
+  localparam logic [PROG_SEL_W-1:0] PROG_MATS_PLUS = 4'd1;
+  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_CM  = 4'd2;
+
+  // Diagnosis modes
+  typedef enum logic [1:0] {
+    DIAG_GONOGO     = 2'd0,
+    DIAG_FIRST_FAIL = 2'd1,
+    DIAG_FULL_LOG   = 2'd2,
+    DIAG_RSVD       = 2'd3
+  } diag_mode_e;
+
+  // JTAG register-access scan status and command
+  typedef enum logic [1:0] {
+    JST_OK      = 2'd0,
+    JST_ERR     = 2'd1,
+    JST_PENDING = 2'd2,
+    JST_NONE    = 2'd3
+  } jtag_status_e;
+
+  typedef enum logic [1:0] {
+    JCMD_NOP   = 2'd0,
+    JCMD_READ  = 2'd1,
+    JCMD_WRITE = 2'd2,
+    JCMD_NOP3  = 2'd3
+  } jtag_cmd_e;
+
+  // Derived constants per type
+  function automatic int unsigned clog2_of(input int unsigned value);
+    int unsigned result;
+    result = 0;
+    while ((1 << result) < value) result++;
+    return result;
+  endfunction
+
+  function automatic int unsigned type_levels(input int unsigned type_id);
+    return clog2_of(MEM_TYPES[type_id].width);
+  endfunction
+
+  // Number of iterations a collar of this type runs for a loop
+  function automatic logic [ITER_W-1:0] loop_iterations(input int unsigned type_id,
+                                                        input loop_mode_e mode,
+                                                        input logic [7:0] count);
+    logic [ITER_W-1:0] base;
+    case (mode)
+      LOOP_LOG2B: base = ITER_W'(type_levels(type_id));
+      LOOP_B:     base = ITER_W'(MEM_TYPES[type_id].width);
+      default:    base = '0;
+    endcase
+    return base + ITER_W'(count);
+  endfunction
+
+  // Whether the type's organization runs an element of this intra-word class
+  function automatic logic intra_runs(input int unsigned type_id, input intra_e intra);
+    case (intra)
+      INTRA_UNRESTRICTED: return MEM_TYPES[type_id].org != ORG_SUBARRAY;
+      INTRA_RESTRICTED:   return MEM_TYPES[type_id].org == ORG_ADJACENT;
+      default:            return 1'b1;
+    endcase
+  endfunction
+
+endpackage
