@@ -1,0 +1,35 @@
+# Chengde-MBIST: lint, test and elaboration of every shipped build.
+
+BUILDS ?= chip tb_one tb_mix
+SEED   ?= 1
+
+include tools/tools.mk
+
+.PHONY: all lint test elab formal model-test clean
+
+all: lint test elab
+
+lint:
+	@for b in $(BUILDS); do \
+	  echo "lint $$b: verilator"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/$$b.f --top-module cmb_top || exit 1; \
+	  echo "lint $$b: slang"; \
+	  slang -q -F rtl/$$b.f --top cmb_top || exit 1; \
+	done
+
+elab:
+	@mkdir -p build/elab
+	$(foreach b,$(BUILDS),$(call elab_build,$(b))
+	)
+
+model-test:
+	dv/model/test/run.sh
+
+formal:
+	dv/formal/addr_gen/run.sh
+
+test: model-test formal
+	dv/bin/run_tests
+
+clean:
+	rm -rf build

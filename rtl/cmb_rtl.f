@@ -1,0 +1,25 @@
+if/cmb_reg_if.sv
+if/cmb_ctrl_if.sv
+if/cmb_prog_if.sv
+if/cmb_prog_host_if.sv
+if/cmb_launch_if.sv
+if/cmb_op_if.sv
+if/cmb_rb_if.sv
+if/cmb_mem_if.sv
+lib/cmb_sync.sv
+lib/cmb_reset_sync.sv
+access/cmb_tap.sv
+access/cmb_jtag_bridge.sv
+access/cmb_apb_slave.sv
+access/cmb_regs.sv
+prog/cmb_prog_rom.sv
+prog/cmb_prog_store.sv
+sched/cmb_scheduler.sv
+collar/cmb_addr_gen.sv
+collar/cmb_bg_gen.sv
+collar/cmb_compare.sv
+collar/cmb_collar.sv
+group/cmb_seq_context.sv
+group/cmb_group_seq.sv
+group/cmb_group.sv
+top/cmb_top.sv
