@@ -966,6 +966,25 @@ read as three words:
 The session is stored with each fail when it is captured in the collar, so a
 record left in a collar queue keeps the session of the pass that saw it.
 
+Repair registers and fuses
+--------------------------
+
+Repair analysis, the repair chain and the fuse controller are not built in
+this release. These rules are fixed now because they shape the ports and the
+tests that will come with them.
+
+- Every spare has three fields in the repair register and in its chain
+  segment: enable, address and retired. A retired spare is spent. The analysis
+  never allocates it again, an update loads it like an enabled spare, and a
+  burn records it, so a later insertion still sees it as used.
+- A fuse image starts with a marker word and a length. At power-up the decoder
+  checks each image. After an image whose check fails it resumes the marker
+  search at the next word, never at the end given by a length it could not
+  trust.
+- A burn appends its image after every valid image and after every word that
+  holds a programmed bit. It reports success only when a decode of the array,
+  as power-up would do it, finds the new image.
+
 Internal formats
 ----------------
 

@@ -1,0 +1,143 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. Each row gives a failing case they
+could show, its severity, what the plan does about it, and the test or run
+that covers it. A second set of cases (S1 to S6) came from a later reading of
+the plan. "Not built" marks a case whose unit is not in this release; its rule
+is in the specification and its test is planned.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Chip table, March C-, budget 120: one batch per group holds weight for
+       the whole 81,920-cycle cache test while short memories idle at the
+       barrier, so the groups run one after another (1.65 times the bound).
+     - serious
+     - Four contexts per group, batches of one length class, power released
+       as each batch ends, packing rule chosen by a budget sweep.
+     - scheduler testbench budget sweep (``sched_*`` tests); top-level
+       scheduling figure (``top_mix_schedule``)
+   * - R2
+     - A loop over B iterations sized by the widest memory runs every
+       iteration at the deepest memory's depth (3.5 times the longest memory
+       under the cCFst conversion).
+     - serious
+     - Barrier per element pass at the deepest collar that takes part; the
+       scheduler computes each type's cycles for the loaded program.
+     - group checker barrier assertion; ``top_mix_efficiency``
+   * - R3
+     - START in the first cycle after reset runs while the fuse load is still
+       writing repairs.
+     - serious
+     - START, BURN and repair-register writes refused with NOT_READY until
+       repair-ready.
+     - ``top_one_start_after_reset``
+   * - R4
+     - Rewriting the full fuse image at every insertion overflows the array.
+     - serious
+     - Delta images, merged in order at power-up, 8,192-bit array.
+     - not built (fuse controller)
+   * - R5
+     - A toggle handshake in the JTAG bridge replays or invents an access
+       after TRST or system reset.
+     - serious
+     - Four-phase level handshake with each side aware of the other's reset.
+     - ``access_*`` reset tests; ``top_one_reset_*``
+   * - R6
+     - Descending with complement defined as 1535, 0, 1534, 1 misses a CFid
+       for aggressor 1 and victim 1535.
+     - serious
+     - Descending is the exact reverse of ascending in every mode.
+     - address-generator proof (``make formal``) and testbench; ``top_mix_descending``
+   * - R7
+     - A faulty spare row with no rule for covering it by a column leaves a
+       repairable memory unrepaired.
+     - serious
+     - A fail under a live spare is a new fail, covered by each sub-analyzer's
+       next kind.
+     - not built (redundancy analysis)
+   * - R8
+     - Must-repair counting covered bits kills every sub-analyzer on a
+       repairable map.
+     - serious
+     - Row must-repair counts uncovered bits only; no column rule.
+     - not built (redundancy analysis)
+   * - R9
+     - Global repair passes make one repaired memory wait for the longest
+       pass.
+     - serious
+     - Per-memory passes with soft repair and re-test.
+     - not built (repair passes)
+   * - R10
+     - A cache beside a spad in the word test runs levels it does not have and
+       fails on every word.
+     - serious
+     - The descriptor carries loop mode and count, intra-word class and mask
+       pattern; each collar decides locally.
+     - ``top_one_user_program``; mixed-width word test planned with the
+       word-oriented sets
+   * - R11
+     - A fail FIFO of about ten entries loses two records with every read
+       failing at latency 3 while the log is full.
+     - minor
+     - Depth derived from the stage list; an assertion checks for overflow.
+     - not built (diagnosis log)
+   * - R12
+     - A 64-bit record is too narrow for its fields.
+     - minor
+     - 96-bit records, read as three words.
+     - not built (diagnosis log); format in the specification
+   * - R13
+     - The flop estimate of 350,000 is short of the real count.
+     - minor
+     - Estimate raised to about 500,000.
+     - not run yet (full-size synthesis)
+   * - S1
+     - One bad fuse in an image's length field hides every later image at
+       power-up.
+     - serious
+     - After a failed check the marker search resumes at the next word; a
+       burn appends after every programmed word and succeeds only if a
+       power-up decode finds it.
+     - not built (fuse controller); rule in the specification
+   * - S2
+     - A system reset that the TCK side never samples (TCK stopped, or a reset
+       shorter than a TCK period) deadlocks JTAG access.
+     - serious
+     - The system side keeps its reset indication asserted until it has seen
+       the request low.
+     - ``access_sysreset_tck_stopped``
+   * - S3
+     - Fails still queued in a collar FIFO are logged with the session number
+       of the re-test.
+     - serious
+     - The session is stored with each fail at capture.
+     - not built (diagnosis log); rule in the specification
+   * - S4
+     - A retired spare looks unused to the next pass and to the fuse image.
+     - serious
+     - A retired bit per spare in the repair register and chain.
+     - not built (repair); rule in the specification
+   * - S5
+     - Back-to-back JTAG scans read a pending access as not done and lose the
+       popped data.
+     - serious
+     - A pending status separate from done and dropped; a scan that captured
+       pending starts nothing.
+     - ``access_back_to_back``
+   * - S6
+     - The reset synchronizer on TRST makes the TAP miss the first two TCK
+       edges after release.
+     - serious
+     - TRST resets the TAP controller directly and asynchronously, recorded
+       as a reset-crossing exception.
+     - ``access_trst_first_edge``
