@@ -737,7 +737,11 @@ holds bits 31:0.
 Only the first ``op count`` ops of an element are used. Fields a kind does not
 use are ignored. A loop spans the elements from the one with loop begin to the
 one with loop end, which may be the same element, and its count comes from the
-loop-begin element.
+loop-begin element. Loop marks are read on march elements only, and a delay
+element between the marks is part of the loop body. Outside a loop, index mode
+1 runs as iteration 0, and index mode 2 takes the element's own count mode and
+count. Inside a loop both take the loop's. A program select other than 0, 1 and
+2 reads as a program with no END, so START is refused with PROG_ERR.
 
 Program check
 ~~~~~~~~~~~~~
@@ -752,7 +756,7 @@ with PROG_ERR when any of these hold:
 - a march element with op count 0 or above 8;
 - a loop end without an open loop, a loop begin inside an open loop, or END
   inside an open loop;
-- a fixed-mode loop count of 0.
+- a fixed-mode loop count of 0 on a loop-begin element.
 
 It is refused with BUDGET_ERR when the weight of an enabled memory's type
 exceeds BUDGET.
