@@ -1,0 +1,200 @@
+/* Internal declarations shared by the model's source files */
+#ifndef CMB_MODEL_INT_H
+#define CMB_MODEL_INT_H
+
+#include <stdint.h>
+
+#include "cmb_model.h"
+
+#define CMB_DATA_BITS  256
+#define CMB_DATA_WORDS 8
+#define CMB_MAX_MEMS   256
+#define CMB_NUM_TYPES  9
+#define CMB_PROG_ELEMS 32
+#define CMB_MAX_OPS    8
+#define CMB_MAX_MUX    8
+#define CMB_FAIL_KEEP  16
+
+/* Organization */
+enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY = 2 };
+
+/* Element kinds, orders and modes */
+enum cmb_kind { CMB_KIND_MARCH = 0, CMB_KIND_DELAY = 1, CMB_KIND_END = 2, CMB_KIND_RSVD = 3 };
+enum cmb_order { CMB_ORDER_UP = 0, CMB_ORDER_DOWN = 1, CMB_ORDER_EITHER = 2, CMB_ORDER_RSVD = 3 };
+enum cmb_src { CMB_SRC_D = 0, CMB_SRC_ND = 1, CMB_SRC_P = 2, CMB_SRC_NP = 3 };
+enum cmb_bg_mode { CMB_BGM_FIXED = 0, CMB_BGM_LOOP = 1, CMB_BGM_LAST = 2, CMB_BGM_RSVD = 3 };
+enum cmb_loop_mode { CMB_LOOP_FIXED = 0, CMB_LOOP_LOG2B = 1, CMB_LOOP_B = 2, CMB_LOOP_RSVD = 3 };
+
+typedef struct {
+  uint32_t w[CMB_DATA_WORDS];
+} cmb_word;
+
+struct cmb_type {
+  const char *name;
+  int depth;
+  int width;
+  int two_port;
+  int mux;
+  int rows;
+  int spare_rows;
+  int spare_cols;
+  int latency;
+  int org;
+  int weight;
+  int mask_bytes;
+  int byte_bits;
+  int row_twist;
+  int col_reverse;
+  int odd_mirror;
+};
+
+extern const struct cmb_type cmb_types[CMB_NUM_TYPES];
+
+struct cmb_op_field {
+  int write;
+  int src;
+  int hammer;
+  int mask;
+};
+
+struct cmb_elem {
+  int kind;
+  int order;
+  int walk;
+  int complement;
+  int op_count;
+  int bg_set;
+  int bg_mode;
+  int bg_index;
+  int intra;
+  int loop_begin;
+  int loop_end;
+  int loop_mode;
+  int loop_count;
+  int hammer_count;
+  int mask_pattern;
+  int delay_shift;
+  struct cmb_op_field ops[CMB_MAX_OPS];
+  uint32_t delay_count;
+};
+
+/* One op slot of a pass, after hammer expansion */
+struct cmb_slot {
+  uint8_t write;
+  uint8_t src;
+  uint8_t masked;
+  uint8_t op_index;
+};
+
+/* One pass of one memory type, or one retention delay */
+struct cmb_pass {
+  int is_delay;
+  long long delay;
+  long long start;
+  long long ops;
+  int elem;
+  int iteration;
+  int descending;
+  int walk;
+  int complement;
+  int per_address;
+  struct cmb_slot *slots;
+  uint32_t byte_mask;
+  cmb_word pattern[2][2][CMB_MAX_MUX];
+};
+
+/* Every pass of a type under the selected program */
+struct cmb_stream {
+  int built;
+  int npass;
+  struct cmb_pass *pass;
+  long long total_ops;
+};
+
+struct cmb_fault {
+  int kind;
+  int addr;
+  int bit;
+  int aggr_addr;
+  int aggr_bit;
+  int value;
+  int param;
+};
+
+struct cmb_fault_list {
+  int count;
+  int size;
+  struct cmb_fault *item;
+};
+
+/* Storage of one memory with its fault list applied */
+struct cmb_fmem {
+  int type;
+  int depth;
+  int width;
+  cmb_word *cells;
+  const struct cmb_fault_list *faults;
+  int indexed;
+  int *head;
+  int *link_next;
+  int *link_fault;
+  int links;
+  long long *last_write;
+  uint8_t *written;
+};
+
+/* Word helpers */
+void cmb_word_zero(cmb_word *word);
+int cmb_word_bit(const cmb_word *word, int bit);
+void cmb_word_set_bit(cmb_word *word, int bit, int value);
+void cmb_word_ones(cmb_word *word, int bits);
+void cmb_word_to_sv(const cmb_word *word, svBitVecVal *out);
+void cmb_word_from_sv(cmb_word *word, const svBitVecVal *in);
+int cmb_clog2(int value);
+uint32_t cmb_byte_enables(const struct cmb_type *type, int pattern);
+void cmb_mask_bits(const struct cmb_type *type, uint32_t enables, cmb_word *bits);
+
+/* Program store */
+void cmb_prog_clear(void);
+int cmb_prog_selected(void);
+int cmb_prog_length(void);
+void cmb_prog_element(int index, struct cmb_elem *elem);
+void cmb_prog_decode(const uint32_t words[4], struct cmb_elem *elem);
+int cmb_prog_check(void);
+int cmb_loop_iterations(const struct cmb_type *type, int mode, int count);
+
+/* Address walk */
+int cmb_walk_index(int depth, int complement, int descending, int step);
+void cmb_walk_coord(const struct cmb_type *type, int walk, int index, int *row, int *column);
+int cmb_address_of(const struct cmb_type *type, int row, int column);
+void cmb_coord_of(const struct cmb_type *type, int address, int *row, int *column);
+
+/* Backgrounds */
+int cmb_bg_bit(const struct cmb_type *type, int set, int index, int row, int column, int bit);
+void cmb_background(const struct cmb_type *type, int set, int index, int row, int column, cmb_word *out);
+
+/* Op stream */
+struct cmb_stream *cmb_stream_of(int type);
+void cmb_stream_forget(void);
+struct cmb_op {
+  int write;
+  int address;
+  int masked;
+  int op_index;
+  cmb_word data;
+  uint32_t mask;
+};
+void cmb_stream_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
+const struct cmb_pass *cmb_stream_find(const struct cmb_stream *stream, long long index);
+
+/* Faulty memory */
+int cmb_fault_check(const struct cmb_type *type, const struct cmb_fault *fault);
+void cmb_fault_random(const struct cmb_type *type, int kind, uint64_t *state, struct cmb_fault *fault);
+void cmb_fmem_init(struct cmb_fmem *mem, int type, const struct cmb_fault_list *faults);
+void cmb_fmem_free(struct cmb_fmem *mem);
+void cmb_fmem_clear(struct cmb_fmem *mem);
+void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
+void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
+uint64_t cmb_random_next(uint64_t *state);
+
+#endif

@@ -1,0 +1,101 @@
+/* Memory-type table and data-word helpers */
+#include <string.h>
+
+#include "cmb_model_int.h"
+
+/* Typed in from the memory-type table of the interface specification */
+const struct cmb_type cmb_types[CMB_NUM_TYPES] = {
+  /* name     depth width 2p mux rows sr sc lat org                 wt mb  bb tw cr om */
+  {"spad",    4096, 144, 0, 4, 1024, 2, 2, 2, CMB_ORG_INTERLEAVED, 8, 16, 9, 1, 0, 1},
+  {"cache",   8192, 64,  0, 8, 1024, 4, 2, 3, CMB_ORG_INTERLEAVED, 6, 8,  8, 0, 1, 0},
+  {"buf",     1536, 128, 0, 4, 384,  2, 1, 2, CMB_ORG_INTERLEAVED, 6, 0,  0, 1, 1, 0},
+  {"fifo",    2048, 72,  1, 4, 512,  2, 1, 1, CMB_ORG_SUBARRAY,    4, 8,  9, 0, 0, 1},
+  {"rf",      256,  256, 0, 1, 256,  0, 0, 1, CMB_ORG_ADJACENT,    3, 32, 8, 0, 0, 0},
+  {"ta",      64,   16,  0, 4, 16,   2, 2, 1, CMB_ORG_INTERLEAVED, 2, 2,  8, 1, 1, 1},
+  {"tb",      40,   8,   0, 2, 20,   2, 1, 3, CMB_ORG_ADJACENT,    1, 0,  0, 1, 0, 0},
+  {"tc",      32,   12,  1, 2, 16,   1, 1, 2, CMB_ORG_SUBARRAY,    1, 2,  6, 0, 0, 1},
+  {"td",      16,   4,   0, 2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 4,  1, 0, 0, 0},
+};
+
+void cmb_word_zero(cmb_word *word) { memset(word, 0, sizeof(*word)); }
+
+int cmb_word_bit(const cmb_word *word, int bit) { return (int)((word->w[bit >> 5] >> (bit & 31)) & 1u); }
+
+void cmb_word_set_bit(cmb_word *word, int bit, int value)
+{
+  uint32_t one = 1u << (bit & 31);
+
+  if (value)
+    word->w[bit >> 5] |= one;
+  else
+    word->w[bit >> 5] &= ~one;
+}
+
+void cmb_word_ones(cmb_word *word, int bits)
+{
+  int i;
+
+  for (i = 0; i < CMB_DATA_WORDS; i++) {
+    int low = i * 32;
+
+    if (bits >= low + 32)
+      word->w[i] = 0xffffffffu;
+    else if (bits > low)
+      word->w[i] = (1u << (bits - low)) - 1u;
+    else
+      word->w[i] = 0;
+  }
+}
+
+void cmb_word_to_sv(const cmb_word *word, svBitVecVal *out)
+{
+  int i;
+
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    out[i] = word->w[i];
+}
+
+void cmb_word_from_sv(cmb_word *word, const svBitVecVal *in)
+{
+  int i;
+
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    word->w[i] = in[i];
+}
+
+int cmb_clog2(int value)
+{
+  int result = 0;
+
+  while ((1 << result) < value)
+    result++;
+  return result;
+}
+
+/* Byte j enabled when bit (j mod 4) of the pattern is set */
+uint32_t cmb_byte_enables(const struct cmb_type *type, int pattern)
+{
+  uint32_t enables = 0;
+  int j;
+
+  for (j = 0; j < type->mask_bytes; j++)
+    if ((pattern >> (j % 4)) & 1)
+      enables |= 1u << j;
+  return enables;
+}
+
+/* Data bits covered by a byte-enable vector; a type without a mask has every bit */
+void cmb_mask_bits(const struct cmb_type *type, uint32_t enables, cmb_word *bits)
+{
+  int j, k;
+
+  if (type->mask_bytes == 0) {
+    cmb_word_ones(bits, type->width);
+    return;
+  }
+  cmb_word_zero(bits);
+  for (j = 0; j < type->mask_bytes; j++)
+    if ((enables >> j) & 1u)
+      for (k = 0; k < type->byte_bits; k++)
+        cmb_word_set_bit(bits, j * type->byte_bits + k, 1);
+}

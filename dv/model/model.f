@@ -1,0 +1,6 @@
+cmb_types.c
+cmb_prog.c
+cmb_walk.c
+cmb_bg.c
+cmb_fault.c
+cmb_predict.c

@@ -1,0 +1,719 @@
+/* Standalone self-test of the reference model against hand-worked cases */
+#include <stdio.h>
+#include <string.h>
+
+#include "../cmb_model_int.h"
+
+enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8 };
+
+static int failures;
+static int checks;
+
+static void expect_ll(const char *what, long long got, long long want)
+{
+  checks++;
+  if (got != want) {
+    failures++;
+    printf("MISMATCH %s: got %lld, expected %lld\n", what, got, want);
+  }
+}
+
+/* Element builder for program RAM words */
+struct elem_spec {
+  int kind, order, walk, complement, bg_set, bg_mode, bg_index, intra;
+  int loop_begin, loop_end, loop_mode, loop_count, hammer, mask_pattern, delay_shift;
+  unsigned delay_count;
+  int op_count;
+  unsigned ops[8];
+};
+
+#define W(src) (1u | ((unsigned)(src) << 1))
+#define R(src) ((unsigned)(src) << 1)
+#define HAMMER 8u
+#define MASKED 16u
+
+static void load_elem(int index, const struct elem_spec *spec)
+{
+  uint32_t words[4] = {0, 0, 0, 0};
+  int k;
+
+  words[0] = (uint32_t)spec->kind | (uint32_t)spec->order << 2 | (uint32_t)spec->walk << 4 |
+             (uint32_t)spec->complement << 5 | (uint32_t)spec->op_count << 6 | (uint32_t)spec->bg_set << 10 |
+             (uint32_t)spec->bg_mode << 14 | (uint32_t)spec->bg_index << 16 | (uint32_t)spec->intra << 26 |
+             (uint32_t)spec->loop_begin << 28 | (uint32_t)spec->loop_end << 29 | (uint32_t)spec->loop_mode << 30;
+  words[1] = (uint32_t)spec->loop_count | (uint32_t)spec->hammer << 8 | (uint32_t)spec->mask_pattern << 16 |
+             (uint32_t)spec->delay_shift << 20;
+  for (k = 0; k < 8; k++) {
+    int bit = 64 + 5 * k;
+    uint64_t op = spec->ops[k] & 31u;
+
+    words[bit >> 5] |= (uint32_t)(op << (bit & 31));
+    if ((bit & 31) > 27)
+      words[(bit >> 5) + 1] |= (uint32_t)(op >> (32 - (bit & 31)));
+  }
+  words[3] |= spec->delay_count << 8;
+  for (k = 0; k < 4; k++)
+    cmb_model_set_program_word(index, k, (int)words[k]);
+}
+
+static void load_end(int index)
+{
+  struct elem_spec end;
+
+  memset(&end, 0, sizeof(end));
+  end.kind = CMB_KIND_END;
+  load_elem(index, &end);
+}
+
+static struct elem_spec march(int order, int count, unsigned op0, unsigned op1)
+{
+  struct elem_spec spec;
+
+  memset(&spec, 0, sizeof(spec));
+  spec.order = order;
+  spec.op_count = count;
+  spec.ops[0] = op0;
+  spec.ops[1] = op1;
+  return spec;
+}
+
+static void get_op(int mem, int index, int *write, int *addr, cmb_word *data, uint32_t *mask)
+{
+  svBitVecVal d[8], m[1];
+
+  cmb_model_get_op(mem, index, write, addr, d, m);
+  cmb_word_from_sv(data, d);
+  *mask = m[0];
+}
+
+/* Walk order */
+static void test_walk(void)
+{
+  static const int asc_head[] = {0, 1535, 1, 1534, 2, 1533};
+  static const int desc_head[] = {768, 767, 769, 766, 770, 765};
+  static const int odd[] = {0, 4, 1, 3, 2};
+  static int seen[8192];
+  int depths[] = {1536, 5, 40, 16, 4096, 8192};
+  int i, s, d, c, dir;
+
+  for (i = 0; i < 6; i++) {
+    expect_ll("ascending complement walk N=1536", cmb_walk_index(1536, 1, 0, i), asc_head[i]);
+    expect_ll("descending complement walk N=1536", cmb_walk_index(1536, 1, 1, i), desc_head[i]);
+  }
+  expect_ll("ascending complement walk N=1536 step 1534", cmb_walk_index(1536, 1, 0, 1534), 767);
+  expect_ll("ascending complement walk N=1536 step 1535", cmb_walk_index(1536, 1, 0, 1535), 768);
+  expect_ll("descending complement walk N=1536 step 1534", cmb_walk_index(1536, 1, 1, 1534), 1535);
+  expect_ll("descending complement walk N=1536 step 1535", cmb_walk_index(1536, 1, 1, 1535), 0);
+  for (i = 0; i < 5; i++)
+    expect_ll("complement walk N=5", cmb_walk_index(5, 1, 0, i), odd[i]);
+  expect_ll("descending plain walk", cmb_walk_index(40, 0, 1, 0), 39);
+
+  /* every index once in every mode */
+  for (d = 0; d < 6; d++)
+    for (c = 0; c < 2; c++)
+      for (dir = 0; dir < 2; dir++) {
+        int bad = 0;
+
+        memset(seen, 0, sizeof(seen));
+        for (s = 0; s < depths[d]; s++)
+          seen[cmb_walk_index(depths[d], c, dir, s)]++;
+        for (s = 0; s < depths[d]; s++)
+          bad += seen[s] != 1;
+        expect_ll("walk visits each index once", bad, 0);
+      }
+}
+
+/* Scramble: buf has column reverse and row twist */
+static void test_scramble(void)
+{
+  const struct cmb_type *buf = &cmb_types[BUF];
+  static const int fast_col[] = {0, 2, 1, 3, 4, 6, 5, 7, 12, 14, 13, 15, 8};
+  int t, a, r, c, k;
+
+  for (k = 0; k < 13; k++) {
+    cmb_walk_coord(buf, 0, k, &r, &c);
+    expect_ll("buf fast-column address", cmb_address_of(buf, r, c), fast_col[k]);
+  }
+  cmb_walk_coord(buf, 1, 385, &r, &c);
+  expect_ll("buf fast-row 385 row", r, 1);
+  expect_ll("buf fast-row 385 column", c, 1);
+  expect_ll("buf fast-row 385 address", cmb_address_of(buf, r, c), 6);
+
+  cmb_coord_of(&cmb_types[SPAD], 9, &r, &c);
+  expect_ll("spad address 9 row (twist)", r, 3);
+  expect_ll("spad address 9 column", c, 1);
+  cmb_coord_of(&cmb_types[CACHE], 1, &r, &c);
+  expect_ll("cache address 1 column (reverse)", c, 4);
+
+  for (t = 0; t < CMB_NUM_TYPES; t++) {
+    int bad = 0;
+
+    for (a = 0; a < cmb_types[t].depth; a++) {
+      cmb_coord_of(&cmb_types[t], a, &r, &c);
+      bad += cmb_address_of(&cmb_types[t], r, c) != a || r >= cmb_types[t].rows;
+    }
+    expect_ll("scramble round trip", bad, 0);
+  }
+}
+
+static long long pattern(int type, int set, int index, int row, int column)
+{
+  cmb_word word;
+
+  cmb_background(&cmb_types[type], set, index, row, column, &word);
+  return (long long)word.w[0];
+}
+
+/* Backgrounds for B = 4 (td), 8 (tb) and 16 (ta) */
+static void test_backgrounds(void)
+{
+  static const int types[3] = {TD, TB, TA};
+  static const long long ucfst[3][6] = {{0, 0xA, 0xC, 0, 0, 0},
+                                        {0, 0xAA, 0xCC, 0xF0, 0, 0},
+                                        {0, 0xAAAA, 0xCCCC, 0xF0F0, 0xFF00, 0}};
+  static const long long crcfst[3][5] = {{0, 0x4, 0x9, 0xD, 0},
+                                         {0, 0x24, 0x49, 0x6D, 0},
+                                         {0, 0x4924, 0x9249, 0xDB6D, 0}};
+  static const long long rcfst[3] = {0xA, 0xAA, 0xAAAA};
+  int t, j, width;
+
+  for (t = 0; t < 3; t++) {
+    width = cmb_types[types[t]].width;
+    for (j = 0; j < 6; j++)
+      expect_ll("uCFst pattern", pattern(types[t], 4, j, 0, 0), ucfst[t][j]);
+    for (j = 0; j < 5; j++)
+      expect_ll("crCFst pattern", pattern(types[t], 6, j, 0, 0), crcfst[t][j]);
+    expect_ll("rCFst pattern 0", pattern(types[t], 5, 0, 0, 0), 0);
+    expect_ll("rCFst pattern 1", pattern(types[t], 5, 1, 0, 0), rcfst[t]);
+    expect_ll("rCFst pattern 2", pattern(types[t], 5, 2, 0, 0), 0);
+    expect_ll("cCFst pattern 0", pattern(types[t], 7, 0, 0, 0), 0);
+    for (j = 1; j <= width; j++)
+      expect_ll("cCFst pattern", pattern(types[t], 7, j, 0, 0), 1ll << (j - 1));
+    expect_ll("cCFst pattern B+1", pattern(types[t], 7, width + 1, 0, 0), 0);
+    expect_ll("uCFdst reserved", pattern(types[t], 8, 1, 0, 0), 0);
+    expect_ll("solid", pattern(types[t], 0, 3, 1, 1), 0);
+  }
+
+  /* physical patterns: td mux 2 plain, ta mux 4 with odd mirror */
+  expect_ll("td checkerboard r0 c0", pattern(TD, 1, 0, 0, 0), 0x0);
+  expect_ll("td checkerboard r0 c1", pattern(TD, 1, 0, 0, 1), 0xF);
+  expect_ll("td checkerboard r1 c0", pattern(TD, 1, 0, 1, 0), 0xF);
+  expect_ll("td row stripe r1", pattern(TD, 2, 0, 1, 0), 0xF);
+  expect_ll("td column stripe r1 c0", pattern(TD, 3, 0, 1, 0), 0x0);
+  expect_ll("ta checkerboard r0 c0", pattern(TA, 1, 0, 0, 0), 0xAAAA);
+  expect_ll("ta checkerboard r0 c1", pattern(TA, 1, 0, 0, 1), 0x5555);
+  expect_ll("ta checkerboard r1 c0", pattern(TA, 1, 0, 1, 0), 0x5555);
+  expect_ll("tb checkerboard r0 c1", pattern(TB, 1, 0, 0, 1), 0xFF);
+}
+
+/* Program check */
+static void test_check(void)
+{
+  struct elem_spec spec;
+  int e;
+
+  cmb_model_reset();
+  cmb_model_select_program(CMB_PROG_MATS_PLUS);
+  expect_ll("MATS+ passes check", cmb_model_check_program(), 0);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  expect_ll("March C- passes check", cmb_model_check_program(), 0);
+  cmb_model_select_program(CMB_PROG_RAM);
+  expect_ll("zeroed RAM (op count 0) refused", cmb_model_check_program(), 1);
+  load_end(0);
+  expect_ll("END alone passes", cmb_model_check_program(), 0);
+
+  for (e = 0; e < 32; e++) {
+    spec = march(CMB_ORDER_UP, 1, R(0), 0);
+    load_elem(e, &spec);
+  }
+  expect_ll("no END in 32 elements refused", cmb_model_check_program(), 1);
+
+  spec = march(CMB_ORDER_UP, 1, W(0), 0);
+  load_elem(0, &spec);
+  load_end(1);
+  expect_ll("one element passes", cmb_model_check_program(), 0);
+
+  spec.order = 3;
+  load_elem(0, &spec);
+  expect_ll("reserved order refused", cmb_model_check_program(), 1);
+  spec.order = 0;
+  spec.bg_set = 10;
+  load_elem(0, &spec);
+  expect_ll("background set 10 refused", cmb_model_check_program(), 1);
+  spec.bg_set = 9;
+  load_elem(0, &spec);
+  expect_ll("background set 9 passes", cmb_model_check_program(), 0);
+  spec.bg_set = 0;
+  spec.op_count = 9;
+  load_elem(0, &spec);
+  expect_ll("op count 9 refused", cmb_model_check_program(), 1);
+  spec.op_count = 1;
+  spec.bg_mode = 3;
+  load_elem(0, &spec);
+  expect_ll("reserved index mode refused", cmb_model_check_program(), 1);
+  spec.bg_mode = 0;
+  spec.intra = 3;
+  load_elem(0, &spec);
+  expect_ll("reserved intra-word class refused", cmb_model_check_program(), 1);
+  spec.intra = 0;
+  spec.loop_mode = 3;
+  load_elem(0, &spec);
+  expect_ll("reserved count mode refused", cmb_model_check_program(), 1);
+  spec.loop_mode = 0;
+  spec.loop_end = 1;
+  load_elem(0, &spec);
+  expect_ll("loop end without begin refused", cmb_model_check_program(), 1);
+  spec.loop_end = 0;
+  spec.loop_begin = 1;
+  load_elem(0, &spec);
+  expect_ll("fixed count 0 refused", cmb_model_check_program(), 1);
+  spec.loop_count = 2;
+  load_elem(0, &spec);
+  expect_ll("END inside loop refused", cmb_model_check_program(), 1);
+  load_elem(1, &spec);
+  load_end(2);
+  expect_ll("loop begin inside loop refused", cmb_model_check_program(), 1);
+  spec.loop_begin = 0;
+  spec.loop_end = 1;
+  load_elem(1, &spec);
+  expect_ll("closed loop passes", cmb_model_check_program(), 0);
+  spec = march(CMB_ORDER_UP, 1, W(0), 0);
+  spec.kind = 3;
+  load_elem(1, &spec);
+  expect_ll("reserved kind refused", cmb_model_check_program(), 1);
+}
+
+/* Op streams of the ROM programs and a few RAM programs */
+static void test_streams(void)
+{
+  static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160};
+  struct elem_spec spec;
+  int write, addr, t, i, bad;
+  uint32_t mask;
+  cmb_word data;
+
+  cmb_model_reset();
+  for (t = 0; t < CMB_NUM_TYPES; t++)
+    cmb_model_add_memory(t, t);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  for (t = 0; t < CMB_NUM_TYPES; t++) {
+    expect_ll("March C- ops per memory", cmb_model_ops_per_memory(t), march_cm[t]);
+    expect_ll("March C- op count", cmb_model_op_count(t), march_cm[t]);
+  }
+  cmb_model_select_program(CMB_PROG_MATS_PLUS);
+  for (t = 0; t < CMB_NUM_TYPES; t++)
+    expect_ll("MATS+ ops per memory", cmb_model_ops_per_memory(t), march_cm[t] / 2);
+
+  /* MATS+ on td: w0 up, then (r0, w1) up, then (r1, w0) down */
+  bad = 0;
+  for (i = 0; i < 80; i++) {
+    int want_write, want_addr;
+    long long want_data;
+
+    if (i < 16) {
+      want_write = 1;
+      want_addr = i;
+      want_data = 0;
+    } else if (i < 48) {
+      want_write = (i - 16) & 1;
+      want_addr = (i - 16) / 2;
+      want_data = want_write ? 0xF : 0;
+    } else {
+      want_write = (i - 48) & 1;
+      want_addr = 15 - (i - 48) / 2;
+      want_data = want_write ? 0 : 0xF;
+    }
+    get_op(TD, i, &write, &addr, &data, &mask);
+    bad += write != want_write || addr != want_addr || data.w[0] != (uint32_t)want_data;
+    bad += mask != (uint32_t)(write ? 0xF : 0);
+  }
+  expect_ll("MATS+ op stream on td", bad, 0);
+  get_op(BUF, 0, &write, &addr, &data, &mask);
+  expect_ll("buf write mask", mask, 0);
+  get_op(SPAD, 0, &write, &addr, &data, &mask);
+  expect_ll("spad write mask", mask, 0xFFFF);
+
+  /* descending complement on buf, reads of D */
+  cmb_model_reset();
+  cmb_model_add_memory(0, BUF);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_DOWN, 1, R(0), 0);
+  spec.complement = 1;
+  load_elem(0, &spec);
+  load_end(1);
+  expect_ll("buf descending ops", cmb_model_op_count(0), 1536);
+  get_op(0, 0, &write, &addr, &data, &mask);
+  expect_ll("buf descending complement op 0", addr, 768);
+  get_op(0, 1, &write, &addr, &data, &mask);
+  expect_ll("buf descending complement op 1", addr, 763);
+  get_op(0, 2, &write, &addr, &data, &mask);
+  expect_ll("buf descending complement op 2", addr, 770);
+  get_op(0, 1535, &write, &addr, &data, &mask);
+  expect_ll("buf descending complement last op", addr, 0);
+
+  /* loop over uCFst levels on td (B = 4): levels 0 to 2, D and P per level */
+  cmb_model_reset();
+  cmb_model_add_memory(0, TD);
+  cmb_model_add_memory(1, TB);
+  cmb_model_add_memory(2, FIFO);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 2, W(CMB_SRC_D), R(CMB_SRC_NP));
+  spec.bg_set = 4;
+  spec.bg_mode = CMB_BGM_LOOP;
+  spec.loop_begin = 1;
+  spec.loop_end = 1;
+  spec.loop_mode = CMB_LOOP_LOG2B;
+  spec.loop_count = 1;
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  spec.bg_set = 4;
+  spec.bg_mode = CMB_BGM_LAST;
+  spec.loop_mode = CMB_LOOP_LOG2B;
+  spec.loop_count = 1;
+  spec.intra = 2;
+  load_elem(1, &spec);
+  load_end(2);
+  expect_ll("uCFst loop td ops", cmb_model_op_count(0), 3 * 32 + 16);
+  expect_ll("uCFst loop tb ops", cmb_model_op_count(1), 4 * 80 + 40);
+  expect_ll("intra class 2 skips fifo", cmb_model_op_count(2), 8 * 2 * 2048);
+  get_op(0, 32 + 2, &write, &addr, &data, &mask);
+  expect_ll("level 1 write D", (long long)data.w[0], 0xA);
+  get_op(0, 32 + 3, &write, &addr, &data, &mask);
+  expect_ll("level 1 read not P", (long long)data.w[0], 0xF);
+  get_op(0, 64 + 3, &write, &addr, &data, &mask);
+  expect_ll("level 2 read not P", (long long)data.w[0], 0x5);
+  get_op(0, 96, &write, &addr, &data, &mask);
+  expect_ll("last level read", (long long)data.w[0], 0xC);
+
+  /* hammer and masked ops on ta (2 bytes of 8) */
+  cmb_model_reset();
+  cmb_model_add_memory(0, TA);
+  cmb_model_add_memory(1, TB);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 2, W(CMB_SRC_ND) | HAMMER, R(CMB_SRC_D) | MASKED);
+  spec.hammer = 3;
+  spec.mask_pattern = 0x1;
+  load_elem(0, &spec);
+  load_end(1);
+  expect_ll("hammer ops on ta", cmb_model_op_count(0), 4 * 64);
+  expect_ll("masked element skips tb", cmb_model_op_count(1), 0);
+  get_op(0, 2, &write, &addr, &data, &mask);
+  expect_ll("hammer third write", write, 1);
+  expect_ll("hammer write mask", mask, 0x3);
+  get_op(0, 3, &write, &addr, &data, &mask);
+  expect_ll("masked read", write, 0);
+  expect_ll("masked read enables", mask, 0x1);
+  expect_ll("masked read expects inverse in byte 1", (long long)data.w[0], 0xFF00);
+}
+
+/* Prediction of one fault on one memory */
+static int detects(int program, int type, int kind, int addr, int bit, int aggr_addr, int aggr_bit, int value,
+                   int param)
+{
+  cmb_model_reset();
+  cmb_model_add_memory(0, type);
+  cmb_model_select_program(program);
+  if (cmb_model_add_fault(0, kind, addr, bit, aggr_addr, aggr_bit, value, param) < 0)
+    return -1;
+  cmb_model_predict();
+  return cmb_model_fail(0);
+}
+
+static void test_detection(void)
+{
+  int value, param, victim, aggressor, vbit, abit;
+  int missed, count;
+  char what[96];
+
+  for (value = 0; value < 2; value++) {
+    snprintf(what, sizeof(what), "stuck-at-%d", value);
+    expect_ll(what, detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_STUCK_AT, 5, 2, 0, 0, value, 0), 1);
+    expect_ll(what, detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_STUCK_AT, 5, 2, 0, 0, value, 0), 1);
+    snprintf(what, sizeof(what), "transition to %d, March C-", value);
+    expect_ll(what, detects(CMB_PROG_MARCH_CM, TB, CMB_FAULT_TRANSITION, 7, 3, 0, 0, value, 0), 1);
+    snprintf(what, sizeof(what), "address to no cell, reads %d", value);
+    expect_ll(what, detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_ADDR_NONE, 6, 0, 0, 0, value, 0), 1);
+    expect_ll(what, detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_ADDR_NONE, 6, 0, 0, 0, value, 0), 1);
+    snprintf(what, sizeof(what), "address to two cells, wired %s", value ? "OR" : "AND");
+    expect_ll(what, detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_ADDR_MULTI, 6, 0, 9, 0, value, 0), 1);
+    expect_ll(what, detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_ADDR_MULTI, 9, 0, 6, 0, value, 0), 1);
+    expect_ll(what, detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_ADDR_MULTI, 6, 0, 9, 0, value, 0), 1);
+    snprintf(what, sizeof(what), "read disturb of %d", value);
+    expect_ll(what, detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_READ_DISTURB, 3, 1, 0, 0, value, 0), 1);
+    expect_ll(what, detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_READ_DISTURB, 3, 1, 0, 0, value, 0), 1);
+    snprintf(what, sizeof(what), "deceptive read disturb of %d", value);
+    expect_ll(what, detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_READ_DISTURB, 3, 1, 0, 0, value, 1), 0);
+    expect_ll(what, detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_READ_DISTURB, 3, 1, 0, 0, value, 1), 0);
+  }
+  expect_ll("MATS+ transition up", detects(CMB_PROG_MATS_PLUS, TB, CMB_FAULT_TRANSITION, 7, 3, 0, 0, 1, 0), 1);
+  expect_ll("MATS+ misses transition down", detects(CMB_PROG_MATS_PLUS, TB, CMB_FAULT_TRANSITION, 7, 3, 0, 0, 0, 0),
+            0);
+  expect_ll("MATS+ alias low", detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_ADDR_ALIAS, 4, 0, 11, 0, 0, 0), 1);
+  expect_ll("MATS+ alias high", detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_ADDR_ALIAS, 11, 0, 4, 0, 0, 0), 1);
+  expect_ll("March C- alias", detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_ADDR_ALIAS, 4, 0, 11, 0, 0, 0), 1);
+  expect_ll("bad fault refused", detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_STUCK_AT, 16, 0, 0, 0, 0, 0), -1);
+  expect_ll("bad bit refused", detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_STUCK_AT, 1, 4, 0, 0, 0, 0), -1);
+
+  /* inter-word couplings on td: March C- catches every one */
+  for (count = 0, missed = 0, victim = 0; victim < 16; victim++)
+    for (aggressor = 0; aggressor < 16; aggressor++)
+      for (value = 0; value < 2; value++)
+        for (param = 0; param < 2; param++) {
+          if (victim == aggressor)
+            continue;
+          count += 3;
+          missed += detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_STATE_CPL, victim, 1, aggressor, 2, value, param) != 1;
+          missed += detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_IDEM_CPL, victim, 1, aggressor, 2, value, param) != 1;
+          missed += detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_DISTURB_CPL, victim, 1, aggressor, 2, value, param) != 1;
+        }
+  expect_ll("March C- inter-word coupling faults on td", count, 3 * 16 * 15 * 4);
+  expect_ll("March C- inter-word couplings missed", missed, 0);
+
+  /* MATS+ misses some inter-word state couplings, for example <1;1> with the victim below */
+  expect_ll("MATS+ misses CFst <1;1> victim below",
+            detects(CMB_PROG_MATS_PLUS, TD, CMB_FAULT_STATE_CPL, 2, 1, 9, 1, 1, 1), 0);
+  expect_ll("March C- catches CFst <1;1> victim below",
+            detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_STATE_CPL, 2, 1, 9, 1, 1, 1), 1);
+  expect_ll("March C- flip disturb", detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_DISTURB_CPL, 4, 0, 12, 3, 2, 0), 1);
+
+  /* intra-word under solid backgrounds: caught exactly when value differs from param */
+  {
+    static const int types[3] = {TD, TB, TA};
+    int t, kind;
+
+    for (t = 0; t < 3; t++)
+      for (kind = CMB_FAULT_STATE_CPL; kind <= CMB_FAULT_IDEM_CPL; kind++) {
+        int width = cmb_types[types[t]].width;
+        int wrong = 0;
+
+        for (vbit = 0; vbit < width; vbit++)
+          for (abit = 0; abit < width; abit++)
+            for (value = 0; value < 2; value++)
+              for (param = 0; param < 2; param++) {
+                if (vbit == abit)
+                  continue;
+                wrong += detects(CMB_PROG_MARCH_CM, types[t], kind, 3, vbit, 3, abit, value, param) != (value != param);
+              }
+        snprintf(what, sizeof(what), "March C- intra-word %s on B=%d", kind == CMB_FAULT_STATE_CPL ? "CFst" : "CFid",
+                 width);
+        expect_ll(what, wrong, 0);
+      }
+  }
+}
+
+/* March C- over the uCFst levels catches every intra-word state coupling */
+static void test_intra_word_program(void)
+{
+  static const int types[3] = {TD, TB, TA};
+  static const unsigned ops[6][2] = {{W(CMB_SRC_D), 0},
+                                     {R(CMB_SRC_D), W(CMB_SRC_ND)},
+                                     {R(CMB_SRC_ND), W(CMB_SRC_D)},
+                                     {R(CMB_SRC_D), W(CMB_SRC_ND)},
+                                     {R(CMB_SRC_ND), W(CMB_SRC_D)},
+                                     {R(CMB_SRC_D), 0}};
+  static const int orders[6] = {2, 0, 0, 1, 1, 2};
+  int t, e, vbit, abit, value, param;
+  char what[96];
+
+  for (t = 0; t < 3; t++) {
+    int width = cmb_types[types[t]].width;
+    int missed = 0;
+
+    for (vbit = 0; vbit < width; vbit++)
+      for (abit = 0; abit < width; abit++)
+        for (value = 0; value < 2; value++)
+          for (param = 0; param < 2; param++) {
+            if (vbit == abit)
+              continue;
+            cmb_model_reset();
+            cmb_model_add_memory(0, types[t]);
+            cmb_model_select_program(CMB_PROG_RAM);
+            for (e = 0; e < 6; e++) {
+              struct elem_spec spec = march(orders[e], ops[e][1] ? 2 : 1, ops[e][0], ops[e][1]);
+
+              spec.bg_set = 4;
+              spec.bg_mode = CMB_BGM_LOOP;
+              spec.loop_begin = e == 0;
+              spec.loop_end = e == 5;
+              spec.loop_mode = CMB_LOOP_LOG2B;
+              spec.loop_count = 1;
+              load_elem(e, &spec);
+            }
+            load_end(6);
+            cmb_model_add_fault(0, CMB_FAULT_STATE_CPL, 5, vbit, 5, abit, value, param);
+            cmb_model_predict();
+            missed += !cmb_model_fail(0);
+          }
+    snprintf(what, sizeof(what), "uCFst March C- misses intra-word CFst on B=%d", width);
+    expect_ll(what, missed, 0);
+  }
+}
+
+/* Retention on td: w0, delay, r0, w1, delay, r1 */
+static int retention_run(unsigned delay, int value, int threshold)
+{
+  struct elem_spec spec;
+
+  cmb_model_reset();
+  cmb_model_add_memory(0, TD);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_D), 0);
+  load_elem(0, &spec);
+  memset(&spec, 0, sizeof(spec));
+  spec.kind = CMB_KIND_DELAY;
+  spec.delay_count = delay;
+  spec.delay_shift = 4;
+  load_elem(1, &spec);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  load_elem(2, &spec);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_ND), 0);
+  load_elem(3, &spec);
+  memset(&spec, 0, sizeof(spec));
+  spec.kind = CMB_KIND_DELAY;
+  spec.delay_count = delay;
+  spec.delay_shift = 4;
+  load_elem(4, &spec);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_ND), 0);
+  load_elem(5, &spec);
+  load_end(6);
+  cmb_model_add_fault(0, CMB_FAULT_RETENTION, 7, 2, 0, 0, value, threshold);
+  cmb_model_predict();
+  return cmb_model_fail(0);
+}
+
+static void test_retention(void)
+{
+  expect_ll("retention decay to 1 caught after 16,000-cycle delay", retention_run(1000, 1, 4000), 1);
+  expect_ll("retention decay to 0 caught after 16,000-cycle delay", retention_run(1000, 0, 4000), 1);
+  expect_ll("retention not reached with 160-cycle delay", retention_run(10, 1, 4000), 0);
+  expect_ll("March C- misses retention", detects(CMB_PROG_MARCH_CM, TD, CMB_FAULT_RETENTION, 7, 2, 0, 0, 1, 4000), 0);
+}
+
+/* Results, masks in the storage, random faults and the bound */
+static void test_results(void)
+{
+  svBitVecVal data[8], mask[1], vector[8];
+  svBitVecVal expected[8], actual[8];
+  int op_index, addr, i, first, again;
+
+  detects(CMB_PROG_MARCH_CM, TA, CMB_FAULT_STUCK_AT, 10, 13, 0, 0, 1, 0);
+  cmb_model_col_fail(0, vector);
+  expect_ll("column-fail vector", (long long)vector[0], 1ll << 13);
+  expect_ll("failing reads of stuck-at-1", cmb_model_fail_read_count(0), 3);
+  cmb_model_get_fail_read(0, 0, &op_index, &addr, expected, actual);
+  expect_ll("first fail op (address 10 is walk index 13)", op_index, 64 + 2 * 13);
+  expect_ll("first fail address", addr, 10);
+  expect_ll("first fail data", (long long)actual[0], 1ll << 13);
+
+  cmb_model_reset();
+  cmb_model_add_memory(3, SPAD);
+  memset(data, 0xff, sizeof(data));
+  mask[0] = 0x2;
+  cmb_mem_write(3, 100, data, mask, 1);
+  cmb_mem_read(3, 100, data, 2);
+  expect_ll("spad byte 1 write, low word", (long long)data[0], 0x3FE00);
+  expect_ll("spad byte 1 write, word 4 (bits above 144)", (long long)data[4], 0);
+  cmb_model_add_memory(4, BUF);
+  memset(data, 0xff, sizeof(data));
+  mask[0] = 0;
+  cmb_mem_write(4, 7, data, mask, 1);
+  cmb_mem_read(4, 7, data, 2);
+  expect_ll("buf ignores the mask", (long long)data[3], 0xFFFFFFFFll);
+  expect_ll("buf width", (long long)data[4], 0);
+  cmb_model_add_fault(4, CMB_FAULT_STUCK_AT, 7, 0, 0, 0, 0, 0);
+  cmb_mem_read(4, 7, data, 3);
+  expect_ll("fault added after clear applies", (long long)(data[0] & 1u), 0);
+  cmb_mem_clear(4);
+  cmb_mem_read(4, 7, data, 3);
+  expect_ll("clear keeps the fault list", (long long)data[0], 0);
+
+  cmb_model_reset();
+  cmb_model_add_memory(0, TA);
+  cmb_model_random_faults(0, CMB_FAULT_IDEM_CPL, 20, 7);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  cmb_model_predict();
+  first = cmb_model_fail_read_count(0);
+  cmb_model_reset();
+  cmb_model_add_memory(0, TA);
+  cmb_model_random_faults(0, CMB_FAULT_IDEM_CPL, 20, 7);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  cmb_model_predict();
+  again = cmb_model_fail_read_count(0);
+  expect_ll("random faults repeat for a seed", again, first);
+  for (i = 0; i < CMB_FAULT_KINDS; i++) {
+    cmb_model_reset();
+    cmb_model_add_memory(0, SPAD);
+    cmb_model_random_faults(0, i, 50, 3);
+    cmb_model_select_program(CMB_PROG_MATS_PLUS);
+    cmb_model_predict();
+    cmb_model_get_op(0, 0, &op_index, &addr, data, mask);
+  }
+  expect_ll("random faults on every kind ran", 1, 1);
+
+  cmb_model_reset();
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  for (i = 0; i < 4; i++)
+    cmb_model_add_memory(i, TA + i);
+  expect_ll("bound at budget 2", cmb_model_schedule_bound(2), 1080);
+  expect_ll("bound at budget 10", cmb_model_schedule_bound(10), 640);
+  expect_ll("bound below a weight", cmb_model_schedule_bound(1), -1);
+}
+
+/* A memory without faults passes every program here */
+static void test_fault_free(void)
+{
+  struct elem_spec spec;
+  int t, program, failing = 0;
+
+  for (program = CMB_PROG_MATS_PLUS; program <= CMB_PROG_MARCH_CM; program++) {
+    cmb_model_reset();
+    for (t = 0; t < CMB_NUM_TYPES; t++)
+      cmb_model_add_memory(t, t);
+    cmb_model_select_program(program);
+    cmb_model_predict();
+    for (t = 0; t < CMB_NUM_TYPES; t++)
+      failing += cmb_model_fail(t);
+  }
+  expect_ll("fault-free ROM programs", failing, 0);
+
+  /* masked write of D over not D, then a masked read, on checkerboards */
+  cmb_model_reset();
+  for (t = 0; t < CMB_NUM_TYPES; t++)
+    cmb_model_add_memory(t, t);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_ND), 0);
+  spec.bg_set = 1;
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_DOWN, 2, W(CMB_SRC_D) | MASKED, R(CMB_SRC_D) | MASKED);
+  spec.bg_set = 1;
+  spec.mask_pattern = 0x5;
+  spec.walk = 1;
+  spec.complement = 1;
+  load_elem(1, &spec);
+  load_end(2);
+  cmb_model_predict();
+  for (failing = 0, t = 0; t < CMB_NUM_TYPES; t++)
+    failing += cmb_model_fail(t);
+  expect_ll("fault-free masked program", failing, 0);
+  expect_ll("masked program skips buf", cmb_model_op_count(BUF), 1536);
+  expect_ll("masked program on spad", cmb_model_op_count(SPAD), 3 * 4096);
+}
+
+int main(void)
+{
+  test_walk();
+  test_scramble();
+  test_backgrounds();
+  test_check();
+  test_streams();
+  test_fault_free();
+  test_detection();
+  test_intra_word_program();
+  test_retention();
+  test_results();
+  cmb_model_reset();
+
+  printf("%d checks, %d mismatches\n", checks, failures);
+  puts(failures ? "TEST FAILED" : "TEST PASSED");
+  return failures ? 1 : 0;
+}

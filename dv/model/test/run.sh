@@ -1,0 +1,15 @@
+#!/usr/bin/env bash
+# Builds the reference model with its self-test and runs it
+set -euo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+out="$root/build/model"
+mkdir -p "$out"
+
+# The model alone must build without warnings
+for source in "$here"/../*.c; do
+  cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -c "$source" -o "$out/$(basename "${source%.c}").o"
+done
+
+cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/model_test" "$here/model_test.c" "$here"/../*.c
+"$out/model_test"
