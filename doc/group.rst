@@ -1,0 +1,280 @@
+Group sequencer
+===============
+
+A group holds up to 24 collars and one sequencer with four contexts. The
+scheduler launches a batch (a set of collars of the group) on a free context,
+and that context runs the selected program over the batch, one op per cycle.
+Every collar follows exactly one context at a time. It takes that context's op
+word and descriptors through a 4:1 mux in ``cmb_group``, selected by a register
+written at launch, and registers them at its own input.
+
+The modules are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``cmb_group``
+     - the sequencer, one collar per memory, the per-collar select, session and
+       test-enable registers, the readback mux and the group fail flag
+   * - ``cmb_group_seq``
+     - four contexts, the program-port arbiter and the input registers for
+       hold, abort and the collars' busy and test-mode flags
+   * - ``cmb_seq_context``
+     - one context: the element walker, the pass queue and the op issuer
+
+Context states
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - what happens
+     - leaves when
+   * - IDLE
+     - nothing; ``ctx_busy`` is low
+     - ``launch`` names this context
+   * - RUN
+     - the walker fetches and plans passes, the issuer sends ops and
+       descriptors
+     - the END record reaches the head of the queue, or abort
+   * - DRAIN
+     - no issue; we wait for every op to leave the batch's collars
+     - four cycles after the last op, no collar of the batch busy, and no
+       element fetch outstanding
+   * - RELEASE
+     - ``test_active`` is low, so the batch's ``test_en`` drops
+     - five cycles later and every collar of the batch out of test mode
+
+``ctx_busy`` rises in the cycle after ``launch``. In the cycle in which the
+context goes back to IDLE, ``ctx_done`` pulses and ``ctx_busy`` is already
+low. The scheduler may launch the context and its collars again from that
+cycle on, because a launch overrides the release of a collar.
+
+The settle counts assume two things of the collar: its ``busy`` is high from
+the cycle after its input register takes an op until that op has completed,
+and its test mode follows ``test_en`` within two cycles.
+
+Walking the program
+-------------------
+
+The walker follows the program in order from element 0. It has one fetch in
+flight at a time and registers the element it gets back in the context. For
+each element it works out the pass (element index, iteration, descriptor
+fields, which types take part, the barrier) and pushes it into a three-slot
+pass queue. The issuer works on the head slot, so while one pass issues, up to
+two more are planned and the walker may already be fetching the element after
+them. That is the "current and next element" of the plan, with room to spare.
+A march pass in which no collar of the batch takes part and a delay of zero
+cycles are dropped by the walker and never reach the queue.
+
+The four contexts share the group's program port. A context asks with its
+element index; the arbiter picks one request per grant in round-robin order
+and holds ``req``, ``index`` and ``tag`` (the context number) in a register
+until ``gnt``. A new request can be loaded in the grant cycle itself. The
+response comes back tagged and in order, and the context whose tag it carries
+registers the element. With the current program store a fetch takes five
+cycles from the walker's request to the planned pass, when no other requester
+is waiting.
+
+Loops
+~~~~~
+
+When the walker meets a loop-begin element outside a loop it spends one extra
+cycle setting the loop up. It keeps a copy of the element and its index, and
+computes for every collar type of the group the type's own iteration count
+(``cmb_pkg::loop_iterations``) and, for the batch, the largest of them. The
+largest count comes from the widest type in the batch, because both count
+modes grow with the width. After the loop-end element, the walker goes back
+to the stored loop-begin element without a fetch, until the last iteration has
+run. The elements after the first are fetched again in every iteration.
+
+A loop also ends early when a whole iteration planned no march pass and no
+delay. A type that sits out iteration i sits out every later one too, since
+intra-word class and mask do not depend on the iteration, so the remaining
+iterations would be empty. This keeps a batch of narrow types from walking the
+idle iterations of a wide loop count.
+
+Inside a loop the descriptor carries the loop's count mode and count, taken
+from the loop-begin element, so that each collar can work out its own last
+level. Outside a loop it carries the element's own fields and iteration 0.
+
+Take-part and barrier
+~~~~~~~~~~~~~~~~~~~~~
+
+The planner works per collar type rather than per collar. At launch it notes
+which types the batch contains. For a pass, a type takes part when all of
+these hold:
+
+- the type is in the batch;
+- ``cmb_pkg::intra_runs`` allows the element's intra-word class on the type's
+  organization;
+- the element has no op with the byte-mask flag, or the type has a write mask;
+- outside a loop, or the iteration is below the type's own count.
+
+The barrier is the depth of the deepest type that takes part. Because the
+depths are constants, the "deeper than" relation between types is fixed at
+elaboration, and the barrier is a one-hot select of a constant, not a
+comparator tree. For example, a batch of ta (64 words), tb (40) and td (16)
+under an element of class 2 (adjacent types only) gives the types tb and td,
+so the barrier is 40 steps. Collar ta sees the ops but sits the pass out, and
+td goes idle after its 16 steps.
+
+Issuing ops
+-----------
+
+The head slot of a march pass is issued with three counters: step (up to the
+barrier minus one), op index (up to the op count minus one) and repeat (up to
+the hammer count minus one, for ops with the hammer flag). Each cycle the
+issuer sends the op at the current index, with ``first`` on the first op of
+the pass and ``last`` on the last op of each step. When the last op of the
+last step goes out the slot is popped, and the next slot's first op can go out
+in the next cycle. A retention delay at the head counts ``delay_count``
+units of ``2^delay_shift`` cycles and is then popped, so the gap between the
+ops on either side is exactly the delay.
+
+Descriptors
+~~~~~~~~~~~
+
+Each march pass gets one descriptor. A descriptor may only go out after the
+first op of the pass before it, and the pass's own first op may only go out
+two or more cycles after its descriptor. The issuer sends the descriptor of
+the oldest queued march pass that has none as soon as the earlier pass has
+started, so in a pass of three or more cycles the next descriptor is always
+in place in time. A shorter pass would leave a gap before the next one
+rather than break the rule; with the depths in the type table no pass is
+shorter than 16 cycles.
+
+The example below is a pass P of two steps with the ops r0 and w1, followed
+by a pass Q of one op per step. The columns show the context's output
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - desc_valid
+     - desc
+     - op valid
+     - first
+     - last
+     - op_index
+   * - 0
+     - 1
+     - P
+     - 0
+     -
+     -
+     -
+   * - 1
+     - 0
+     -
+     - 0
+     -
+     -
+     -
+   * - 2
+     - 0
+     -
+     - 1
+     - 1
+     - 0
+     - 0
+   * - 3
+     - 1
+     - Q
+     - 1
+     - 0
+     - 1
+     - 1
+   * - 4
+     - 0
+     -
+     - 1
+     - 0
+     - 0
+     - 0
+   * - 5
+     - 0
+     -
+     - 1
+     - 0
+     - 1
+     - 1
+   * - 6
+     - 0
+     -
+     - 1
+     - 1
+     - 1
+     - 0
+
+Gaps between passes
+~~~~~~~~~~~~~~~~~~~
+
+Passes that no collar takes part in cost no issue cycle, because the walker
+drops them. The walker still needs about five cycles to fetch and look at each
+such element. The queue covers this as long as the passes planned ahead last
+longer than the run of dropped elements takes to walk. With the test types'
+short depths a run of more than four dropped elements right after a single
+16-to-32-cycle pass does open a gap (measured at 3 cycles for six dropped
+elements after a 32-cycle pass). With the chip's depths (256 words and more)
+the queue always covers the walk.
+
+Hold and abort
+--------------
+
+``hold`` is registered on its way in, and the context stops issuing at the
+next op boundary, so from the second cycle after ``hold`` rises no op leaves
+the context. The op counters do not
+move while the context holds, so no op is split, dropped or repeated, and the
+hammer repeats of an op resume where they stopped. A retention delay keeps
+counting under hold, and the context holds at the first op after it.
+Descriptors may still go out during a hold. The host pause is the only hold
+source today; ``cmb_group`` builds a per-context hold vector from it, and the
+log pause and the fail-FIFO threshold will be ORed into that vector.
+
+A context counts as held when it is idle, or when hold is high and four
+cycles have passed since its last op. ``held`` is the registered AND of this
+over the four contexts, with no collar of the group busy.
+
+``abort`` stops issue in the same way and also stops the walker; a fetch
+already granted is allowed to return. The context then drains and releases
+its collars as at END and pulses ``ctx_done``. An abort while the context is
+idle has no effect.
+
+Group outputs
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - timing
+   * - ``ctx_busy[k]``
+     - high from the cycle after ``launch`` until the ``ctx_done[k]`` pulse
+   * - ``held``
+     - registered, see above; high after reset
+   * - ``any_fail``
+     - OR of the collars' fail flags, one register
+   * - ``op_bus[c].clear``
+     - a one-cycle pulse in the cycle after ``test_start``
+   * - ``op_bus[c].test_en``
+     - high from the second cycle after ``launch`` until RELEASE
+   * - ``readback.rsp_valid``
+     - two cycles after ``readback.req``, with the result of the collar that
+       the request named; a collar number beyond the group reads as 0
+
+Verification
+------------
+
+The bound checker ``cmb_group_checker`` watches the program port handshake,
+launches (free context, no collar shared with a running batch), the busy and
+done timing, the descriptor rule, the ``first`` and ``last`` marks, the step
+count of every pass against a barrier that the checker computes on its own
+from the descriptor and the type table, equal step lengths within a pass, one
+op per cycle inside a pass unless held or aborted, and no op while held. The
+number of ops per step (with hammer repeats) is not known to the checker and
+is checked by the top-level tests against the reference model.

@@ -1,0 +1,234 @@
+// Bound assertions on the group sequencer: program port, launch, descriptors and op streams
+module cmb_group_checker
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+#(
+    parameter int unsigned GROUP = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    launch,
+    input logic [       CTX_W-1:0] launch_ctx,
+    input logic [ NUM_COLLARS-1:0] launch_collars,
+    input logic [NUM_CONTEXTS-1:0] hold,
+    input logic                    abort,
+    input logic [ NUM_COLLARS-1:0] collar_busy,
+
+    input logic                  prog_req,
+    input logic [ELEM_IDX_W-1:0] prog_index,
+    input logic [     CTX_W-1:0] prog_tag,
+    input logic                  prog_gnt,
+
+    input op_word_t [NUM_CONTEXTS-1:0] ctx_op,
+    input logic     [NUM_CONTEXTS-1:0] ctx_desc_valid,
+    input desc_t    [NUM_CONTEXTS-1:0] ctx_desc,
+    input logic     [NUM_CONTEXTS-1:0] ctx_busy,
+    input logic     [NUM_CONTEXTS-1:0] ctx_done,
+    input logic                        held
+);
+
+  localparam int unsigned STEP_W = ADDR_W + 1;
+  localparam int unsigned LEN_W = 16;
+
+  // Steps of a pass: the deepest collar of the batch that takes part, 0 when none does
+  function automatic logic [STEP_W-1:0] barrier_of(input logic [NUM_COLLARS-1:0] collars,
+                                                   input desc_t pass);
+    logic [STEP_W-1:0] result;
+    int unsigned type_id;
+    logic part;
+    result = '0;
+    for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+      type_id = mem_type(GROUP, c);
+      part = collars[c] && intra_runs(type_id, pass.intra) &&
+          !(pass.has_mask && MEM_TYPES[type_id].mask_bytes == 0) &&
+          (!pass.in_loop ||
+           pass.iteration < loop_iterations(type_id, pass.loop_mode, pass.loop_count));
+      if (part && STEP_W'(MEM_TYPES[type_id].depth) > result) begin
+        result = STEP_W'(MEM_TYPES[type_id].depth);
+      end
+    end
+    return result;
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Program port: request, index and tag held until the grant
+  assert property (prog_req && !prog_gnt |=> prog_req && $stable(prog_index) && $stable(prog_tag))
+  else $error("program request dropped or changed before its grant");
+
+  assert property (prog_gnt |-> $past(prog_req))
+  else $error("program grant without a request");
+
+  // Held means nothing moves
+  assert property (held |-> (collar_busy == '0))
+  else $error("held while a collar has an op in flight");
+
+  logic [NUM_CONTEXTS-1:0][NUM_COLLARS-1:0] batch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch <= '0;
+    end else if (launch) begin
+      batch[launch_ctx] <= launch_collars;
+    end
+  end
+
+  for (genvar k = 0; k < NUM_CONTEXTS; k++) begin : g_ctx
+    logic desc_pending;
+    logic [1:0] desc_age;
+    desc_t last_desc;
+    logic pass_open;
+    logic [STEP_W-1:0] pass_barrier;
+    logic [STEP_W-1:0] steps_done;
+    logic [LEN_W-1:0] step_len;
+    logic [LEN_W-1:0] first_step_len;
+    logic prev_last;
+    logic abort_seen;
+    logic [1:0] hold_history;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        desc_pending <= 1'b0;
+        desc_age <= '0;
+        last_desc <= '0;
+        pass_open <= 1'b0;
+        pass_barrier <= '0;
+        steps_done <= '0;
+        step_len <= '0;
+        first_step_len <= '0;
+        prev_last <= 1'b1;
+        abort_seen <= 1'b0;
+        hold_history <= '0;
+      end else begin
+        hold_history <= {hold_history[0], hold[k]};
+        if (desc_age != 2'd3) begin
+          desc_age <= desc_age + 2'd1;
+        end
+        if (launch && launch_ctx == CTX_W'(k)) begin
+          desc_pending <= 1'b0;
+          pass_open <= 1'b0;
+          prev_last <= 1'b1;
+          abort_seen <= 1'b0;
+        end else if (ctx_busy[k] && abort) begin
+          abort_seen <= 1'b1;
+        end
+        if (ctx_desc_valid[k]) begin
+          desc_pending <= 1'b1;
+          desc_age <= '0;
+          last_desc <= ctx_desc[k];
+        end
+        if (ctx_op[k].valid) begin
+          prev_last <= ctx_op[k].last;
+          if (ctx_op[k].first) begin
+            desc_pending <= 1'b0;
+            pass_open <= 1'b1;
+            pass_barrier <= barrier_of(batch[k], last_desc);
+            steps_done <= ctx_op[k].last ? STEP_W'(1) : '0;
+            step_len <= ctx_op[k].last ? '0 : LEN_W'(1);
+            first_step_len <= ctx_op[k].last ? LEN_W'(1) : '0;
+          end else if (ctx_op[k].last) begin
+            steps_done <= steps_done + STEP_W'(1);
+            step_len   <= '0;
+            if (steps_done == '0) begin
+              first_step_len <= step_len + LEN_W'(1);
+            end
+          end else begin
+            step_len <= step_len + LEN_W'(1);
+          end
+        end
+        if (pass_open && steps_done == pass_barrier) begin
+          pass_open <= ctx_op[k].valid && ctx_op[k].first;
+        end
+      end
+    end
+
+    // Launch and completion
+    assert property (launch && launch_ctx == CTX_W'(k) |-> !ctx_busy[k])
+    else $error("launch on busy context %0d", k);
+
+    for (genvar j = 0; j < NUM_CONTEXTS; j++) begin : g_other
+      if (j != k) begin : g_check
+        assert property (launch && launch_ctx == CTX_W'(k) && ctx_busy[j]
+                         |-> (launch_collars & batch[j]) == '0)
+        else $error("launch on context %0d takes a collar of running context %0d", k, j);
+      end
+    end
+
+    assert property (launch && launch_ctx == CTX_W'(k) |=> ctx_busy[k])
+    else $error("context %0d not busy after launch", k);
+
+    assert property (ctx_done[k] |-> !ctx_busy[k] && $past(ctx_busy[k]))
+    else $error("context %0d done without a busy period", k);
+
+    assert property ($fell(ctx_busy[k]) |-> ctx_done[k])
+    else $error("context %0d left busy without done", k);
+
+    assert property (ctx_done[k] |-> !pass_open || abort_seen)
+    else $error("context %0d done inside a pass", k);
+
+    assert property (!ctx_busy[k] |-> !ctx_op[k].valid && !ctx_desc_valid[k])
+    else $error("context %0d drives an op or descriptor while idle", k);
+
+    // Descriptor after the previous pass's first op and two cycles before its own
+    assert property (ctx_desc_valid[k] |-> !desc_pending)
+    else $error("context %0d sent a descriptor before the previous pass started", k);
+
+    assert property (ctx_op[k].valid && ctx_op[k].first |-> desc_pending && desc_age >= 2'd1)
+    else $error("context %0d first op without a descriptor two cycles ahead", k);
+
+    // First and last marks and the pass length
+    assert property (ctx_op[k].valid && ctx_op[k].first
+                     |-> prev_last && (!pass_open || steps_done == pass_barrier))
+    else $error("context %0d first op inside a step or pass", k);
+
+    assert property (ctx_op[k].valid && !ctx_op[k].first |-> pass_open && steps_done < pass_barrier)
+    else $error("context %0d op outside a pass", k);
+
+    assert property (ctx_op[k].valid && ctx_op[k].first |-> barrier_of(batch[k], last_desc) != '0)
+    else $error("context %0d runs a pass that no collar takes part in", k);
+
+    assert property (ctx_op[k].valid && ctx_op[k].last && !ctx_op[k].first && steps_done != '0
+                     |-> step_len + LEN_W'(1) == first_step_len)
+    else $error("context %0d step length differs from the first step", k);
+
+    // One op per cycle inside a pass unless held or aborted
+    assert property (pass_open && steps_done < pass_barrier && !abort_seen && !hold_history[1]
+                     |-> ctx_op[k].valid)
+    else $error("context %0d left a bubble inside a pass", k);
+
+    // No op while held
+    assert property (hold_history[1] |-> !ctx_op[k].valid)
+    else $error("context %0d issued an op two cycles after hold", k);
+
+    assert property (held |-> !ctx_op[k].valid)
+    else $error("context %0d issued an op while held", k);
+  end
+
+endmodule
+
+bind cmb_group_seq cmb_group_checker #(
+    .GROUP(GROUP)
+) u_group_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .launch        (launch),
+    .launch_ctx    (launch_ctx),
+    .launch_collars(launch_collars),
+    .hold          (hold),
+    .abort         (abort_req),
+    .collar_busy   (collar_busy_q),
+    .prog_req      (prog.req),
+    .prog_index    (prog.index),
+    .prog_tag      (prog.tag),
+    .prog_gnt      (prog.gnt),
+    .ctx_op        (ctx_op),
+    .ctx_desc_valid(ctx_desc_valid),
+    .ctx_desc      (ctx_desc),
+    .ctx_busy      (ctx_busy),
+    .ctx_done      (ctx_done),
+    .held          (held)
+);

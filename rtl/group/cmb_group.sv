@@ -1,0 +1,203 @@
+// One group: the sequencer with its four contexts and the collars of the group. Each collar
+// follows the context selected at its launch and takes that context's op word and descriptors
+// through a 4:1 mux; the collar registers them on its side. Results are read back one collar at
+// a time through a two-stage registered mux.
+module cmb_group
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+#(
+    parameter int unsigned GROUP = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    cmb_launch_if.group launch,
+    cmb_prog_if.requester prog,
+    cmb_rb_if.group readback,
+
+    input  logic [NUM_COLLARS-1:0]                                func_rd_en,
+    input  logic [NUM_COLLARS-1:0][        ADDR_W-1:0]            func_rd_addr,
+    input  logic [NUM_COLLARS-1:0]                                func_wr_en,
+    input  logic [NUM_COLLARS-1:0][        ADDR_W-1:0]            func_wr_addr,
+    input  logic [NUM_COLLARS-1:0][        DATA_W-1:0]            func_wr_data,
+    input  logic [NUM_COLLARS-1:0][        MASK_W-1:0]            func_wr_mask,
+    output logic [NUM_COLLARS-1:0][        DATA_W-1:0]            func_rd_data,
+    output logic [NUM_COLLARS-1:0]                                mem_test,
+    output logic [NUM_COLLARS-1:0]                                mem_rd_en,
+    output logic [NUM_COLLARS-1:0][        ADDR_W-1:0]            mem_rd_addr,
+    output logic [NUM_COLLARS-1:0]                                mem_wr_en,
+    output logic [NUM_COLLARS-1:0][        ADDR_W-1:0]            mem_wr_addr,
+    output logic [NUM_COLLARS-1:0][        DATA_W-1:0]            mem_wr_data,
+    output logic [NUM_COLLARS-1:0][        MASK_W-1:0]            mem_wr_mask,
+    input  logic [NUM_COLLARS-1:0][        DATA_W-1:0]            mem_rd_data,
+    output logic [NUM_COLLARS-1:0][MAX_SPARE_ROWS-1:0]            mem_rep_row_en,
+    output logic [NUM_COLLARS-1:0][MAX_SPARE_ROWS-1:0][ROW_W-1:0] mem_rep_row,
+    output logic [NUM_COLLARS-1:0][MAX_SPARE_COLS-1:0]            mem_rep_col_en,
+    output logic [NUM_COLLARS-1:0][MAX_SPARE_COLS-1:0][ IO_W-1:0] mem_rep_col_io
+);
+
+  localparam int unsigned NC = NUM_COLLARS;
+
+  cmb_op_if op_bus[NC] ();
+  cmb_mem_if func_bus[NC] ();
+  cmb_mem_if mem_bus[NC] ();
+
+  op_word_t [NUM_CONTEXTS-1:0] ctx_op;
+  logic [NUM_CONTEXTS-1:0] ctx_desc_valid;
+  desc_t [NUM_CONTEXTS-1:0] ctx_desc;
+  logic [NUM_CONTEXTS-1:0] ctx_test;
+  logic [NUM_CONTEXTS-1:0] ctx_done;
+  logic [NUM_CONTEXTS-1:0] ctx_hold;
+
+  logic [NC-1:0] member;
+  logic [NC-1:0][CTX_W-1:0] select;
+  logic [NC-1:0][SESSION_W-1:0] session;
+  logic [NC-1:0] test_en;
+  logic clear;
+
+  logic [NC-1:0] collar_busy;
+  logic [NC-1:0] collar_fail;
+  result_t [NC-1:0] collar_result;
+  logic any_fail;
+
+  logic rb_req;
+  logic [COLLAR_W-1:0] rb_collar;
+  logic rb_rsp_valid;
+  result_t rb_rsp;
+
+  // Hold sources; the log pause and the fail-FIFO threshold join this OR when they land
+  assign ctx_hold = {NUM_CONTEXTS{launch.hold}};
+
+  cmb_group_seq #(
+      .GROUP(GROUP)
+  ) u_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .launch        (launch.launch),
+      .launch_ctx    (launch.launch_ctx),
+      .launch_collars(launch.launch_collars),
+      .hold          (ctx_hold),
+      .abort_req     (launch.abort),
+      .collar_busy   (collar_busy),
+      .collar_test   (mem_test),
+      .prog          (prog),
+      .ctx_op        (ctx_op),
+      .ctx_desc_valid(ctx_desc_valid),
+      .ctx_desc      (ctx_desc),
+      .ctx_test      (ctx_test),
+      .ctx_busy      (launch.ctx_busy),
+      .ctx_done      (ctx_done),
+      .held          (launch.held)
+  );
+
+  assign launch.ctx_done = ctx_done;
+
+  // Batch membership, set at launch and kept until the batch's context is done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      member  <= '0;
+      select  <= '0;
+      session <= '0;
+      test_en <= '0;
+      clear   <= 1'b0;
+    end else begin
+      clear <= launch.test_start;
+      for (int unsigned c = 0; c < NC; c++) begin
+        test_en[c] <= member[c] && ctx_test[select[c]];
+        if (member[c] && ctx_done[select[c]]) begin
+          member[c] <= 1'b0;
+        end
+        if (launch.launch && launch.launch_collars[c]) begin
+          member[c]  <= 1'b1;
+          select[c]  <= launch.launch_ctx;
+          session[c] <= launch.launch_session;
+        end
+      end
+    end
+  end
+
+  // Collars
+  for (genvar c = 0; c < NC; c++) begin : g_collar
+    assign op_bus[c].op = member[c] ? ctx_op[select[c]] : '0;
+    assign op_bus[c].desc_valid = member[c] && ctx_desc_valid[select[c]];
+    assign op_bus[c].desc = ctx_desc[select[c]];
+    assign op_bus[c].test_en = test_en[c];
+    assign op_bus[c].session = session[c];
+    assign op_bus[c].clear = clear;
+
+    assign collar_busy[c] = op_bus[c].busy;
+    assign collar_fail[c] = op_bus[c].fail;
+    assign collar_result[c] = op_bus[c].result;
+
+    // Functional side
+    assign func_bus[c].rd_en = func_rd_en[c];
+    assign func_bus[c].rd_addr = func_rd_addr[c];
+    assign func_bus[c].wr_en = func_wr_en[c];
+    assign func_bus[c].wr_addr = func_wr_addr[c];
+    assign func_bus[c].wr_data = func_wr_data[c];
+    assign func_bus[c].wr_mask = func_wr_mask[c];
+    assign func_bus[c].rep_row_en = '0;
+    assign func_bus[c].rep_row = '0;
+    assign func_bus[c].rep_col_en = '0;
+    assign func_bus[c].rep_col_io = '0;
+    assign func_rd_data[c] = func_bus[c].rd_data;
+
+    // Macro side
+    assign mem_rd_en[c] = mem_bus[c].rd_en;
+    assign mem_rd_addr[c] = mem_bus[c].rd_addr;
+    assign mem_wr_en[c] = mem_bus[c].wr_en;
+    assign mem_wr_addr[c] = mem_bus[c].wr_addr;
+    assign mem_wr_data[c] = mem_bus[c].wr_data;
+    assign mem_wr_mask[c] = mem_bus[c].wr_mask;
+    assign mem_bus[c].rd_data = mem_rd_data[c];
+    assign mem_rep_row_en[c] = mem_bus[c].rep_row_en;
+    assign mem_rep_row[c] = mem_bus[c].rep_row;
+    assign mem_rep_col_en[c] = mem_bus[c].rep_col_en;
+    assign mem_rep_col_io[c] = mem_bus[c].rep_col_io;
+
+    cmb_collar #(
+        .TYPE(cmb_cfg_pkg::mem_type(GROUP, c))
+    ) u_collar (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .op       (op_bus[c].collar),
+        .func     (func_bus[c].slave),
+        .mem      (mem_bus[c].master),
+        .test_mode(mem_test[c])
+    );
+  end
+
+  // Group fail flag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_fail <= 1'b0;
+    end else begin
+      any_fail <= |collar_fail;
+    end
+  end
+
+  assign launch.any_fail = any_fail;
+
+  // Readback: request register, then the collar mux register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rb_req <= 1'b0;
+      rb_collar <= '0;
+      rb_rsp_valid <= 1'b0;
+      rb_rsp <= '0;
+    end else begin
+      rb_req <= readback.req;
+      if (readback.req) begin
+        rb_collar <= readback.collar;
+      end
+      rb_rsp_valid <= rb_req;
+      if (rb_req) begin
+        rb_rsp <= (32'(rb_collar) < NC) ? collar_result[rb_collar] : '0;
+      end
+    end
+  end
+
+  assign readback.rsp_valid = rb_rsp_valid;
+  assign readback.rsp = rb_rsp;
+
+endmodule
