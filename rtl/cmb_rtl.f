@@ -11,9 +11,13 @@ lib/cmb_reset_sync.sv
 access/cmb_tap.sv
 access/cmb_jtag_bridge.sv
 access/cmb_apb_slave.sv
+access/cmb_reg_arbiter.sv
+access/cmb_results_window.sv
 access/cmb_regs.sv
 prog/cmb_prog_rom.sv
 prog/cmb_prog_store.sv
+sched/cmb_sched_plan.sv
+sched/cmb_sched_launch.sv
 sched/cmb_scheduler.sv
 collar/cmb_addr_gen.sv
 collar/cmb_bg_gen.sv
