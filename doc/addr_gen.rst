@@ -1,0 +1,404 @@
+Address and background generators
+==================================
+
+Every collar walks its own memory. The address generator (``cmb_addr_gen``)
+turns the op stream of its context into the physical row, the column select
+and the scrambled logical address of each op, and the background generator
+(``cmb_bg_gen``) turns the row, the column select and the pass's background
+set, index and data source into the data word. The collar holds one address
+generator and two background generators: one makes the write data at issue,
+the other the expected data when the read returns.
+
+Both follow the "Address walk" and "Data backgrounds" sections of the
+specification. This note explains how they are built, so that the RTL reads
+easily.
+
+Address generator
+-----------------
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - parameter
+     - meaning
+   * - ``DEPTH``
+     - words N; any value, odd only with ``MUX`` = 1
+   * - ``MUX``
+     - column mux M, 1, 2, 4 or 8; R = N / M rows
+   * - ``ROW_TWIST``
+     - the type's row twist; needs a multiple of 4 rows
+   * - ``COL_REVERSE``
+     - the type's column reverse
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and synchronous reset
+   * - ``prep``
+     - in
+     - 1
+     - one-cycle pulse: latch the next pass's walk
+   * - ``prep_order``, ``prep_walk``, ``prep_complement``
+     - in
+     - 2, 1, 1
+     - walk of the next pass; only ``ORDER_DOWN`` walks down
+   * - ``op_valid``, ``op_first``, ``op_last``
+     - in
+     - 1
+     - the op at the collar's op register
+   * - ``active``
+     - out
+     - 1
+     - the op falls on one of this memory's addresses
+   * - ``addr``
+     - out
+     - 13
+     - logical address for the macro pins
+   * - ``row``, ``col``
+     - out
+     - 10, 3
+     - physical row and column select
+
+The outputs describe the op of the same cycle and are don't-care while
+``op_valid`` is low. ``prep`` must come at least two cycles before the first
+op of its pass and after the first op of the pass before, which is how the
+context sends descriptors.
+
+Walkers
+~~~~~~~
+
+We never compute a walk index. The generator keeps physical coordinates
+(row, column select) and moves them by one step along the walk order. A step
+up in fast-column order adds one to the column select and carries into the
+row when the select wraps at M-1. Fast-row order does the same with the roles
+swapped, wrapping the row at R-1. A step down borrows the same way. Because R
+is a counter limit and not a power of two, a depth such as 1,536 (384 rows of
+4) needs no divider.
+
+There are two walkers, A and B, and a current coordinate. Without complement
+only A is used. With complement, steps alternate between A and B, so each
+walker moves one way through its half of the walk:
+
+.. list-table:: Start points (walk index k of step 0, of A after step 0, and of B)
+   :header-rows: 1
+
+   * - order
+     - complement
+     - step 0
+     - A after step 0
+     - B
+   * - up
+     - either
+     - 0
+     - 1, moving up
+     - N-1, moving down
+   * - down
+     - off
+     - N-1
+     - N-2, moving down
+     - unused
+   * - down
+     - on, N even
+     - N/2
+     - N/2+1, moving up
+     - N/2-1, moving down
+   * - down
+     - on, N odd
+     - (N-1)/2
+     - (N-3)/2, moving down
+     - (N+1)/2, moving up
+
+A descending complement pass is the ascending one read backwards, so it
+starts in the middle and its walkers move apart. With N = 1,536 it visits
+768, 767, 769, 766 and so on, and ends with 1535, 0. For an odd depth the
+middle address comes first and is visited once.
+
+The table is turned into coordinates at elaboration for all eight cases of
+order, complement and walk. At ``prep`` the generator stores the coordinates of
+the prepared case. The running pass keeps its own copy, so a ``prep`` during a
+pass does not disturb it.
+
+Timing
+~~~~~~
+
+The outputs come from registers through one 2:1 mux (``op_first`` selects the
+prepared step 0, otherwise the current coordinate) and the scramble. After an
+op with ``op_last``, the walker whose turn it is goes into the current
+coordinate and moves on by one, so the adder and the wrap compare sit between
+registers. ``op_last`` may come every cycle. A down counter of the steps left
+clears ``active`` after the N-th step, and ``active`` stays low until the next
+``op_first``. A shallow collar in a batch therefore idles while the context
+finishes the deepest walk.
+
+Scramble
+~~~~~~~~
+
+The logical address is the row above the column select
+(``a = row * M + select``). With row twist, bit 0 of the row is inverted when
+bit 1 is set, so rows 2 and 3 swap, 6 and 7 swap, and so on. With column
+reverse, the column select bits are reversed over log2 M bits. Both maps are
+their own inverse, so the same logic takes a physical coordinate to the
+logical address.
+
+Example
+~~~~~~~
+
+A memory of N = 6 words with M = 2 has R = 3 rows. Each step is shown as
+row.select, and the logical address is the same as k in fast-column order
+because this example has no scramble.
+
+.. list-table:: N = 6, M = 2
+   :header-rows: 1
+
+   * - walk
+     - complement
+     - order
+     - k by step
+     - row.select by step
+   * - fast column
+     - off
+     - up
+     - 0 1 2 3 4 5
+     - 0.0 0.1 1.0 1.1 2.0 2.1
+   * - fast column
+     - off
+     - down
+     - 5 4 3 2 1 0
+     - 2.1 2.0 1.1 1.0 0.1 0.0
+   * - fast column
+     - on
+     - up
+     - 0 5 1 4 2 3
+     - 0.0 2.1 0.1 2.0 1.0 1.1
+   * - fast column
+     - on
+     - down
+     - 3 2 4 1 5 0
+     - 1.1 1.0 2.0 0.1 2.1 0.0
+   * - fast row
+     - off
+     - up
+     - 0 1 2 3 4 5
+     - 0.0 1.0 2.0 0.1 1.1 2.1
+   * - fast row
+     - off
+     - down
+     - 5 4 3 2 1 0
+     - 2.1 1.1 0.1 2.0 1.0 0.0
+   * - fast row
+     - on
+     - up
+     - 0 5 1 4 2 3
+     - 0.0 2.1 1.0 1.1 2.0 0.1
+   * - fast row
+     - on
+     - down
+     - 3 2 4 1 5 0
+     - 0.1 2.0 1.1 1.0 2.1 0.0
+
+Take the fast-row complement pass going down. Step 0 is k = 3, which is row 0
+of select 1. Walker A starts at k = 4 (row 1, select 1) and moves up, and
+walker B starts at k = 2 (row 2, select 0) and moves down. The next steps
+take B, A, B, A and B in turn, which gives k = 2, 4, 1, 5 and 0.
+
+Background generator
+--------------------
+
+.. list-table:: Parameters and ports
+   :header-rows: 1
+
+   * - name
+     - kind
+     - description
+   * - ``WIDTH``, ``MUX``, ``ODD_MIRROR``
+     - parameters
+     - data bits B, column mux M, and the type's odd mirror
+   * - ``set``, ``index``
+     - in
+     - background set and the pass's index j
+   * - ``src``
+     - in
+     - D, not D, P (pattern j-1, or pattern 0 for j = 0), not P
+   * - ``row``, ``col``
+     - in
+     - physical row and column select from the address generator
+   * - ``data``
+     - out
+     - the B-bit word, combinational
+
+The generator is a small AND-OR per data bit. The index is decoded once into
+a one-hot vector over 1 to B+1. A P source uses the same vector shifted down
+by one, because pattern j-1 is selected exactly when the index is one more,
+and for j = 0 nothing is left, which gives the all-zero pattern 0. Every bit
+then knows at elaboration which decoded lines set it:
+
+.. list-table:: Bit i of each set
+   :header-rows: 1
+
+   * - set
+     - bit i
+   * - solid
+     - 0
+   * - checkerboard
+     - row bit 0 XOR column parity
+   * - row stripe
+     - row bit 0
+   * - column stripe
+     - column parity
+   * - uCFst
+     - OR of the lines j = 1 to ceil(log2 B) for which bit j-1 of i is set
+   * - rCFst
+     - line 1, for odd i
+   * - crCFst
+     - lines 2 and 3 for i mod 3 = 0, none for 1, lines 1 and 3 for 2
+   * - cCFst
+     - line i+1
+   * - uCFdst, crCFdst
+     - 0 (reserved in this release)
+
+A decoded line beyond a set's range is never used by that set, so an index
+out of range gives the all-zero word. The set is also decoded one-hot and
+selects one of ten per-bit values, and the inverting sources flip the result.
+Sets above 9 give 0. The word-oriented sequences will go into the two
+reserved entries of the per-bit vector.
+
+The column parity of bit i is fixed per bit. Bit i sits in physical column
+``i*M + c``, or ``i*M + M-1-c`` for odd i with odd mirror. For M = 1 that is
+i itself, so the parity is i mod 2. For even M it is bit 0 of the column
+select, inverted for the mirrored bits. For example, with B = 4, M = 2 and odd
+mirror, select 0 holds physical columns 0, 3, 4 and 7, so the checkerboard on
+row 0 is 1010 (bit 3 first), and select 1 holds 1, 2, 5 and 6, giving 0101.
+
+Verification
+------------
+
+The checker ``cmb_addr_gen_checker`` is bound to every address generator of a
+build that compiles it. It keeps its own reference walk
+from the specification's formulas and asserts, for each op, that ``active``
+is high for exactly N steps of a pass, that the row, select and address match
+the reference, that no address is visited twice, that all N are visited when
+``active`` falls, and that the steps-left counter stays below N. It also
+asserts the caller's side, that ``prep`` comes at least two cycles before the
+first op.
+
+The unit testbench ``tb_addr_gen`` runs several geometries side by side
+against a reference walk written from the specification: 1,536 x 4 with row
+twist and column reverse, 8,192 x 8, 4,096 x 4, 2,048 x 4, 256 x 1, the test
+types, 16 x 2 with and without scramble, 6 x 2, and odd depths 5, 7 and 9
+with M = 1, and a depth of 1. Each run takes every order, walk and complement
+case in random order, with random gaps, 1 to 4 ops per address, passes that
+run past the depth as in a mixed batch, ``prep`` at a random point of the
+previous pass (down to the two-cycle minimum), and one reset in mid-pass
+followed by ops in the first cycles after it. The background testbench
+``tb_bg_gen`` checks widths 4, 8, 12, 16, 72, 144 and 256 with M = 1, 2, 4
+and 8 and odd mirror on and off against the specification's table, over
+every index up to 260 for every set and source, and random words besides.
+The tests are listed in ``dv/unit/addr_gen/tests.list``.
+
+Proofs
+~~~~~~
+
+The proof harness ``dv/formal/addr_gen/cmb_addr_gen_formal.sv`` drives three
+generators with free inputs under the ``prep`` timing rule, with free resets.
+The first takes free orders. For it the harness proves the checker's walk
+properties again: ``active`` for exactly N steps, the reference row, select
+and address at every step, no second visit and a full visit map at the end.
+The other two run the same passes, one always up and one always down, and
+the harness proves that the address sequence of the down pass is the up
+sequence reversed, which states the property directly, without the
+reference formulas. The proofs are complete (``abc pdr``), not bounded. A cover
+run shows that whole complement passes in both orders are reachable under the
+assumptions.
+
+.. list-table:: Proof results (``dv/formal/addr_gen/run.sh``)
+   :header-rows: 1
+
+   * - task
+     - N
+     - M
+     - scramble
+     - engine
+     - result
+     - time
+   * - ``d4_m1``
+     - 4
+     - 1
+     - none
+     - abc pdr
+     - proved
+     - 5 s
+   * - ``d4_m2``
+     - 4
+     - 2
+     - none
+     - abc pdr
+     - proved
+     - 4 s
+   * - ``d5_m1``
+     - 5
+     - 1
+     - none
+     - abc pdr
+     - proved
+     - 4 s
+   * - ``d6_m2``
+     - 6
+     - 2
+     - none
+     - abc pdr
+     - proved
+     - 9 s
+   * - ``d7_m1``
+     - 7
+     - 1
+     - none
+     - abc pdr
+     - proved
+     - 14 s
+   * - ``d8_m2_twist``
+     - 8
+     - 2
+     - row twist
+     - abc pdr
+     - proved
+     - 44 s
+   * - ``d8_m4_reverse``
+     - 8
+     - 4
+     - column reverse
+     - abc pdr
+     - proved
+     - 31 s
+   * - ``d9_m1``
+     - 9
+     - 1
+     - none
+     - abc pdr
+     - proved
+     - 24 s
+   * - ``d16_m4_scrambled``
+     - 16
+     - 4
+     - row twist, column reverse
+     - abc pdr
+     - proved
+     - 205 s
+   * - ``cover_d6_m2``
+     - 6
+     - 2
+     - none
+     - smtbmc, cover, 24 steps
+     - both covers reached in 9 steps
+     - 2 s
+
+``dv/formal/addr_gen/run.sh`` runs every task of ``addr_gen.sby``, writes
+its work to ``build/addr_gen/formal`` and exits non-zero unless every task
+passes. An undecided or failed task counts as a failure. The times above are
+from one run of the script, which took 5 minutes 41 seconds in all.
