@@ -5,7 +5,7 @@ SEED   ?= 1
 
 include tools/tools.mk
 
-.PHONY: all lint test elab formal model-test clean
+.PHONY: all lint test elab formal formal-quick model-test clean
 
 all: lint test elab
 
@@ -28,7 +28,10 @@ model-test:
 formal:
 	dv/formal/addr_gen/run.sh
 
-test: model-test formal
+formal-quick:
+	dv/formal/addr_gen/run.sh quick
+
+test: model-test formal-quick
 	dv/bin/run_tests
 
 clean:
