@@ -1,0 +1,272 @@
+Register block and program store
+================================
+
+The register block sits between the two bus masters (the APB slave and the
+system side of the JTAG bridge) and the rest of the design. It takes one
+access at a time, decodes it, applies the refusal rules of the specification
+and answers on the master's ``cmb_reg_if``. Commands leave as one-cycle pulses
+on ``cmb_ctrl_if``, and the configuration registers drive that interface as
+held values. The program store next to it holds the program RAM and the
+built-in ROM, and serves elements to the scheduler and to every group. The
+register map itself is in the interface specification (doc/interface.rst) and
+is not repeated here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``cmb_regs``
+     - decode, refusal rules, registers, command pulses, error and interrupt
+       status, and the access sequence
+   * - ``cmb_reg_arbiter``
+     - the choice between APB and JTAG, and the latched access fields
+   * - ``cmb_results_window``
+     - the memory-to-group table, the readback request and the stored result
+   * - ``cmb_prog_store``
+     - program RAM, read-port arbiter and element read pipeline
+   * - ``cmb_prog_rom``
+     - the constant table of built-in programs
+
+Register accesses
+-----------------
+
+A master raises ``req`` with its fields and holds them until ``ack``, which is
+a one-cycle pulse with ``rdata`` and ``err`` valid in the same cycle. The
+master drops ``req`` in the cycle after ``ack``. Both masters share one
+``rdata`` and ``err``, which are only meaningful in the cycle of their own
+``ack``.
+
+We count cycles from the cycle in which the arbiter sees the request and
+grants it (cycle 0). The fields are latched at the end of that cycle, decoded
+and checked in cycle 1, and every effect of the access (a register write, a
+command pulse, an ERROR bit) is registered at the end of cycle 1. So when the
+master sees ``ack``, the write has already happened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - ``ack`` in cycle
+   * - register read or write, refused access
+     - 2
+   * - program RAM read
+     - 4
+   * - accepted RESULT_SEL write
+     - L + 4, where L is the group's readback latency
+   * - START, BURN and the other commands
+     - 2, with the command pulse on ``ctrl`` in the same cycle
+
+The arbiter grants APB when both masters request in the same cycle. A master
+holds its request low for the cycle after its ack, and the arbiter is free
+again in that very cycle. So a JTAG request that waited behind an APB access
+always wins the next grant, and JTAG never waits for more than one APB access.
+We need no turn state for this, but the rule relies on the masters keeping the
+protocol, which the checker asserts. ``ack`` is also gated by ``rst_n``, so no
+access completes in the first cycle of a system reset.
+
+Refusal rules
+-------------
+
+The checks run in this order, and the first that matches decides. A refused
+access answers ``err`` with ``rdata`` 0 and changes nothing except the ERROR
+bit named in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - address not in the map (reads and writes)
+     - refused
+   * - write to a read-only register
+     - refused
+   * - write with any ``strb`` bit low
+     - refused
+   * - write to MODE, BUDGET, PROG_SEL, MEM_EN or PROG_RAM while busy
+     - refused
+   * - RESULT_SEL write with bits 7:0 not below the number of memories
+     - refused
+   * - CTRL write that is not exactly one of bits 5:0, with bits 31:6 zero
+     - refused, ERROR.CMD_ERR
+   * - START or BURN before ``repair_ready``
+     - refused, ERROR.NOT_READY
+   * - START while busy, or BURN after ``repair_ready``
+     - refused
+   * - anything else
+     - accepted
+
+Note that a CTRL write of bit 7 alone counts as a bad command (CMD_ERR),
+because it does not name one of the six commands. Bits of a writable register
+that the map does not define are dropped, and bits 1:0 of the address are
+ignored. Reads of CTRL return 0 without an error.
+
+BUSY after START
+~~~~~~~~~~~~~~~~
+
+The scheduler raises ``ctrl.busy`` a cycle or more after the start pulse. To
+avoid a window in which a second START or a configuration write could slip
+in, the block keeps its own pending flag from the accepted START until it sees
+``ctrl.busy`` high, or a ``prog_err``, ``budget_err`` or ``done_pulse`` from
+the scheduler. STATUS.BUSY and every busy check use the OR of the two. A
+scheduler that answers START with none of these signals would leave BUSY set,
+so it must give one of them for every start pulse.
+
+Errors and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+ERROR.PROG_ERR and ERROR.BUDGET_ERR set on the scheduler's pulses, NOT_READY
+and CMD_ERR on refused commands. IRQ_STATUS.ERROR sets on every such event,
+even when the ERROR bit was already set, so a new error after the host cleared
+only IRQ_STATUS still raises the interrupt. IRQ_STATUS.DONE sets on
+``ctrl.done_pulse``, and IRQ_STATUS.LOG_FULL never sets in this release.
+
+Both registers are write-one-to-clear. When an event and a clear of the same
+bit fall in the same cycle, the event wins, so no event is lost. ``irq`` is a
+register of ``|(IRQ_STATUS & IRQ_EN)`` and follows IRQ_STATUS by one cycle.
+
+Results window
+--------------
+
+A RESULT_SEL write of memory m looks up m's group and collar in a constant
+table built at elaboration (m = g x NUM_COLLARS + c), so there is no divider.
+The window then sends a one-cycle ``req`` on that group's ``cmb_rb_if`` with
+``collar``, which stays valid until the answer. The group may answer after any
+number of cycles with ``rsp_valid`` and ``rsp``. Only the target group's answer
+is taken, and the write is acknowledged two cycles later. The window has no
+time-out, so a group that never answers stalls the register block.
+
+The window keeps the fetched result until the next fetch. It clears to 0 when
+START is accepted, because START clears every memory's results. A RESULT_SEL
+write while busy is served normally and returns the result as it stood when
+the group answered.
+
+For example, on the chip table a write of 100 to RESULT_SEL fetches group 4,
+collar 4. RESULT_STATUS then reads TESTED in bit 0, FAIL in bit 1 and the
+session in bits 25:16, and RESULT_COLFAIL[0] to [7] read the 256-bit
+column-fail vector, of which a memory uses its own width.
+
+Program store
+-------------
+
+The program RAM is 32 elements of 128 bits held in flops (4,096 bits), reset to
+0. Only the host writes it, one 32-bit word at a time. The host port takes
+``wr`` or ``rd`` with a word address (element e, word w is address 4e + w).
+Read data is registered and valid in the cycle after ``rd``, and it holds until
+the next read. A write is seen by any read from the next cycle on. The register
+block refuses RAM writes while busy, so a running program never changes under
+the groups.
+
+Read ports
+~~~~~~~~~~
+
+There is one read port for the scheduler and one per group. A requester raises
+``req`` with ``index`` and a 2-bit ``tag`` and holds them until ``gnt``. The
+store grants at most one port per cycle. ``gnt`` is registered, so it comes at
+the earliest in the cycle after the request is first seen, and the element
+follows in the cycle after ``gnt``, with ``rsp_valid`` on that port and the
+echoed ``rsp_tag``. The latency from ``gnt`` to ``rsp_valid`` is always one
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - requester
+     - store
+   * - 0
+     - ``req``, ``index``, ``tag``
+     - arbitrates, latches index and tag
+   * - 1
+     - sees ``gnt``, may present its next request from cycle 2
+     - reads the RAM or ROM, ``gnt`` high
+   * - 2
+     - takes the element by its tag
+     - ``rsp_valid``, ``rsp_tag``, ``rsp_elem``
+
+The scheduler port wins over every group. It only reads at START, while no
+group runs. The groups share the rest in round-robin order, starting after the
+last group granted, so a requesting group is granted within NUM_GROUPS group
+grants. A port is left out of the arbitration in its own ``gnt`` cycle, since
+its request is still high then. That means one port gets at most one grant
+every two cycles, while the store as a whole can grant every cycle.
+``rsp_elem`` and ``rsp_tag`` are one set of registers shared by every port,
+and only ``rsp_valid`` is per port.
+
+Program select
+~~~~~~~~~~~~~~
+
+PROG_SEL picks the program that every port reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PROG_SEL
+     - index below the length
+     - index at or past the length
+   * - 0, program RAM (length 32)
+     - RAM element
+     - END
+   * - 1, MATS+ (length 4)
+     - ROM element
+     - END
+   * - 2, March C- (length 7)
+     - ROM element
+     - END
+   * - 3 to 15
+     - reserved kind (3), all other fields 0
+     - reserved kind (3)
+
+An unknown select reads as a program whose every element has the reserved
+kind, so the program check at START refuses it with PROG_ERR. The END answered
+past the RAM is only a guard. A RAM program with no END in its 32 elements
+must still be refused, and the check has to count that limit itself rather
+than stop at the first END it reads.
+
+Built-in programs
+~~~~~~~~~~~~~~~~~
+
+Every ROM element uses the solid set at index 0 (fixed mode), fast-column
+walking, no complement, intra-word class 0, no loop, hammer and delay fields 0.
+Each program ends with an END element. The ops are shown as the march
+notation, with D the background.
+
+.. list-table::
+   :header-rows: 1
+
+   * - program
+     - element
+     - order
+     - ops
+   * - MATS+
+     - 0 to 2
+     - either, up, down
+     - w D; r D, w not D; r not D, w D
+   * - March C-
+     - 0 to 5
+     - either, up, up, down, down, either
+     - w D; r D, w not D; r not D, w D; r D, w not D; r not D, w D; r D
+
+The table lives in ``cmb_prog_rom`` as a packed constant with room for 16
+elements per program. A new program gets a case in the contents function, a
+length and the next select number.
+
+Assertions
+----------
+
+``cmb_regs_checker`` is bound to ``cmb_regs`` and checks, for both masters,
+that the fields are held until ``ack``, that ``ack`` is a one-cycle pulse
+only while ``req`` is high, that ``req`` drops after ``ack``, and that an error
+answer reads 0. It also checks one answer per grant, no answer in reset, that a
+JTAG request waiting at an APB ack is answered before the next APB ack, that
+command pulses are one-hot and last one cycle, and one readback answer per
+fetch.
+
+``cmb_prog_store_checker`` is bound to ``cmb_prog_store`` and checks, for every
+port, that the request is held until ``gnt``, that ``gnt`` is a one-cycle pulse
+on a held request, that ``rsp_valid`` and the echoed tag follow ``gnt`` after
+exactly one cycle, and the END and reserved-kind answers of the table above. It
+also checks one grant per cycle and the round-robin bound.
+
+These units have no testbench of their own. The top-level tests exercise them
+through APB and JTAG.

@@ -1,0 +1,116 @@
+// Assertions on the register block's master ports, arbitration and commands
+module cmb_regs_checker
+  import cmb_pkg::*;
+#(
+  parameter int unsigned NUM_CMDS = 6
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic [1:0]                 req,
+  input logic [1:0]                 write,
+  input logic [1:0][REG_ADDR_W-1:0] addr,
+  input logic [1:0][REG_DATA_W-1:0] wdata,
+  input logic [1:0][3:0]            strb,
+  input logic [1:0]                 ack,
+  input logic [REG_DATA_W-1:0]      rdata,
+  input logic                       err,
+  input logic                       access_start,
+  input logic [NUM_CMDS-1:0]        command_pulse,
+  input logic                       fetch,
+  input logic                       fetched
+);
+
+  localparam int unsigned PORT_APB = 0;
+  localparam int unsigned PORT_JTAG = 1;
+
+  logic outstanding;
+  logic fetch_open;
+
+  // One answer per grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+      fetch_open <= 1'b0;
+    end else begin
+      if (access_start) begin
+        outstanding <= 1'b1;
+      end else if (ack != '0) begin
+        outstanding <= 1'b0;
+      end
+      if (fetch) begin
+        fetch_open <= 1'b1;
+      end else if (fetched) begin
+        fetch_open <= 1'b0;
+      end
+    end
+  end
+
+  grant_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) access_start |-> !outstanding);
+
+  ack_without_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ack != '0 |-> outstanding);
+
+  one_ack_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ack[PORT_APB] && ack[PORT_JTAG]));
+
+  no_ack_in_reset :
+  assert property (@(posedge clk) !rst_n |-> ack == '0);
+
+  error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) (ack != '0) && err |-> rdata == '0);
+
+  // Handshake on each master port
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req[p] && !ack[p] |=> req[p] && $stable(write[p]) && $stable(addr[p]) &&
+                            $stable(wdata[p]) && $stable(strb[p]));
+
+    ack_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n) ack[p] |-> req[p]);
+
+    ack_is_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) ack[p] |=> !ack[p]);
+
+    request_drops :
+    assert property (@(posedge clk) disable iff (!rst_n) ack[p] |=> !req[p]);
+  end
+
+  // A JTAG request that waited through an APB access goes next
+  jtag_not_starved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ack[PORT_APB] && req[PORT_JTAG] |=> !ack[PORT_APB] until ack[PORT_JTAG]);
+
+  // Commands
+  command_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(command_pulse));
+
+  command_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) command_pulse != '0 |=> command_pulse == '0);
+
+  // Results fetch
+  fetch_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> !fetch_open);
+
+  fetched_without_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) fetched |-> fetch_open);
+
+endmodule
+
+bind cmb_regs cmb_regs_checker u_checker (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .req          (req),
+  .write        (write),
+  .addr         (addr),
+  .wdata        (wdata),
+  .strb         (strb),
+  .ack          (ack),
+  .rdata        (access_rdata),
+  .err          (access_err),
+  .access_start (access_start),
+  .command_pulse(command_pulse),
+  .fetch        (fetch),
+  .fetched      (fetched)
+);

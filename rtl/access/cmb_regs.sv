@@ -1,0 +1,519 @@
+// Register block. An access from APB or JTAG is granted by the arbiter, decoded
+// and checked against the refusal rules in the following cycle, and answered one
+// cycle after that. Program RAM reads wait for the store and RESULT_SEL writes
+// wait for the group's readback answer before they are acknowledged. Commands
+// go out to the scheduler as one-cycle pulses, configuration as held values.
+module cmb_regs
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+(
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 repair_ready,
+  output logic                 irq,
+         cmb_reg_if.slave      apb,
+         cmb_reg_if.slave      jtag,
+         cmb_ctrl_if.regs      ctrl,
+         cmb_prog_host_if.regs prog,
+         cmb_rb_if.regs        readback    [NUM_GROUPS]
+);
+
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_0100;
+  localparam int unsigned PORT_APB = 0;
+  localparam int unsigned PORT_JTAG = 1;
+  localparam int unsigned WORD_W = REG_ADDR_W - 2;
+  localparam int unsigned BANK_WORDS = 8;
+  localparam int unsigned BANK_W = $clog2(BANK_WORDS);
+  localparam int unsigned RESULT_SEL_W = 8;
+  localparam int unsigned HOST_WORD_W = $clog2(PROG_RAM_ELEMS * ELEM_WORDS);
+
+  // Word offsets of single registers
+  localparam logic [WORD_W-1:0] OFFSET_ID = WORD_W'('h000 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_CTRL = WORD_W'('h004 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_STATUS = WORD_W'('h008 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_ERROR = WORD_W'('h00C >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_MODE = WORD_W'('h010 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_BUDGET = WORD_W'('h014 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_PROG_SEL = WORD_W'('h018 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_IRQ_EN = WORD_W'('h01C >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_IRQ_STATUS = WORD_W'('h020 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_CYCLES_LO = WORD_W'('h024 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_CYCLES_HI = WORD_W'('h028 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_SESSIONS = WORD_W'('h02C >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_GROUP_FAIL = WORD_W'('h030 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_RESULT_SEL = WORD_W'('h080 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_RESULT_STATUS = WORD_W'('h084 >> 2);
+
+  // Banks of eight words and the program RAM window, by their upper address bits
+  localparam int unsigned BANK_TAG_W = REG_ADDR_W - BANK_W - 2;
+  localparam logic [BANK_TAG_W-1:0] BANK_MEM_EN = BANK_TAG_W'('h040 >> 5);
+  localparam logic [BANK_TAG_W-1:0] BANK_COLFAIL = BANK_TAG_W'('h0A0 >> 5);
+  localparam int unsigned PROG_TAG_W = REG_ADDR_W - HOST_WORD_W - 2;
+  localparam logic [PROG_TAG_W-1:0] PROG_WINDOW = PROG_TAG_W'('h400 >> 9);
+
+  // Field positions
+  localparam int unsigned CMD_START = 0;
+  localparam int unsigned CMD_ABORT = 1;
+  localparam int unsigned CMD_PAUSE = 2;
+  localparam int unsigned CMD_RESUME = 3;
+  localparam int unsigned CMD_CONTINUE = 4;
+  localparam int unsigned CMD_BURN = 5;
+  localparam int unsigned NUM_CMDS = 6;
+
+  localparam int unsigned ERR_PROG = 0;
+  localparam int unsigned ERR_BUDGET = 1;
+  localparam int unsigned ERR_NOT_READY = 2;
+  localparam int unsigned ERR_CMD = 3;
+  localparam int unsigned NUM_ERRS = 4;
+
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_LOG_FULL = 1;
+  localparam int unsigned IRQ_ERROR = 2;
+  localparam int unsigned NUM_IRQS = 3;
+
+  localparam logic [REG_DATA_W-1:0] MODE_RESET = 32'h0000_0300;
+  localparam logic [BUDGET_W-1:0] BUDGET_RESET = '1;
+
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CTRL,
+    REG_STATUS,
+    REG_ERROR,
+    REG_MODE,
+    REG_BUDGET,
+    REG_PROG_SEL,
+    REG_IRQ_EN,
+    REG_IRQ_STATUS,
+    REG_CYCLES_LO,
+    REG_CYCLES_HI,
+    REG_SESSIONS,
+    REG_GROUP_FAIL,
+    REG_MEM_EN,
+    REG_RESULT_SEL,
+    REG_RESULT_STATUS,
+    REG_RESULT_COLFAIL,
+    REG_PROG_RAM
+  } reg_e;
+
+  typedef logic [BANK_WORDS-1:0][REG_DATA_W-1:0] bank_t;
+
+  typedef enum logic [1:0] {
+    STATE_IDLE,
+    STATE_PROG_READ,
+    STATE_PROG_DATA,
+    STATE_FETCH
+  } state_e;
+
+  // Master ports, flattened for the arbiter
+  logic [1:0] req;
+  logic [1:0] write;
+  logic [1:0][REG_ADDR_W-1:0] addr;
+  logic [1:0][REG_DATA_W-1:0] wdata;
+  logic [1:0][3:0] strb;
+  logic [1:0] ack;
+
+  logic access_start;
+  logic access_write;
+  // Bits 1:0 of the byte address are ignored by the register map
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REG_ADDR_W-1:0] access_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [REG_DATA_W-1:0] access_wdata;
+  logic [3:0] access_strb;
+  logic access_done;
+  logic [REG_DATA_W-1:0] access_rdata;
+  logic access_err;
+
+  // Decode and checks
+  reg_e target;
+  logic [BANK_W-1:0] bank_word;
+  logic read_only;
+  logic config_reg;
+  logic refused;
+  logic write_ok;
+  logic [REG_DATA_W-1:0] read_value;
+  logic [NUM_CMDS-1:0] command;
+  logic command_valid;
+  logic busy_view;
+  logic [NUM_ERRS-1:0] error_event;
+  logic [NUM_CMDS-1:0] command_accept;
+  logic [NUM_ERRS-1:0] error_set;
+  logic [NUM_IRQS-1:0] irq_set;
+  logic [NUM_ERRS-1:0] error_view;
+  logic [NUM_IRQS-1:0] irq_view;
+
+  // Registers
+  state_e state;
+  logic [NUM_ERRS-1:0] error_bits;
+  logic [1:0] diag_mode;
+  logic repair_mode;
+  logic [3:0] max_passes;
+  logic [BUDGET_W-1:0] budget;
+  logic [PROG_SEL_W-1:0] prog_sel;
+  logic [NUM_IRQS-1:0] irq_enable;
+  logic [NUM_IRQS-1:0] irq_status;
+  logic [NUM_MEMS-1:0] mem_enable;
+  bank_t mem_enable_padded;
+  logic [RESULT_SEL_W-1:0] result_sel;
+  logic start_pending;
+  logic [NUM_CMDS-1:0] command_pulse;
+  logic prog_wr;
+  logic prog_rd;
+
+  // Results window
+  logic fetch;
+  logic fetched;
+  logic window_clear;
+  result_t result;
+  bank_t col_fail_padded;
+
+  // Arbiter
+  assign req = {jtag.req, apb.req};
+  assign write = {jtag.write, apb.write};
+  assign addr = {jtag.addr, apb.addr};
+  assign wdata = {jtag.wdata, apb.wdata};
+  assign strb = {jtag.strb, apb.strb};
+  assign apb.ack = ack[PORT_APB];
+  assign jtag.ack = ack[PORT_JTAG];
+  assign apb.rdata = access_rdata;
+  assign jtag.rdata = access_rdata;
+  assign apb.err = access_err;
+  assign jtag.err = access_err;
+
+  cmb_reg_arbiter u_arbiter (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req         (req),
+    .write       (write),
+    .addr        (addr),
+    .wdata       (wdata),
+    .strb        (strb),
+    .ack         (ack),
+    .access_start(access_start),
+    .access_write(access_write),
+    .access_addr (access_addr),
+    .access_wdata(access_wdata),
+    .access_strb (access_strb),
+    .access_done (access_done)
+  );
+
+  // Address decode
+  always_comb begin
+    logic [WORD_W-1:0] word;
+    word = access_addr[REG_ADDR_W-1:2];
+    bank_word = word[BANK_W-1:0];
+    target = REG_NONE;
+    if (word[WORD_W-1:HOST_WORD_W] == PROG_WINDOW) begin
+      target = REG_PROG_RAM;
+    end else if (word[WORD_W-1:BANK_W] == BANK_MEM_EN) begin
+      target = REG_MEM_EN;
+    end else if (word[WORD_W-1:BANK_W] == BANK_COLFAIL) begin
+      target = REG_RESULT_COLFAIL;
+    end else begin
+      case (word)
+        OFFSET_ID: target = REG_ID;
+        OFFSET_CTRL: target = REG_CTRL;
+        OFFSET_STATUS: target = REG_STATUS;
+        OFFSET_ERROR: target = REG_ERROR;
+        OFFSET_MODE: target = REG_MODE;
+        OFFSET_BUDGET: target = REG_BUDGET;
+        OFFSET_PROG_SEL: target = REG_PROG_SEL;
+        OFFSET_IRQ_EN: target = REG_IRQ_EN;
+        OFFSET_IRQ_STATUS: target = REG_IRQ_STATUS;
+        OFFSET_CYCLES_LO: target = REG_CYCLES_LO;
+        OFFSET_CYCLES_HI: target = REG_CYCLES_HI;
+        OFFSET_SESSIONS: target = REG_SESSIONS;
+        OFFSET_GROUP_FAIL: target = REG_GROUP_FAIL;
+        OFFSET_RESULT_SEL: target = REG_RESULT_SEL;
+        OFFSET_RESULT_STATUS: target = REG_RESULT_STATUS;
+        default: target = REG_NONE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    case (target)
+      REG_ID, REG_STATUS, REG_CYCLES_LO, REG_CYCLES_HI, REG_SESSIONS, REG_GROUP_FAIL,
+      REG_RESULT_STATUS, REG_RESULT_COLFAIL:
+      read_only = 1'b1;
+      default: read_only = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    case (target)
+      REG_MODE, REG_BUDGET, REG_PROG_SEL, REG_MEM_EN, REG_PROG_RAM: config_reg = 1'b1;
+      default: config_reg = 1'b0;
+    endcase
+  end
+
+  // BUSY covers the gap between an accepted START and the scheduler's own busy
+  assign busy_view = ctrl.busy || start_pending;
+
+  // Command decode
+  assign command = access_wdata[NUM_CMDS-1:0];
+  assign command_valid = $onehot(command) && (access_wdata[REG_DATA_W-1:NUM_CMDS] == '0);
+
+  // Refusal rules
+  always_comb begin
+    refused = 1'b0;
+    error_event = '0;
+    command_accept = '0;
+    if (target == REG_NONE) begin
+      refused = 1'b1;
+    end else if (access_write) begin
+      if (read_only || access_strb != 4'hF) begin
+        refused = 1'b1;
+      end else if (config_reg && busy_view) begin
+        refused = 1'b1;
+      end else if (target == REG_RESULT_SEL &&
+                   access_wdata[RESULT_SEL_W-1:0] >= RESULT_SEL_W'(NUM_MEMS)) begin
+        refused = 1'b1;
+      end else if (target == REG_CTRL) begin
+        if (!command_valid) begin
+          refused = 1'b1;
+          error_event[ERR_CMD] = 1'b1;
+        end else if ((command[CMD_START] || command[CMD_BURN]) && !repair_ready) begin
+          refused = 1'b1;
+          error_event[ERR_NOT_READY] = 1'b1;
+        end else if ((command[CMD_START] && busy_view) || command[CMD_BURN]) begin
+          refused = 1'b1;
+        end else begin
+          command_accept = command;
+        end
+      end
+    end
+  end
+
+  assign write_ok = access_start && access_write && !refused;
+
+  // Read data
+  assign mem_enable_padded = bank_t'(mem_enable);
+  assign col_fail_padded = bank_t'(result.col_fail);
+
+  always_comb begin
+    read_value = '0;
+    case (target)
+      REG_ID: read_value = ID_VALUE;
+      REG_STATUS: begin
+        read_value[0] = busy_view;
+        read_value[1] = ctrl.done;
+        read_value[2] = ctrl.paused;
+        read_value[3] = ctrl.aborted;
+        read_value[4] = ctrl.done && !ctrl.aborted && !ctrl.any_fail;
+        read_value[5] = ctrl.any_fail;
+        read_value[6] = 1'b0;
+        read_value[7] = repair_ready;
+        read_value[8] = 1'b0;
+        read_value[9] = error_view != '0;
+      end
+      REG_ERROR: read_value[NUM_ERRS-1:0] = error_view;
+      REG_MODE: begin
+        read_value[1:0] = diag_mode;
+        read_value[4] = repair_mode;
+        read_value[11:8] = max_passes;
+      end
+      REG_BUDGET: read_value[BUDGET_W-1:0] = budget;
+      REG_PROG_SEL: read_value[PROG_SEL_W-1:0] = prog_sel;
+      REG_IRQ_EN: read_value[NUM_IRQS-1:0] = irq_enable;
+      REG_IRQ_STATUS: read_value[NUM_IRQS-1:0] = irq_view;
+      REG_CYCLES_LO: read_value = ctrl.cycles[REG_DATA_W-1:0];
+      REG_CYCLES_HI: read_value[CYCLE_W-REG_DATA_W-1:0] = ctrl.cycles[CYCLE_W-1:REG_DATA_W];
+      REG_SESSIONS: read_value[SESSION_W-1:0] = ctrl.sessions;
+      REG_GROUP_FAIL: read_value[NUM_GROUPS-1:0] = ctrl.group_fail;
+      REG_MEM_EN: read_value = mem_enable_padded[bank_word];
+      REG_RESULT_SEL: read_value[RESULT_SEL_W-1:0] = result_sel;
+      REG_RESULT_STATUS: begin
+        read_value[0] = result.tested;
+        read_value[1] = result.fail;
+        read_value[16+:SESSION_W] = result.session;
+      end
+      REG_RESULT_COLFAIL: read_value = col_fail_padded[bank_word];
+      default: read_value = '0;
+    endcase
+  end
+
+  // Access sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= STATE_IDLE;
+      access_done <= 1'b0;
+      access_rdata <= '0;
+      access_err <= 1'b0;
+      prog_rd <= 1'b0;
+    end else begin
+      access_done <= 1'b0;
+      prog_rd <= 1'b0;
+      case (state)
+        STATE_IDLE: begin
+          if (access_start) begin
+            if (!refused && !access_write && target == REG_PROG_RAM) begin
+              prog_rd <= 1'b1;
+              state   <= STATE_PROG_READ;
+            end else if (write_ok && target == REG_RESULT_SEL) begin
+              state <= STATE_FETCH;
+            end else begin
+              access_done  <= 1'b1;
+              access_err   <= refused;
+              access_rdata <= (refused || access_write) ? '0 : read_value;
+            end
+          end
+        end
+        STATE_PROG_READ: begin
+          state <= STATE_PROG_DATA;
+        end
+        STATE_PROG_DATA: begin
+          access_done <= 1'b1;
+          access_err <= 1'b0;
+          access_rdata <= prog.rdata;
+          state <= STATE_IDLE;
+        end
+        STATE_FETCH: begin
+          if (fetched) begin
+            access_done <= 1'b1;
+            access_err <= 1'b0;
+            access_rdata <= '0;
+            state <= STATE_IDLE;
+          end
+        end
+        default: state <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // Program RAM port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prog_wr <= 1'b0;
+    end else begin
+      prog_wr <= write_ok && target == REG_PROG_RAM;
+    end
+  end
+
+  assign prog.wr = prog_wr;
+  assign prog.rd = prog_rd;
+  assign prog.addr = access_addr[2+:HOST_WORD_W];
+  assign prog.wdata = access_wdata;
+  assign prog.prog_sel = prog_sel;
+
+  // Configuration registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diag_mode <= MODE_RESET[1:0];
+      repair_mode <= MODE_RESET[4];
+      max_passes <= MODE_RESET[11:8];
+      budget <= BUDGET_RESET;
+      prog_sel <= PROG_MARCH_CM;
+      irq_enable <= '0;
+      mem_enable <= '1;
+      result_sel <= '0;
+    end else if (write_ok) begin
+      case (target)
+        REG_MODE: begin
+          diag_mode   <= access_wdata[1:0];
+          repair_mode <= access_wdata[4];
+          max_passes  <= access_wdata[11:8];
+        end
+        REG_BUDGET: budget <= access_wdata[BUDGET_W-1:0];
+        REG_PROG_SEL: prog_sel <= access_wdata[PROG_SEL_W-1:0];
+        REG_IRQ_EN: irq_enable <= access_wdata[NUM_IRQS-1:0];
+        REG_MEM_EN: begin
+          for (int unsigned w = 0; w < BANK_WORDS; w++) begin
+            for (int unsigned b = 0; b < REG_DATA_W; b++) begin
+              if (w * REG_DATA_W + b < NUM_MEMS && bank_word == BANK_W'(w)) begin
+                mem_enable[w*REG_DATA_W+b] <= access_wdata[b];
+              end
+            end
+          end
+        end
+        REG_RESULT_SEL: result_sel <= access_wdata[RESULT_SEL_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      command_pulse <= '0;
+      start_pending <= 1'b0;
+    end else begin
+      command_pulse <= access_start ? command_accept : '0;
+      if (access_start && command_accept[CMD_START]) begin
+        start_pending <= 1'b1;
+      end else if (ctrl.busy || ctrl.prog_err || ctrl.budget_err || ctrl.done_pulse) begin
+        start_pending <= 1'b0;
+      end
+    end
+  end
+
+  assign ctrl.start = command_pulse[CMD_START];
+  assign ctrl.abort = command_pulse[CMD_ABORT];
+  assign ctrl.pause = command_pulse[CMD_PAUSE];
+  assign ctrl.resume = command_pulse[CMD_RESUME];
+  assign ctrl.cont = command_pulse[CMD_CONTINUE];
+  assign ctrl.budget = budget;
+  assign ctrl.mem_enable = mem_enable;
+  assign ctrl.prog_sel = prog_sel;
+  assign ctrl.diag_mode = diag_mode_e'(diag_mode);
+  assign ctrl.repair_mode = repair_mode;
+  assign ctrl.max_passes = max_passes;
+
+  // Error and interrupt status
+  // A new event wins over a write-one-to-clear in the same cycle, so that no
+  // event is lost.
+  always_comb begin
+    error_set = access_start ? error_event : '0;
+    error_set[ERR_PROG] |= ctrl.prog_err;
+    error_set[ERR_BUDGET] |= ctrl.budget_err;
+    irq_set = '0;
+    irq_set[IRQ_DONE] = ctrl.done_pulse;
+    irq_set[IRQ_LOG_FULL] = 1'b0;
+    irq_set[IRQ_ERROR] = error_set != '0;
+  end
+
+  // The scheduler clears BUSY in the same cycle as its error or done pulse, so
+  // reads include this cycle's events. Otherwise a STATUS read in that cycle
+  // would show BUSY low with the ERROR bit not yet set.
+  assign error_view = error_bits | error_set;
+  assign irq_view   = irq_status | irq_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_bits <= '0;
+      irq_status <= '0;
+      irq <= 1'b0;
+    end else begin
+      if (write_ok && target == REG_ERROR) begin
+        error_bits <= (error_bits & ~access_wdata[NUM_ERRS-1:0]) | error_set;
+      end else begin
+        error_bits <= error_bits | error_set;
+      end
+
+      if (write_ok && target == REG_IRQ_STATUS) begin
+        irq_status <= (irq_status & ~access_wdata[NUM_IRQS-1:0]) | irq_set;
+      end else begin
+        irq_status <= irq_status | irq_set;
+      end
+
+      irq <= (irq_status & irq_enable) != '0;
+    end
+  end
+
+  // Results window
+  assign fetch = write_ok && target == REG_RESULT_SEL;
+  assign window_clear = ctrl.start;
+
+  cmb_results_window u_results (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fetch    (fetch),
+    .fetch_mem(access_wdata[MEM_W-1:0]),
+    .clear    (window_clear),
+    .fetched  (fetched),
+    .result   (result),
+    .readback (readback)
+  );
+
+endmodule

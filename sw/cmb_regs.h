@@ -1,0 +1,217 @@
+/* Chengde-MBIST register map, program element layout and JTAG REGACC layout */
+#ifndef CMB_REGS_H
+#define CMB_REGS_H
+
+#include <stdint.h>
+
+/* Register byte offsets */
+#define CMB_ID                      0x000u
+#define CMB_CTRL                    0x004u
+#define CMB_STATUS                  0x008u
+#define CMB_ERROR                   0x00Cu
+#define CMB_MODE                    0x010u
+#define CMB_BUDGET                  0x014u
+#define CMB_PROG_SEL                0x018u
+#define CMB_IRQ_EN                  0x01Cu
+#define CMB_IRQ_STATUS              0x020u
+#define CMB_CYCLES_LO               0x024u
+#define CMB_CYCLES_HI               0x028u
+#define CMB_SESSIONS                0x02Cu
+#define CMB_GROUP_FAIL              0x030u
+#define CMB_MEM_EN(w)               (0x040u + 4u * (uint32_t)(w))
+#define CMB_RESULT_SEL              0x080u
+#define CMB_RESULT_STATUS           0x084u
+#define CMB_RESULT_COLFAIL(w)       (0x0A0u + 4u * (uint32_t)(w))
+#define CMB_PROG_RAM(e, w)          (0x400u + 16u * (uint32_t)(e) + 4u * (uint32_t)(w))
+
+#define CMB_MEM_EN_WORDS            8u
+#define CMB_RESULT_COLFAIL_WORDS    8u
+#define CMB_PROG_RAM_ELEMS          32u
+#define CMB_ELEM_WORDS              4u
+
+#define CMB_ID_VALUE                0x434D0100u
+
+/* Reset values */
+#define CMB_MODE_RESET              0x00000300u
+#define CMB_BUDGET_RESET            0x0000FFFFu
+#define CMB_PROG_SEL_RESET          0x00000002u
+
+/* CTRL commands: write exactly one */
+#define CMB_CTRL_START              (1u << 0)
+#define CMB_CTRL_ABORT              (1u << 1)
+#define CMB_CTRL_PAUSE              (1u << 2)
+#define CMB_CTRL_RESUME             (1u << 3)
+#define CMB_CTRL_CONTINUE           (1u << 4)
+#define CMB_CTRL_BURN               (1u << 5)
+
+/* STATUS */
+#define CMB_STATUS_BUSY             (1u << 0)
+#define CMB_STATUS_DONE             (1u << 1)
+#define CMB_STATUS_PAUSED           (1u << 2)
+#define CMB_STATUS_ABORTED          (1u << 3)
+#define CMB_STATUS_PASS             (1u << 4)
+#define CMB_STATUS_FAIL             (1u << 5)
+#define CMB_STATUS_LOG_FULL         (1u << 6)
+#define CMB_STATUS_REPAIR_READY     (1u << 7)
+#define CMB_STATUS_FUSE_BUSY        (1u << 8)
+#define CMB_STATUS_ERROR            (1u << 9)
+
+/* ERROR, write one to clear */
+#define CMB_ERROR_PROG_ERR          (1u << 0)
+#define CMB_ERROR_BUDGET_ERR        (1u << 1)
+#define CMB_ERROR_NOT_READY         (1u << 2)
+#define CMB_ERROR_CMD_ERR           (1u << 3)
+
+/* MODE */
+#define CMB_MODE_DIAG_SHIFT         0u
+#define CMB_MODE_DIAG_MASK          (0x3u << CMB_MODE_DIAG_SHIFT)
+#define CMB_MODE_REPAIR             (1u << 4)
+#define CMB_MODE_MAX_PASSES_SHIFT   8u
+#define CMB_MODE_MAX_PASSES_MASK    (0xFu << CMB_MODE_MAX_PASSES_SHIFT)
+
+#define CMB_DIAG_GONOGO             0u
+#define CMB_DIAG_FIRST_FAIL         1u
+#define CMB_DIAG_FULL_LOG           2u
+
+/* BUDGET */
+#define CMB_BUDGET_MASK             0xFFFFu
+
+/* PROG_SEL */
+#define CMB_PROG_SEL_MASK           0xFu
+#define CMB_PROG_SEL_RAM            0u
+#define CMB_PROG_SEL_MATS_PLUS      1u
+#define CMB_PROG_SEL_MARCH_CM       2u
+
+/* IRQ_EN and IRQ_STATUS (write one to clear) */
+#define CMB_IRQ_DONE                (1u << 0)
+#define CMB_IRQ_LOG_FULL            (1u << 1)
+#define CMB_IRQ_ERROR               (1u << 2)
+
+/* CYCLES_HI, SESSIONS */
+#define CMB_CYCLES_HI_MASK          0xFFu
+#define CMB_SESSIONS_MASK           0x3FFu
+
+/* RESULT_SEL, RESULT_STATUS */
+#define CMB_RESULT_SEL_MASK         0xFFu
+#define CMB_RESULT_TESTED           (1u << 0)
+#define CMB_RESULT_FAIL             (1u << 1)
+#define CMB_RESULT_SESSION_SHIFT    16u
+#define CMB_RESULT_SESSION_MASK     (0x3FFu << CMB_RESULT_SESSION_SHIFT)
+
+/*
+ * Program element, 128 bits as four words. The word (0 to 3) and the bit
+ * position within it follow each field's name.
+ */
+#define CMB_ELEM_KIND_WORD          0u
+#define CMB_ELEM_KIND_SHIFT         0u
+#define CMB_ELEM_KIND_MASK          (0x3u << CMB_ELEM_KIND_SHIFT)
+#define CMB_ELEM_ORDER_SHIFT        2u
+#define CMB_ELEM_ORDER_MASK         (0x3u << CMB_ELEM_ORDER_SHIFT)
+#define CMB_ELEM_WALK_SHIFT         4u
+#define CMB_ELEM_WALK_MASK          (0x1u << CMB_ELEM_WALK_SHIFT)
+#define CMB_ELEM_COMPLEMENT_SHIFT   5u
+#define CMB_ELEM_COMPLEMENT_MASK    (0x1u << CMB_ELEM_COMPLEMENT_SHIFT)
+#define CMB_ELEM_OP_COUNT_SHIFT     6u
+#define CMB_ELEM_OP_COUNT_MASK      (0xFu << CMB_ELEM_OP_COUNT_SHIFT)
+#define CMB_ELEM_BG_SET_SHIFT       10u
+#define CMB_ELEM_BG_SET_MASK        (0xFu << CMB_ELEM_BG_SET_SHIFT)
+#define CMB_ELEM_BG_MODE_SHIFT      14u
+#define CMB_ELEM_BG_MODE_MASK       (0x3u << CMB_ELEM_BG_MODE_SHIFT)
+#define CMB_ELEM_BG_INDEX_SHIFT     16u
+#define CMB_ELEM_BG_INDEX_MASK      (0x3FFu << CMB_ELEM_BG_INDEX_SHIFT)
+#define CMB_ELEM_INTRA_SHIFT        26u
+#define CMB_ELEM_INTRA_MASK         (0x3u << CMB_ELEM_INTRA_SHIFT)
+#define CMB_ELEM_LOOP_BEGIN         (1u << 28)
+#define CMB_ELEM_LOOP_END           (1u << 29)
+#define CMB_ELEM_LOOP_MODE_SHIFT    30u
+#define CMB_ELEM_LOOP_MODE_MASK     (0x3u << CMB_ELEM_LOOP_MODE_SHIFT)
+
+/* Word 1 */
+#define CMB_ELEM_LOOP_COUNT_SHIFT   0u
+#define CMB_ELEM_LOOP_COUNT_MASK    (0xFFu << CMB_ELEM_LOOP_COUNT_SHIFT)
+#define CMB_ELEM_HAMMER_SHIFT       8u
+#define CMB_ELEM_HAMMER_MASK        (0xFFu << CMB_ELEM_HAMMER_SHIFT)
+#define CMB_ELEM_MASK_PAT_SHIFT     16u
+#define CMB_ELEM_MASK_PAT_MASK      (0xFu << CMB_ELEM_MASK_PAT_SHIFT)
+#define CMB_ELEM_DELAY_SHIFT_SHIFT  20u
+#define CMB_ELEM_DELAY_SHIFT_MASK   (0xFu << CMB_ELEM_DELAY_SHIFT_SHIFT)
+
+/* Words 2 and 3: op k at element bit 64 + 5k, delay count at bits 127:104 */
+#define CMB_ELEM_OP_BIT(k)          (64u + 5u * (uint32_t)(k))
+#define CMB_ELEM_OP_BITS            5u
+#define CMB_ELEM_DELAY_COUNT_SHIFT  8u
+#define CMB_ELEM_DELAY_COUNT_MASK   (0xFFFFFFu << CMB_ELEM_DELAY_COUNT_SHIFT)
+
+/* Field values */
+#define CMB_KIND_MARCH              0u
+#define CMB_KIND_DELAY              1u
+#define CMB_KIND_END                2u
+
+#define CMB_ORDER_UP                0u
+#define CMB_ORDER_DOWN              1u
+#define CMB_ORDER_EITHER            2u
+
+#define CMB_WALK_FAST_COL           0u
+#define CMB_WALK_FAST_ROW           1u
+
+#define CMB_BG_SOLID                0u
+#define CMB_BG_CHECKER              1u
+#define CMB_BG_ROW_STRIPE           2u
+#define CMB_BG_COL_STRIPE           3u
+#define CMB_BG_UCFST                4u
+#define CMB_BG_RCFST                5u
+#define CMB_BG_CRCFST               6u
+#define CMB_BG_CCFST                7u
+#define CMB_BG_UCFDST               8u
+#define CMB_BG_CRCFDST              9u
+
+#define CMB_BG_MODE_FIXED           0u
+#define CMB_BG_MODE_LOOP            1u
+#define CMB_BG_MODE_LAST            2u
+
+#define CMB_INTRA_ALL               0u
+#define CMB_INTRA_NO_SUBARRAY       1u
+#define CMB_INTRA_ADJACENT_ONLY     2u
+
+#define CMB_LOOP_FIXED              0u
+#define CMB_LOOP_LOG2B              1u
+#define CMB_LOOP_B                  2u
+
+/* One op, 5 bits */
+#define CMB_OP_WRITE                (1u << 0)
+#define CMB_OP_SRC_SHIFT            1u
+#define CMB_OP_SRC_MASK             (0x3u << CMB_OP_SRC_SHIFT)
+#define CMB_OP_HAMMER               (1u << 3)
+#define CMB_OP_BYTE_MASK            (1u << 4)
+
+#define CMB_SRC_D                   0u
+#define CMB_SRC_NOT_D               1u
+#define CMB_SRC_P                   2u
+#define CMB_SRC_NOT_P               3u
+
+/* JTAG */
+#define CMB_JTAG_IDCODE             0x1C3B0001u
+#define CMB_JTAG_IR_BITS            4u
+#define CMB_JTAG_IR_IDCODE          0x1u
+#define CMB_JTAG_IR_REGACC          0x8u
+#define CMB_JTAG_IR_BYPASS          0xFu
+
+/* REGACC data register, 50 bits, shifted least significant bit first */
+#define CMB_REGACC_BITS             50u
+#define CMB_REGACC_DATA_SHIFT       0u
+#define CMB_REGACC_DATA_MASK        0xFFFFFFFFull
+#define CMB_REGACC_ADDR_SHIFT       32u
+#define CMB_REGACC_ADDR_MASK        (0xFFFull << CMB_REGACC_ADDR_SHIFT)
+#define CMB_REGACC_CMD_SHIFT        48u
+#define CMB_REGACC_CMD_MASK         (0x3ull << CMB_REGACC_CMD_SHIFT)
+
+#define CMB_REGACC_CMD_NONE         0u
+#define CMB_REGACC_CMD_READ         1u
+#define CMB_REGACC_CMD_WRITE        2u
+
+#define CMB_REGACC_STATUS_OK        0u
+#define CMB_REGACC_STATUS_ERR       1u
+#define CMB_REGACC_STATUS_PENDING   2u
+#define CMB_REGACC_STATUS_NOT_DONE  3u
+
+#endif /* CMB_REGS_H */
