@@ -544,8 +544,8 @@ busy" means refused while STATUS.BUSY is set.
 CTRL commands
 ~~~~~~~~~~~~~
 
-A CTRL write sets exactly one command bit. A write with no bit or more than
-one bit set is refused and sets ERROR.CMD_ERR.
+A CTRL write must hold exactly one of bits 5:0 and zeros elsewhere. Any other
+value is refused and sets ERROR.CMD_ERR.
 
 .. list-table:: Commands
    :header-rows: 1
@@ -586,6 +586,12 @@ one bit set is refused and sets ERROR.CMD_ERR.
      - BURN
      - Refused with ERROR.NOT_READY before repair-ready. Fuse programming is
        not built in this release: refused with an error response.
+
+Write-one-to-clear bits (ERROR, IRQ_STATUS) are set by every event, also when
+already set, and an event wins over a clearing write in the same cycle. A
+STATUS, ERROR or IRQ_STATUS read includes the events of its own cycle. The
+results window (RESULT_STATUS, RESULT_COLFAIL) holds the results of the last
+RESULT_SEL fetch and reads 0 after an accepted START until the next fetch.
 
 STATUS.PASS is set with DONE when no memory failed and the test was not
 aborted. STATUS.FAIL is set as soon as any memory fails. STATUS.ERROR is the OR

@@ -100,7 +100,7 @@ module cmb_top
     end
   end
 
-  assign repair_ready = (ready_count == 2'd2);
+  assign repair_ready = sys_rst_n && (ready_count == 2'd2);
 
   // eFuse port is idle until the fuse controller lands
   assign efuse_addr = '0;
