@@ -1,0 +1,82 @@
+# Synthesis and timing at the ASAP7 slow corner (RVT, SS), included by the Makefile
+
+# Keep the including Makefile's default goal, wherever the include stands
+syn_default_goal := $(.DEFAULT_GOAL)
+
+BUILD       ?= tb_mix
+UNIT        ?= cmb_collar
+PARAMS      ?=
+SYN_DIR     ?= build/syn
+SYN_LIST    ?= rtl/$(BUILD).f
+SYN_THREADS ?= $(shell nproc)
+
+ASAP7_DIR   = $(FLOW_HOME)/platforms/asap7
+ASAP7_NLDM  = $(ASAP7_DIR)/lib/NLDM
+SYN_LIB_DIR = $(SYN_DIR)/lib
+
+# The sequential library comes first because it sets the time unit (ps).
+SYN_LIB_NAMES = asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+                asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
+                asap7sc7p5t_AO_RVT_SS_nldm_211120 \
+                asap7sc7p5t_OA_RVT_SS_nldm_211120
+SYN_LIBS = $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+           $(foreach name,$(SYN_LIB_NAMES),$(SYN_LIB_DIR)/$(name).lib)
+SYN_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+           $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+
+# Units whose hierarchy stays in the netlist and in the per-unit slack table
+SYN_KEEP = cmb_tap cmb_jtag_bridge cmb_apb_slave cmb_regs cmb_prog_store \
+           cmb_reg_arbiter cmb_results_window cmb_prog_rom cmb_scheduler \
+           cmb_sched_plan cmb_sched_launch cmb_group cmb_group_seq cmb_seq_context \
+           cmb_collar cmb_addr_gen cmb_bg_gen cmb_compare cmb_ra \
+           cmb_fail_collect cmb_diag_log cmb_repair_reg cmb_fuse_ctrl
+
+syn_empty :=
+syn_space := $(syn_empty) $(syn_empty)
+SYN_UNIT_TAG = $(UNIT)$(if $(strip $(PARAMS)),_$(subst =,,$(subst $(syn_space),_,$(strip $(PARAMS)))))
+
+# syn_run: top, file list, constraints, output folder, parameters.
+# The summary gets the wall time and the layout estimate from the log. The
+# run fails on a latch, an untimed clock, negative setup slack or a stop in
+# synthesis, after every report is written.
+define syn_run
+	@rm -rf $(4) && mkdir -p $(4)
+	@echo "synth: $(1) $(5) from $(2), reports in $(4)"
+	@start=$$(date +%s); \
+	TMPDIR=/tmp gatesyn tools/synth.tcl top=$(1) list=$(2) sdc=$(3) out=$(4) \
+	  "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" "keep=$(SYN_KEEP)" "params=$(5)" \
+	  threads=$(SYN_THREADS) > $(4)/synth.log 2>&1; \
+	status=$$?; \
+	if [ ! -s $(4)/summary.txt ]; then \
+	  grep -E "ERROR|Error" $(4)/synth.log | head -20; \
+	  echo "result fail: no summary, see $(4)/synth.log" >> $(4)/summary.txt; \
+	  status=1; \
+	fi; \
+	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(4)/summary.txt; \
+	grep -o "\[FLOW-040\] .*" $(4)/synth.log | sed "s/^.FLOW-040. /estimate /" >> $(4)/summary.txt; \
+	cat $(4)/summary.txt; \
+	if [ -s $(4)/units.txt ]; then echo "worst units:"; sort -g -k2 $(4)/units.txt | head -10; fi; \
+	exit $$status
+endef
+
+.PHONY: synth synth-unit synth-libs synth-check
+
+synth-check:
+	@command -v gatesyn >/dev/null || { echo "synth: gatesyn is not on PATH"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -f $(SYN_LIST) || { echo "synth: no file list $(SYN_LIST)"; exit 1; }
+
+synth-libs: synth-check $(foreach name,$(SYN_LIB_NAMES),$(SYN_LIB_DIR)/$(name).lib)
+
+# The flow keeps these libraries compressed; synthesis reads plain copies.
+$(SYN_LIB_DIR)/%.lib: $(ASAP7_NLDM)/%.lib.gz
+	@mkdir -p $(SYN_LIB_DIR)
+	gunzip -c $< > $@.part && mv $@.part $@
+
+synth: synth-libs
+	$(call syn_run,cmb_top,$(SYN_LIST),syn/cmb.sdc,$(SYN_DIR)/$(BUILD),)
+
+synth-unit: synth-libs
+	$(call syn_run,$(UNIT),$(SYN_LIST),syn/unit.sdc,$(SYN_DIR)/unit/$(SYN_UNIT_TAG),$(PARAMS))
+
+.DEFAULT_GOAL := $(syn_default_goal)

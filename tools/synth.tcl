@@ -1,0 +1,195 @@
+# Synthesis and timing reports of one build or one unit, called from synth.mk
+
+# Words: top, list, sdc, out, libs, lefs, keep, params and threads, each as
+# key=value. Lists of several names are separated by spaces.
+set settings [dict create keep {} params {} lefs {} threads 2]
+foreach word $argv {
+  set split_at [string first = $word]
+  if {$split_at < 1} {
+    puts stderr "synth.tcl: word '$word' is not key=value"
+    exit 2
+  }
+  dict set settings [string range $word 0 [expr {$split_at - 1}]] \
+    [string range $word [expr {$split_at + 1}] end]
+}
+foreach key {top list sdc out libs} {
+  if {![dict exists $settings $key]} {
+    puts stderr "synth.tcl: $key= is missing"
+    exit 2
+  }
+}
+set top [dict get $settings top]
+set out [dict get $settings out]
+file mkdir $out
+
+# Libraries and layout estimate
+foreach lib [dict get $settings libs] {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+foreach lef [dict get $settings lefs] {
+  read_lef $lef
+}
+set_thread_count [dict get $settings threads]
+
+# Sources. File lists are read as -F: paths count from the list's folder.
+proc list_sources {list_file {from_list 1}} {
+  set base [file dirname [file normalize $list_file]]
+  set handle [open $list_file r]
+  set words [regsub -all {(//|#)[^\n]*} [read $handle] {}]
+  close $handle
+  set sources {}
+  set nested ""
+  foreach word $words {
+    if {$nested ne ""} {
+      set from_nested [expr {$nested eq "-F"}]
+      set path [expr {$from_nested ? [file join $base $word] : $word}]
+      lappend sources {*}[list_sources $path $from_nested]
+      set nested ""
+    } elseif {$word eq "-F" || $word eq "-f"} {
+      set nested $word
+    } elseif {$from_list} {
+      lappend sources [file join $base $word]
+    } else {
+      lappend sources $word
+    }
+  }
+  return $sources
+}
+
+set read_options [list -top $top]
+foreach param [dict get $settings params] {
+  lappend read_options -parameter $param
+}
+set sources [list_sources [dict get $settings list]]
+read_rtl {*}$read_options {*}$sources
+set_design_rules -same_polarity -no_loops
+
+# Units keep their own hierarchy. Only modules below the top can be named,
+# so the instance tree is taken from the sources first.
+set children [dict create]
+foreach source $sources {
+  set handle [open $source r]
+  set text [regsub -all {//[^\n]*} [read $handle] {}]
+  close $handle
+  foreach line [split $text \n] {
+    if {[regexp {^\s*module\s+(\w+)} $line match name]} {
+      set parent $name
+      dict set children $parent {}
+    } elseif {[info exists parent] && [regexp {^\s*(cmb_\w+)\s+(#|\w+\s*\()} $line match name]} {
+      dict lappend children $parent $name
+    }
+  }
+}
+set below {}
+set pending [list $top]
+while {[llength $pending] > 0} {
+  set pending [lassign $pending module]
+  if {[dict exists $children $module]} {
+    foreach child [dict get $children $module] {
+      if {[lsearch -exact $below $child] < 0} {
+        lappend below $child
+        lappend pending $child
+      }
+    }
+  }
+}
+foreach module [dict get $settings keep] {
+  if {[lsearch -exact $below $module] >= 0} {
+    set_keep_hierarchy $module
+  }
+}
+
+read_sdc [dict get $settings sdc]
+synthesize
+write_netlist $out/$top.v
+
+# Reports
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_design_area > $out/area.txt
+report_check_types > $out/design_rules.txt
+report_estimate -path_count 4 > $out/estimate.txt
+
+set summary [open $out/summary.txt w]
+set failures {}
+
+set flops   [llength [all_registers -cells -edge_triggered]]
+set latches [llength [all_registers -cells -level_sensitive]]
+set cells   [llength [get_cells *]]
+puts $summary "top $top"
+puts $summary "params [join [dict get $settings params] ,]"
+puts $summary "cells $cells"
+puts $summary "flops $flops"
+puts $summary "latches $latches"
+set handle [open $out/area.txt r]
+puts $summary "area [lindex [read $handle] end]"
+close $handle
+if {$latches != 0} {
+  lappend failures "$latches latches"
+}
+
+# Worst setup slack and paths per capturing clock
+file delete $out/paths.txt
+foreach clock [all_clocks] {
+  set name [get_full_name $clock]
+  report_checks -to [get_clocks $name] -format end -path_count 1 > $out/worst_$name.txt
+  set handle [open $out/worst_$name.txt r]
+  set worst_line [read $handle]
+  close $handle
+  if {![regexp {slack (-?[0-9.]+)} $worst_line match worst]} {
+    puts $summary "clock $name period [get_property $clock period] worst_setup_slack none"
+    lappend failures "nothing timed on clock $name"
+    continue
+  }
+  puts $summary "clock $name period [get_property $clock period] worst_setup_slack [format %.1f $worst]"
+  if {$worst < 0} {
+    lappend failures "clock $name misses by [format %.1f [expr {-$worst}]] ps"
+  }
+  set paths [open $out/paths.txt a]
+  puts $paths "==== clock $name"
+  close $paths
+  report_checks -to [get_clocks $name] -path_count 10 >> $out/paths.txt
+}
+
+set design_worst [worst_slack -max]
+if {$design_worst >= 1e29} {
+  puts $summary "worst_setup_slack none"
+  lappend failures "no path is timed"
+} else {
+  puts $summary "worst_setup_slack [format %.1f $design_worst]"
+}
+puts $summary "total_negative_slack [format %.1f [total_negative_slack -max]]"
+
+# Worst slack by unit instance, from every register data pin and output port
+array set unit_worst {}
+array set unit_ends {}
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  set name [get_full_name $pin]
+  set unit [join [lrange [split $name /] 0 end-2] /]
+  if {$unit eq ""} {
+    set unit "(top)"
+  }
+  if {![info exists unit_worst($unit)] || $slack < $unit_worst($unit)} {
+    set unit_worst($unit) $slack
+    set unit_ends($unit) $name
+  }
+}
+set unit_report [open $out/units.txt w]
+foreach unit [lsort [array names unit_worst]] {
+  puts $unit_report [format "%-60s %10.1f  %s" $unit $unit_worst($unit) $unit_ends($unit)]
+}
+close $unit_report
+
+if {[llength $failures] == 0} {
+  puts $summary "result pass"
+} else {
+  puts $summary "result fail: [join $failures {; }]"
+}
+close $summary
+exit [expr {[llength $failures] == 0 ? 0 : 1}]
