@@ -5,6 +5,9 @@ SEED   ?= 1
 
 include tools/tools.mk
 
+# Synthesis and timing (make synth BUILD=..., make synth-unit UNIT=... PARAMS=...)
+include tools/synth.mk
+
 .PHONY: all lint test elab formal formal-quick model-test clean
 
 all: lint test elab

@@ -1,0 +1,79 @@
+# cmb_top timing constraints, shared by synthesis and layout. Times are in ps,
+# capacitance in fF (the units of the ASAP7 libraries).
+
+set clk_period 2353
+set tck_period 20000
+
+# Clocks
+create_clock -name clk -period $clk_period [get_ports clk]
+create_clock -name tck -period $tck_period [get_ports tck]
+set_clock_uncertainty -setup 50 [get_clocks {clk tck}]
+set_clock_uncertainty -hold 20 [get_clocks {clk tck}]
+
+# clk and tck come from unrelated sources. Every signal that passes between
+# them goes through a cmb_sync or cmb_reset_sync synchronizer, and the JTAG
+# bridge holds its request and answer fields stable from before the
+# synchronized handshake edge until after it is seen, so no path between the
+# two domains has a meaningful timing relation and none is timed.
+set_clock_groups -asynchronous -name cmb_async -group [get_clocks clk] -group [get_clocks tck]
+
+# Port environment
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports {clk tck}]]
+set_load 2.0 [all_outputs]
+
+# Budgets as shares of the clk period
+set host_max   [expr {0.40 * $clk_period}]
+set port_min   [expr {0.05 * $clk_period}]
+set func_max   [expr {0.35 * $clk_period}]
+set macro_max  [expr {0.45 * $clk_period}]
+
+# APB, eFuse and status
+set host_in  [get_ports {paddr psel penable pwrite pwdata pstrb pprot efuse_rdata}]
+set host_out [get_ports {pready prdata pslverr irq repair_ready efuse_addr efuse_rd efuse_pgm efuse_bit}]
+set_input_delay  -clock clk -max $host_max $host_in
+set_input_delay  -clock clk -min $port_min $host_in
+set_output_delay -clock clk -max $host_max $host_out
+set_output_delay -clock clk -min $port_min $host_out
+
+# Functional side of the collars. The func_* requests reach the mem_* pins
+# through a plain mux in functional mode, and mem_rd_data reaches func_rd_data
+# as a wire, by design. Both are timed as port-to-port paths: the functional
+# logic launches at 35% of the period and the macro pins want their inputs 45%
+# before the edge, which leaves 20% (about 470 ps) for the mux and its select
+# buffering. Read data leave the macro at 45% and must reach the functional
+# logic 45% before the edge, so the feed-through keeps 10% (about 235 ps).
+set func_in  [get_ports {func_rd_en func_rd_addr func_wr_en func_wr_addr func_wr_data func_wr_mask}]
+set_input_delay  -clock clk -max $func_max $func_in
+set_input_delay  -clock clk -min $port_min $func_in
+set_output_delay -clock clk -max $macro_max [get_ports func_rd_data]
+set_output_delay -clock clk -min $port_min [get_ports func_rd_data]
+
+# Macro side. Read data arrive after the macro's access time.
+set macro_out [get_ports {mem_test mem_rd_en mem_rd_addr mem_wr_en mem_wr_addr mem_wr_data mem_wr_mask
+                          mem_rep_row_en mem_rep_row mem_rep_col_en mem_rep_col_io}]
+set_output_delay -clock clk -max $macro_max $macro_out
+set_output_delay -clock clk -min $port_min $macro_out
+set_input_delay  -clock clk -max $macro_max [get_ports mem_rd_data]
+set_input_delay  -clock clk -min $port_min [get_ports mem_rd_data]
+
+# JTAG. The tester changes TMS and TDI after the falling edge of tck and
+# samples TDO on the rising edge; the TAP launches TDO on the falling edge.
+set_input_delay  -clock tck -clock_fall -max 5000 [get_ports {tms tdi}]
+set_input_delay  -clock tck -clock_fall -min 1000 [get_ports {tms tdi}]
+set_output_delay -clock tck -max 5000 [get_ports {tdo tdo_en}]
+set_output_delay -clock tck -min 1000 [get_ports {tdo tdo_en}]
+
+# Resets
+set_input_delay -clock clk -max $host_max [get_ports rst_n]
+set_input_delay -clock clk -min $port_min [get_ports rst_n]
+set_input_delay -clock tck -max 5000 [get_ports trst_n]
+set_input_delay -clock tck -min 1000 [get_ports trst_n]
+
+# rst_n only reaches the asynchronous clear of cmb_reset_sync, whose two flops
+# release the reset in step with clk, so the pin itself is not timed.
+set_false_path -from [get_ports rst_n]
+
+# trst_n clears the TAP asynchronously. IEEE 1149.1 has TMS held high around its
+# release, which keeps the controller in Test-Logic-Reset whichever tck edge the
+# release meets, so its recovery is not timed.
+set_false_path -from [get_ports trst_n]
