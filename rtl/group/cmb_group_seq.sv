@@ -32,6 +32,11 @@ module cmb_group_seq
     output logic                        held
 );
 
+  logic launch_q;
+  logic [CTX_W-1:0] launch_ctx_q;
+  logic [NUM_COLLARS-1:0] launch_collars_q;
+  logic [NUM_CONTEXTS-1:0] starting;
+  logic [NUM_CONTEXTS-1:0] ctx_running;
   logic [NUM_CONTEXTS-1:0] hold_q;
   logic abort_q;
   logic [NUM_COLLARS-1:0] collar_busy_q;
@@ -55,17 +60,31 @@ module cmb_group_seq
   // Input registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      launch_q <= 1'b0;
+      launch_ctx_q <= '0;
+      launch_collars_q <= '0;
       hold_q <= '0;
       abort_q <= 1'b0;
       collar_busy_q <= '0;
       collar_test_q <= '0;
     end else begin
+      launch_q <= launch;
+      launch_ctx_q <= launch_ctx;
+      launch_collars_q <= launch_collars;
       hold_q <= hold;
       abort_q <= abort_req;
       collar_busy_q <= collar_busy;
       collar_test_q <= collar_test;
     end
   end
+
+  // A launch spends one cycle in the input register, so the context reads busy
+  // from that register too and the scheduler never sees the context free meanwhile.
+  for (genvar k = 0; k < NUM_CONTEXTS; k++) begin : g_start
+    assign starting[k] = launch_q && (launch_ctx_q == CTX_W'(k));
+  end
+
+  assign ctx_busy = ctx_running | starting;
 
   // Contexts
   for (genvar k = 0; k < NUM_CONTEXTS; k++) begin : g_ctx
@@ -74,8 +93,8 @@ module cmb_group_seq
     ) u_context (
         .clk          (clk),
         .rst_n        (rst_n),
-        .start        (launch && (launch_ctx == CTX_W'(k))),
-        .start_collars(launch_collars),
+        .start        (starting[k]),
+        .start_collars(launch_collars_q),
         .hold         (hold_q[k]),
         .abort_req    (abort_q),
         .collar_busy  (collar_busy_q),
@@ -89,7 +108,7 @@ module cmb_group_seq
         .desc_valid   (ctx_desc_valid[k]),
         .desc         (ctx_desc[k]),
         .test_active  (ctx_test[k]),
-        .busy         (ctx_busy[k]),
+        .busy         (ctx_running[k]),
         .done         (ctx_done[k]),
         .held         (ctx_held[k])
     );
