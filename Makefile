@@ -1,6 +1,9 @@
 # Chengde-MBIST: lint, test and elaboration of every shipped build.
 
 BUILDS ?= chip tb_one tb_mix
+
+# Units whose mutants run in CI: those whose own tests pass
+MUTANT_UNITS ?= addr_gen bg_gen
 SEED   ?= 1
 
 include tools/tools.mk
@@ -8,7 +11,7 @@ include tools/tools.mk
 # Synthesis and timing (make synth BUILD=..., make synth-unit UNIT=... PARAMS=...)
 include tools/synth.mk
 
-.PHONY: all lint test elab formal formal-quick model-test clean
+.PHONY: all lint test elab formal formal-quick model-test mutants clean
 
 all: lint test elab
 
@@ -36,6 +39,9 @@ formal-quick:
 
 test: model-test formal-quick
 	dv/bin/run_tests
+
+mutants:
+	dv/mutants/run $(MUTANT_UNITS)
 
 clean:
 	rm -rf build
