@@ -1,0 +1,325 @@
+Collar and comparator
+=====================
+
+Every memory sits behind a collar (``cmb_collar``). In functional mode the
+collar is a plain mux between the chip's own bus and the macro pins. In test
+mode it takes the op word of its group's context, walks its own depth with the
+address generator, drives one macro op per cycle from a register, and compares
+every read with expected data that it regenerates on the read side. The
+comparator (``cmb_compare``) turns each read into a fail vector, a fail flag and
+a compressed syndrome, and accumulates the sticky fail flag and the column-fail
+vector.
+
+The collar is built once per memory with the type number as its only
+parameter. Depth, width B, mux, latency L, byte mask, scramble and organization
+all come from the type's row of ``MEM_TYPES`` in ``cmb_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - system clock and synchronous reset
+   * - ``op``
+     - ``cmb_op_if.collar``
+     - op word, descriptor, ``test_en``, session and clear from the group;
+       ``busy``, ``fail`` and ``result`` back
+   * - ``func``
+     - ``cmb_mem_if.slave``
+     - the chip's functional bus to this memory
+   * - ``mem``
+     - ``cmb_mem_if.master``
+     - the macro pins, repair port included
+   * - ``test_mode``
+     - out
+     - the memory is taken over by a test (drives ``mem_test``)
+
+Functional mode
+---------------
+
+With ``test_mode`` low every request output on ``mem`` equals the matching
+``func`` input through the mux alone, with no register, and ``func.rd_data``
+is ``mem.rd_data`` in both modes. Bits above the memory's own width are passed
+through unchanged, so the chip's logic must drive them 0 for the rule on unused
+bits to hold at the top level.
+
+``test_mode`` is a register that sets in the cycle after ``test_en`` rises. It
+clears only when ``test_en`` is low and nothing is in flight, so the mux never
+switches under an op even if ``test_en`` falls early. The register output is
+also gated with ``rst_n``. The macro therefore sees the functional bus from the
+first cycle of a system reset, and at power-up it never sees a random op from
+uninitialized flops before the first reset edge.
+
+The repair port (``rep_row_en``, ``rep_row``, ``rep_col_en``, ``rep_col_io``) is
+driven 0 in this release. The repair register will drive it in both modes from
+the same place in the collar.
+
+Pipeline
+--------
+
+Cycle 0 is the cycle in which the op word is on ``op.op`` at the collar input.
+A read moves through these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+   * - 1 op register
+     - 0
+     - op word and take-part decision registered; descriptor double buffer
+   * - 2 generation
+     - 1
+     - address generator output, write data from the first background
+       generator, byte mask
+   * - 3 macro input register
+     - 2
+     - ``rd_en``/``rd_addr`` or ``wr_en``/``wr_addr``/``wr_data``/``wr_mask``
+       at the pins; the macro samples them at the end of the cycle
+   * - macro
+     - 2 + L
+     - read data on ``mem.rd_data``
+   * - 4 capture
+     - 2 + L
+     - expected data from the second background generator; read data and
+       expected data registered
+   * - 5 compare
+     - 3 + L
+     - XOR of the B data bits, fail vector registered
+   * - 6 reduce
+     - 4 + L
+     - fail flag, syndrome, sticky fail and column fails registered
+
+The result of a read is visible in cycle 5 + L, so from the op word at the
+collar input to the fail result of stage 6 there are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - latency L
+     - types
+     - cycles from op word to fail result
+   * - 1
+     - fifo, rf, ta, td
+     - 6
+   * - 2
+     - spad, buf, tc
+     - 7
+   * - 3
+     - cache, tb
+     - 8
+
+A write ends at stage 3. Since the context issues one op per cycle, at most
+4 + L ops are in flight, of which at most 3 + L are reads at the macro pins or
+beyond.
+
+Descriptors
+-----------
+
+The descriptor of a pass arrives with ``desc_valid`` at least two cycles before
+the pass's first op and after the previous pass's first op. The collar keeps
+two copies:
+
+- the pending descriptor, loaded on ``desc_valid``;
+- the current pass, loaded from the pending descriptor at the input edge of the
+  op with ``first`` set.
+
+Because the copy happens on the input edge, the last ops of the previous pass,
+one stage further on, still use their own set, index and pattern. Every read
+also carries its own copy in its tag (see below), so a pass change never
+touches a read in flight.
+
+In the cycle after ``desc_valid`` the pending descriptor drives the address
+generator's ``prep`` with its order, walk and complement. The generator keeps
+the prepared walk apart from the running one and starts it on the first op.
+
+Taking part
+-----------
+
+The collar decides once per pass, from the pending descriptor and its own
+type, whether it takes part. It sits out a pass when any of these hold:
+
+- ``intra_runs`` says its organization does not run the element's intra-word
+  class;
+- the descriptor has a masked op and the type has no write mask;
+- the pass is in a loop and its iteration is not below the type's own count,
+  ``loop_iterations`` of the loop count mode and count.
+
+The pass index j is computed at the same time: the fixed index, the iteration
+plus the index in loop mode, or the type's own count minus 1 in last-level
+mode. It is held with the current pass, so no op pays for the add.
+
+An op of a pass that the collar sits out is dropped at the op register and is
+never in flight. Within a pass the collar also drops every op once the address
+generator's ``active`` is low, which is how a shallower collar idles while the
+context runs on to the barrier of the deepest one. For example, a tb collar
+(40 words) beside a spad (4,096 words) issues the first 40 steps of each pass
+and then idles for 4,056 steps.
+
+Addresses and write data
+------------------------
+
+In stage 2 the address generator gives the logical address for the pins and
+the physical row and column select for the data. The first background
+generator builds the write data from the current set and index, the op's data
+source and that row and column. Bits above B are driven 0.
+
+Both 1RW and 1R1W types take reads on the read port and writes on the write
+port. Since one op is issued per cycle, a single-port macro never sees both
+enables together. An idle cycle in test mode drives both enables low.
+``rd_addr`` changes only with a read and ``wr_addr``, ``wr_data`` and
+``wr_mask`` only with a write.
+
+Masked writes and reads
+-----------------------
+
+``wr_mask`` has one bit per byte. A plain write enables every byte of the type.
+A write with the byte-mask flag enables byte k when bit (k mod 4) of the
+descriptor's mask pattern is set. Types without a write mask (buf, tb) drive
+``wr_mask`` 0 and never take part in a masked element.
+
+A masked read expects its source data in the enabled bytes and the inverse in
+the others. For example, on the fifo (8 bytes of 9 bits) with pattern 0101, an
+element (w D, r D) with both ops masked, run over memory that held not D,
+writes D into bytes 0, 2, 4 and 6. The read then expects D in those bytes and
+not D in bytes 1, 3, 5 and 7, which is exactly what the memory holds.
+
+Expected data
+-------------
+
+The expected data is never a delayed copy of the write data. Each read carries
+a short tag through the macro latency, launched with the read at stage 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tag field
+     - use
+   * - row, column select
+     - background position
+   * - set, index, source
+     - background pattern and polarity
+   * - mask flag, mask pattern
+     - bytes to invert
+   * - address, op index, element, iteration
+     - fail record
+   * - session
+     - fail record, captured with the read
+
+At stage 4 a second background generator builds the expected word from the
+tag, and the bytes outside a masked read's pattern are inverted. The tag is 86
+bits per stage (34 for the expected data, 52 for the record), against up to 256
+bits for a copy of the data. From stage 4 on only the 52 record bits travel.
+
+Compare and syndrome
+--------------------
+
+Stage 4 keeps only the B data bits of ``mem.rd_data``, so junk above the width
+never reaches the compare. Stage 5 registers the fail vector, read data XOR
+expected data. Stage 6 reduces the vector with balanced trees of depth
+ceil(log2 B), one per result, all in parallel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - width
+     - tree node
+   * - fail
+     - 1
+     - OR of the two halves
+   * - lowest failing bit
+     - 8
+     - left half's index if it has a fail, else the right half's with the
+       level bit set
+   * - highest failing bit
+     - 8
+     - the mirror of the lowest
+   * - failing-bit count
+     - 4
+     - sum of the halves, saturating at 15
+
+Each stage therefore holds at most one 256-bit reduction, which is about eight
+levels of small logic and fits the 2.353 ns cycle with margin. A saturating add
+per level gives the same result as a full count clipped at 15.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - set by
+     - cleared by
+   * - ``result.tested``
+     - ``test_en`` rising
+     - ``clear``, reset
+   * - ``result.session``
+     - ``op.session`` when ``test_en`` rises
+     - ``clear``, reset
+   * - ``result.fail``, ``fail``
+     - any failing read, in stage 6
+     - ``clear``, reset
+   * - ``result.col_fail``
+     - bit i on a read failing in bit i, in stage 6
+     - ``clear``, reset
+
+``clear`` is a pulse at START with nothing in flight. Where it meets a rising
+``test_en`` in one cycle, the rise wins for ``tested`` and ``session``.
+
+``busy`` is the OR of the valid bits of stages 1 to 5, including the reads
+waiting out the macro latency. It rises in the cycle after an accepted op is at
+the collar input and falls in the cycle in which the last result is visible.
+The context must not read ``busy`` in the cycle of its own last op, and drops
+``test_en`` only after it has seen ``busy`` low.
+
+Towards the log and the RA
+--------------------------
+
+Stage 6 is the output point for the diagnosis log: ``result_valid`` with
+``result_fail``, ``result_syndrome`` and ``result_log`` (address, physical row,
+op index, element, iteration and session). Stage 5 gives the RA the fail vector
+with the same tag a cycle earlier. Neither unit is built yet, so these signals
+end inside the collar.
+
+Assertions
+----------
+
+``cmb_collar_checker`` is bound to every collar:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``a_single_port``, ``a_one_op``
+     - in test mode, never both enables in one cycle
+   * - ``a_op_from_issue``, ``a_issue_to_pins``
+     - every issued op reaches the pins once, a cycle later, and nothing else
+       does
+   * - ``a_read_result``, ``a_result_from_read``
+     - a read at the pins has its result exactly L + 3 cycles later, and every
+       result has its read
+   * - ``a_passthrough``, ``a_read_data``
+     - functional mode passes the bus through, and read data always
+   * - ``a_busy_accept``, ``a_busy_read``, ``a_busy_write``
+     - ``busy`` covers every accepted op and every op in flight
+   * - ``a_no_op_idle``
+     - no op while ``test_en`` is low
+   * - ``a_mode_switch``
+     - ``test_mode`` changes only with nothing in flight
+   * - ``a_desc_lead``, ``a_desc_before_pass``
+     - a descriptor arrives before every pass, at least two cycles ahead
+   * - ``a_clear_idle``
+     - ``clear`` only with nothing in flight
+
+The collar has no unit testbench. The top-level tests run it, with these
+assertions on.

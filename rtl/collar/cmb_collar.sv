@@ -1,0 +1,452 @@
+// Memory collar. In functional mode the macro pins follow the chip's own bus
+// through a plain mux. In test mode we take the group's op word, walk our own
+// depth with the address generator, drive one macro op per cycle from a register
+// and regenerate each read's expected data from a short tag that travels with
+// the read, so the compare never needs a copy of the written data.
+module cmb_collar
+  import cmb_pkg::*;
+#(
+  parameter int unsigned TYPE = 0
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+  cmb_op_if.collar         op,
+  cmb_mem_if.slave         func,
+  cmb_mem_if.master        mem,
+  output logic             test_mode
+);
+
+  // Type constants
+  localparam mem_type_t MT = MEM_TYPES[TYPE];
+  localparam int unsigned WIDTH = MT.width;
+  localparam int unsigned DEPTH = MT.depth;
+  localparam int unsigned MUX = MT.mux;
+  localparam int unsigned LATENCY = MT.latency;
+  localparam int unsigned MASK_BYTES = MT.mask_bytes;
+  localparam int unsigned BYTE_BITS = MT.byte_bits;
+  localparam int unsigned PATTERN_W = 4;
+  localparam logic [ITER_W-1:0] ONE_ITERATION = 1;
+
+  // Byte enables of a plain write
+  localparam logic [MASK_W-1:0] ALL_BYTES = MASK_W'((64'd1 << MASK_BYTES) - 64'd1);
+
+  typedef struct packed {
+    logic [ROW_W-1:0]      row;
+    logic [COL_W-1:0]      col;
+    bg_set_e               set;
+    logic [BG_INDEX_W-1:0] index;
+    src_e                  src;
+    logic                  mask;
+    logic [PATTERN_W-1:0]  pattern;
+  } expect_tag_t;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0]     addr;
+    logic [ROW_W-1:0]      row;
+    logic [2:0]            op_index;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [ITER_W-1:0]     iteration;
+    logic [SESSION_W-1:0]  session;
+  } log_tag_t;
+
+  localparam int unsigned LOG_TAG_W = $bits(log_tag_t);
+
+  // Pending descriptor
+  desc_t                 pend_desc;
+  logic                  pend_fresh;
+  logic [ITER_W-1:0]     pend_own_count;
+  logic                  pend_take;
+  logic [BG_INDEX_W-1:0] pend_index;
+
+  // Current pass
+  logic                  cur_take;
+  bg_set_e               cur_set;
+  logic [BG_INDEX_W-1:0] cur_index;
+  logic [PATTERN_W-1:0]  cur_pattern;
+  logic [ELEM_IDX_W-1:0] cur_elem;
+  logic [ITER_W-1:0]     cur_iteration;
+
+  // Op register and generation
+  logic                  op_accept;
+  logic                  pass_start;
+  op_word_t              op_q;
+  logic                  walk_active;
+  logic [ADDR_W-1:0]     walk_addr;
+  logic [ROW_W-1:0]      walk_row;
+  logic [COL_W-1:0]      walk_col;
+  logic                  issue;
+  logic [WIDTH-1:0]      write_bg;
+  logic [MASK_W-1:0]     pattern_bytes;
+  logic [MASK_W-1:0]     write_bytes;
+
+  // Macro input register
+  logic                  mac_rd_en;
+  logic [ADDR_W-1:0]     mac_rd_addr;
+  logic                  mac_wr_en;
+  logic [ADDR_W-1:0]     mac_wr_addr;
+  logic [DATA_W-1:0]     mac_wr_data;
+  logic [MASK_W-1:0]     mac_wr_mask;
+
+  // Reads waiting for the macro, index k is k cycles after the pins
+  logic [LATENCY:0]      read_valid;
+  expect_tag_t           read_expect  [LATENCY+1];
+  log_tag_t              read_log     [LATENCY+1];
+  logic                  read_pending;
+
+  // Read capture
+  logic [WIDTH-1:0]      expect_bg;
+  logic [WIDTH-1:0]      expect_keep;
+  logic                  capture_valid;
+  logic [WIDTH-1:0]      capture_data;
+  logic [WIDTH-1:0]      capture_expect;
+  log_tag_t              capture_log;
+
+  // Compare outputs. The fail vector is where the RA attaches and the read
+  // result is where the diagnosis log attaches. Neither is built yet, so lint
+  // sees them unused.
+  logic                  vector_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WIDTH-1:0]      vector;
+  logic [LOG_TAG_W-1:0]  vector_tag;
+  logic                  result_valid;
+  logic                  result_fail;
+  syndrome_t             result_syndrome;
+  log_tag_t              result_log;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LOG_TAG_W-1:0]  result_tag;
+  logic                  fail_sticky;
+  logic [WIDTH-1:0]      col_fail;
+
+  // Results
+  logic                  busy;
+  logic                  test_mode_q;
+  logic                  test_en_q;
+  logic                  tested;
+  logic [SESSION_W-1:0]  session;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: descriptor double buffer and op register
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_fresh <= 1'b0;
+      pend_desc  <= '0;
+    end else begin
+      pend_fresh <= op.desc_valid;
+      if (op.desc_valid) begin
+        pend_desc <= op.desc;
+      end
+    end
+  end
+
+  // Take-part decision and pass index, once per pass from the pending descriptor
+  always_comb begin
+    pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
+
+    pend_take = intra_runs(TYPE, pend_desc.intra);
+    if (pend_desc.has_mask && MASK_BYTES == 0) begin
+      pend_take = 1'b0;
+    end
+    if (pend_desc.in_loop && pend_desc.iteration >= pend_own_count) begin
+      pend_take = 1'b0;
+    end
+
+    case (pend_desc.bg_mode)
+      BGM_LOOP: pend_index = pend_desc.iteration + pend_desc.bg_index;
+      BGM_LAST: pend_index = pend_own_count - ONE_ITERATION;
+      default:  pend_index = pend_desc.bg_index;
+    endcase
+  end
+
+  assign pass_start = op.test_en && op.op.valid && op.op.first;
+  assign op_accept  = op.test_en && op.op.valid && (op.op.first ? pend_take : cur_take);
+
+  // The pending descriptor becomes current on the input edge of the first op,
+  // so the last ops of the previous pass still see their own pass one stage on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_take      <= 1'b0;
+      cur_set       <= BG_SOLID;
+      cur_index     <= '0;
+      cur_pattern   <= '0;
+      cur_elem      <= '0;
+      cur_iteration <= '0;
+    end else if (pass_start) begin
+      cur_take      <= pend_take;
+      cur_set       <= pend_desc.bg_set;
+      cur_index     <= pend_index;
+      cur_pattern   <= pend_desc.mask_pattern;
+      cur_elem      <= pend_desc.elem_index;
+      cur_iteration <= pend_desc.iteration;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_q <= '0;
+    end else begin
+      if (op_accept) begin
+        op_q <= op.op;
+      end
+      op_q.valid <= op_accept;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: address and write data
+
+  cmb_addr_gen #(
+    .DEPTH      (DEPTH),
+    .MUX        (MUX),
+    .ROW_TWIST  (MT.row_twist),
+    .COL_REVERSE(MT.col_reverse)
+  ) u_addr_gen (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .prep           (pend_fresh),
+    .prep_order     (pend_desc.order),
+    .prep_walk      (pend_desc.walk),
+    .prep_complement(pend_desc.complement),
+    .op_valid       (op_q.valid),
+    .op_first       (op_q.first),
+    .op_last        (op_q.last),
+    .active         (walk_active),
+    .addr           (walk_addr),
+    .row            (walk_row),
+    .col            (walk_col)
+  );
+
+  // A shallower collar idles at the barrier once its own walk is done
+  assign issue = op_q.valid && (op_q.first || walk_active);
+
+  cmb_bg_gen #(
+    .WIDTH     (WIDTH),
+    .MUX       (MUX),
+    .ODD_MIRROR(MT.odd_mirror)
+  ) u_write_bg (
+    .set  (cur_set),
+    .index(cur_index),
+    .src  (op_q.src),
+    .row  (walk_row),
+    .col  (walk_col),
+    .data (write_bg)
+  );
+
+  // Byte j of a masked op follows pattern bit j mod 4
+  for (genvar j = 0; j < MASK_W; j++) begin : g_pattern_byte
+    if (j < MASK_BYTES) begin : g_used
+      assign pattern_bytes[j] = cur_pattern[j%PATTERN_W];
+    end else begin : g_unused
+      assign pattern_bytes[j] = 1'b0;
+    end
+  end
+
+  assign write_bytes = op_q.mask ? pattern_bytes : ALL_BYTES;
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: macro input register
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mac_wr_en   <= 1'b0;
+      mac_rd_addr <= '0;
+      mac_wr_addr <= '0;
+      mac_wr_mask <= '0;
+    end else begin
+      mac_wr_en <= issue && op_q.write;
+      if (issue && !op_q.write) begin
+        mac_rd_addr <= walk_addr;
+      end
+      if (issue && op_q.write) begin
+        mac_wr_addr <= walk_addr;
+        mac_wr_mask <= write_bytes;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && op_q.write) begin
+      mac_wr_data <= {{(DATA_W - WIDTH) {1'b0}}, write_bg};
+    end
+  end
+
+  // Tags of a read, launched with the read and delayed by the macro latency
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= '0;
+    end else begin
+      read_valid[0] <= issue && !op_q.write;
+      for (int unsigned k = 1; k <= LATENCY; k++) begin
+        read_valid[k] <= read_valid[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && !op_q.write) begin
+      read_expect[0] <= '{
+          row: walk_row,
+          col: walk_col,
+          set: cur_set,
+          index: cur_index,
+          src: op_q.src,
+          mask: op_q.mask,
+          pattern: cur_pattern
+      };
+      read_log[0] <= '{
+          addr: walk_addr,
+          row: walk_row,
+          op_index: op_q.op_index,
+          elem: cur_elem,
+          iteration: cur_iteration,
+          session: session
+      };
+    end
+    for (int unsigned k = 1; k <= LATENCY; k++) begin
+      if (read_valid[k-1]) begin
+        read_expect[k] <= read_expect[k-1];
+        read_log[k]    <= read_log[k-1];
+      end
+    end
+  end
+
+  assign mac_rd_en    = read_valid[0];
+  assign read_pending = |read_valid[LATENCY:1];
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: read data capture and expected data
+
+  cmb_bg_gen #(
+    .WIDTH     (WIDTH),
+    .MUX       (MUX),
+    .ODD_MIRROR(MT.odd_mirror)
+  ) u_expect_bg (
+    .set  (read_expect[LATENCY].set),
+    .index(read_expect[LATENCY].index),
+    .src  (read_expect[LATENCY].src),
+    .row  (read_expect[LATENCY].row),
+    .col  (read_expect[LATENCY].col),
+    .data (expect_bg)
+  );
+
+  // A masked read expects the inverse in the bytes its pattern leaves out
+  if (MASK_BYTES != 0) begin : g_expect_mask
+    for (genvar i = 0; i < WIDTH; i++) begin : g_bit
+      localparam int unsigned PATTERN_BIT = (i / BYTE_BITS) % PATTERN_W;
+
+      assign expect_keep[i] = !read_expect[LATENCY].mask
+                           || read_expect[LATENCY].pattern[PATTERN_BIT];
+    end
+  end else begin : g_expect_plain
+    assign expect_keep = '1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_valid <= 1'b0;
+    end else begin
+      capture_valid <= read_valid[LATENCY];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid[LATENCY]) begin
+      capture_data   <= mem.rd_data[WIDTH-1:0];
+      capture_expect <= expect_bg ^ ~expect_keep;
+      capture_log    <= read_log[LATENCY];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 5 and 6: compare, syndrome and column fails
+
+  cmb_compare #(
+    .WIDTH(WIDTH),
+    .TAG_W(LOG_TAG_W)
+  ) u_compare (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear          (op.clear),
+    .in_valid       (capture_valid),
+    .in_data        (capture_data),
+    .in_expect      (capture_expect),
+    .in_tag         (capture_log),
+    .vector_valid   (vector_valid),
+    .vector         (vector),
+    .vector_tag     (vector_tag),
+    .result_valid   (result_valid),
+    .result_fail    (result_fail),
+    .result_syndrome(result_syndrome),
+    .result_tag     (result_tag),
+    .fail           (fail_sticky),
+    .col_fail       (col_fail)
+  );
+
+  // Fail output point. The diagnosis log takes result_valid && result_fail with
+  // result_syndrome and result_log; the RA takes the vector with its row.
+  assign result_log = log_tag_t'(result_tag);
+
+  // ---------------------------------------------------------------------------
+  // Busy, mode and results
+
+  assign busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
+
+  // Take the macro at once, but give it back only with nothing in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_mode_q <= 1'b0;
+    end else if (op.test_en) begin
+      test_mode_q <= 1'b1;
+    end else if (!busy) begin
+      test_mode_q <= 1'b0;
+    end
+  end
+
+  // Reset gates the mux as well, so the macro sees the functional bus from the
+  // first cycle of reset and never a random op from the flops at power-up.
+  assign test_mode = test_mode_q && rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_en_q <= 1'b0;
+      tested    <= 1'b0;
+      session   <= '0;
+    end else begin
+      test_en_q <= op.test_en;
+      if (op.clear) begin
+        tested  <= 1'b0;
+        session <= '0;
+      end
+      if (op.test_en && !test_en_q) begin
+        tested  <= 1'b1;
+        session <= op.session;
+      end
+    end
+  end
+
+  assign op.busy            = busy;
+  assign op.fail            = fail_sticky;
+  assign op.result.tested   = tested;
+  assign op.result.fail     = fail_sticky;
+  assign op.result.session  = session;
+  assign op.result.col_fail = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
+
+  // ---------------------------------------------------------------------------
+  // Macro pins
+
+  assign mem.rd_en   = test_mode ? mac_rd_en : func.rd_en;
+  assign mem.rd_addr = test_mode ? mac_rd_addr : func.rd_addr;
+  assign mem.wr_en   = test_mode ? mac_wr_en : func.wr_en;
+  assign mem.wr_addr = test_mode ? mac_wr_addr : func.wr_addr;
+  assign mem.wr_data = test_mode ? mac_wr_data : func.wr_data;
+  assign mem.wr_mask = test_mode ? mac_wr_mask : func.wr_mask;
+
+  assign func.rd_data = mem.rd_data;
+
+  // Repair port, driven by the repair register once it is in place
+  assign mem.rep_row_en = '0;
+  assign mem.rep_row    = '0;
+  assign mem.rep_col_en = '0;
+  assign mem.rep_col_io = '0;
+
+endmodule
