@@ -196,7 +196,8 @@ Top-level ports
 ``cmb_top`` has flat ports only. Per-memory buses are packed arrays indexed by
 memory number, at the widths of ``cmb_pkg`` (address 13, data 256, mask 32,
 row 10, IO 8, 4 spare rows, 2 spare columns). A memory uses the low bits of
-each field and its unused bits are driven 0.
+each field. In test mode the collar drives the unused bits 0. In functional
+mode every bit passes through as the functional side drives it.
 
 .. list-table:: Clock, reset and host ports
    :header-rows: 1
