@@ -1,0 +1,310 @@
+Session scheduler
+=================
+
+The scheduler (``cmb_scheduler``) turns one START into a series of batch
+launches on the group sequencers. When START is accepted it reads the
+selected program once from the program store, checks it, and works out how
+many cycles each memory type of the build needs for that program. It then
+launches batches of memories, each of one group and one type, on free group
+contexts, while keeping the sum of the running batches' weights within
+BUDGET. When every enabled memory has run once and every batch has come
+back, it sets DONE.
+
+The unit has three modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``cmb_scheduler``
+     - command and status sequence, hold and abort, group port fan-out
+   * - ``cmb_sched_plan``
+     - program fetch and check, per-type cycle pass, type ranking, budget check
+   * - ``cmb_sched_launch``
+     - candidate choice, batch forming, power accounting, expected end times
+
+The assertions live in ``dv/checkers/cmb_sched_checker.sv``, which is bound
+to ``cmb_scheduler``.
+
+Program check and cycle pass
+----------------------------
+
+At START we clear the status and read the program from index 0 upwards,
+with up to four reads in flight on the store's read port. Each answer is
+decoded into a short record (kind, loop marks, loop count and mode, intra-word
+class, whether any used op is masked, the numbers of plain and hammer ops,
+the hammer count and the delay) and queued. The reading stops at the first
+END, at the first error, or after the 32nd element. Answers still in flight
+are drained and dropped before the result is reported, so the port is idle
+when a test starts.
+
+The elements are checked in order against the list of the specification's
+"Program check". Only march elements are checked for reserved order, index
+mode, intra-word class, count mode, background set and op count, because the
+other kinds do not use these fields. A fixed-mode count of 0 is an error only
+on a loop-begin element, since only that element's count is used. Loop marks
+are read from march elements only. Elements after END are never read.
+
+Each element that passes adds its cost to one accumulator per type present
+in the build:
+
+- a march element costs ``depth x ops_per_word`` for a type that takes part
+  in it (intra-word class against the type's organization, masked ops against
+  its write mask), and 0 otherwise. ``ops_per_word`` counts a hammer op as
+  max(1, hammer count). The depth is a constant, so this is a constant
+  multiplier;
+- a delay element costs ``delay_count << delay_shift`` for every type.
+
+Inside a loop the costs go into a second accumulator (the body). When the
+loop-end element has been added, the body is multiplied by the type's own
+iteration count (``cmb_pkg::loop_iterations`` of the loop-begin element) with
+a shift-and-add, one bit per cycle, and added to the total. The next element
+waits for the multiply, which takes at most 10 cycles. Every sum saturates at
+2^40-1.
+
+The result is each type's test cycles T[t]. A worked example is March C- on
+the spad type: 4,096 words times 10 ops gives 40,960 cycles. The same program
+gives 81,920 for cache and 2,560 for rf.
+
+Next, the types are ranked, one type per cycle. A type's rank is the number
+of types with more cycles, or with equal cycles and a lower type number.
+Types absent from the build have 0 cycles and rank last. The whole pass takes
+about 20 cycles for March C- with the store's one-cycle answer.
+
+The budget check runs beside the pass. It raises BUDGET_ERR when an enabled
+memory's type weight exceeds BUDGET. Program and budget errors are reported
+together in the same cycle when both apply.
+
+Batch forming
+-------------
+
+A batch is a set of pending memories of one group and one type that start
+together on one context of their group. The rule, applied whenever the
+launcher is ready (at most one launch every six cycles), is:
+
+1. A pair (group g, type t) is a candidate when group g has pending memories
+   of type t and at least one context that is neither busy nor waiting for
+   its ``ctx_done``.
+2. Candidates are ordered by the rank of t (more cycles first, then lower
+   type number), then by lower g. The first candidate is the top.
+3. If the top's type weight fits the free budget, the top is chosen.
+4. Otherwise the first candidate in the same order is chosen whose weight
+   fits the free budget and whose T is no more than the time left to the
+   earliest expected end of a running batch (backfill). This way a shorter
+   batch never holds budget past the point where the top could have started.
+   With no batch running there is no limit.
+5. The batch takes the chosen pair's pending memories in memory-number order,
+   as many as fit the free budget (k memories where k x weight <= free
+   budget), and goes on the lowest-numbered free context of the group.
+
+The expected end of a batch is its launch cycle plus T of its type. Backfill
+is not used during the six cycles after a launch, while the earliest-end
+pipeline catches up. The same rule covers the later repair passes: a memory
+that comes back for a re-test joins its group's pending set (the ``retest``
+input of ``cmb_sched_launch``, tied off in this release) and is picked up by
+the same choice.
+
+Largest-cycles-first keeps the longest memories off the end of the
+schedule. Before the RTL was written we compared three variants of step 4 in
+a small scheduling model (not kept in the project) on the chip table and on
+300 random tables: no backfill at all, this backfill rule, and launching any
+candidate that fits. No backfill was clearly worse at small budgets, and the
+other two gave the same figures. We kept the backfill rule because it cannot
+delay the top candidate.
+
+Power accounting
+----------------
+
+The free budget is loaded with BUDGET when the launches begin. A launch takes
+the batch's weight (memory count times type weight) off the free budget in
+the same cycle. When a context pulses ``ctx_done``, its batch's weight comes
+back three cycles later (per group, then in total), and the context is free
+again in the next cycle. Returning power late is always safe, so the running
+batches' weights never exceed BUDGET. Every launch is expected to end with
+exactly one ``ctx_done`` on its context, aborted batches included.
+
+Commands and timing
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - effect
+   * - ``start``
+     - Taken only while idle. BUSY is set and DONE, ABORTED, PAUSED,
+       GROUP_FAIL, the cycle count and the session count clear in the next
+       cycle, and ``test_start`` pulses on every group port. The first launch
+       comes after the check, about 25 cycles later for a ROM program.
+   * - ``abort``
+     - While busy, ``hold`` and ``abort`` go high on every group in the next
+       cycle and no batch launches. DONE and ABORTED set once no batch is
+       outstanding and every ``ctx_busy`` is low. An ABORT during the check
+       takes effect once the check has finished.
+   * - ``pause``
+     - While busy, ``hold`` goes high on every group in the next cycle and no
+       batch launches. PAUSED sets once every group reports ``held``.
+   * - ``resume``
+     - Drops ``hold`` and PAUSED; launching goes on.
+   * - ``cont``
+     - No effect in this release.
+
+A launch never leaves in a cycle in which PAUSE or ABORT arrives. The status
+outputs behave as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``busy``
+     - from the cycle after START until DONE sets or an error is reported
+   * - ``done``, ``done_pulse``
+     - DONE stays set until the next START, and ``done_pulse`` is high in
+       its first cycle. An error does not set DONE.
+   * - ``prog_err``, ``budget_err``
+     - one-cycle pulses in the cycle in which BUSY clears
+   * - ``cycles``
+     - the number of cycles in which BUSY was high
+   * - ``sessions``
+     - batches launched since START; each launch carries the count before it
+       as ``launch_session``
+   * - ``group_fail``, ``any_fail``
+     - ``any_fail`` of each group, taken from the first launch on, and their OR
+
+Scheduling results
+------------------
+
+The unit testbench (``dv/unit/sched``) replaces the groups with a model in
+which each launched batch runs for its type's test cycles as the
+specification defines them (computed by the testbench from the program), plus
+a random delay of up to ``+extra`` cycles, and then pulses ``ctx_done``. The
+testbench prints, for each START, the measured cycle count against the
+bound max(longest memory, sum of weight times cycles divided by BUDGET).
+The requirement is a ratio of at most 1.15.
+
+The figures below are from ``dv/bin/run_tests sched_chip_marchc`` (chip
+table, March C-, no extra delay, the seeds of ``dv/unit/sched/tests.list``).
+The random grant delay of the program store model moves them by a few cycles
+from seed to seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - BUDGET
+     - launches
+     - measured cycles
+     - bound
+     - ratio
+   * - 65535
+     - 32
+     - 81,993
+     - 81,920
+     - 1.001
+   * - 600
+     - 33
+     - 81,996
+     - 81,920
+     - 1.001
+   * - 400
+     - 33
+     - 102,488
+     - 90,112
+     - 1.137
+   * - 300
+     - 56
+     - 122,975
+     - 120,149
+     - 1.024
+   * - 200
+     - 45
+     - 184,431
+     - 180,224
+     - 1.023
+   * - 160
+     - 59
+     - 235,659
+     - 225,280
+     - 1.046
+   * - 120
+     - 69
+     - 302,240
+     - 300,373
+     - 1.006
+   * - 64
+     - 80
+     - 565,964
+     - 563,200
+     - 1.005
+   * - 32
+     - 126
+     - 1,162,715
+     - 1,126,400
+     - 1.032
+   * - 16
+     - 144
+     - 2,417,257
+     - 2,252,800
+     - 1.073
+   * - 12
+     - 168
+     - 3,400,589
+     - 3,003,733
+     - 1.132
+   * - 8
+     - 144
+     - 5,244,649
+     - 4,505,600
+     - 1.164
+
+Budget 8 misses the target, and no schedule can meet it there. Nothing fits
+beside a spad (weight 8), a cache or a buf (weight 6), so each of them runs
+alone, and fifo and rf memories can only run in pairs. That gives a best
+possible total of 5,242,880 cycles (ratio 1.164), and the measured schedule
+is within 0.04% of it. The test ``sched_chip_marchc_b8`` keeps this case and
+fails on it, because the target is not met.
+
+The random tables are generated by ``dv/unit/sched/gen_tables.py`` into
+``dv/tests/cases/sched_tables``. Tables a to c hold chip types only and table
+d holds every type. The worst ratio of each ``sched_rand_*_target`` test is
+given below, with the budgets that miss the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - groups x collars
+     - program
+     - budgets
+     - worst ratio
+     - misses
+   * - rand_a
+     - 5 x 22
+     - March C-
+     - 65535 to 16
+     - 1.102 (256)
+     - none
+   * - rand_b
+     - 4 x 16
+     - March C-
+     - 65535 to 16
+     - 1.106 (128)
+     - none
+   * - rand_c
+     - 6 x 8
+     - March C-
+     - 65535 to 16
+     - 1.190 (16)
+     - 16
+   * - rand_d
+     - 3 x 15
+     - MATS+
+     - 65535 to 8
+     - 1.273 (8)
+     - 16, 8
+
+We have not yet computed the best possible figure for the missed budgets of
+the random tables, so it is open whether they miss because the weights
+cannot fill a budget of 8 or 16, as on the chip table, or because of the
+rule. Those tests fail until that is settled.

@@ -1,0 +1,184 @@
+// Assertions on the session scheduler: power budget, launches and the program port
+module cmb_sched_checker
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     start,
+    input logic [   BUDGET_W-1:0]                   budget,
+    input logic [   NUM_MEMS-1:0]                   mem_enable,
+    input logic                                     hold,
+    input logic                                     abort,
+    input logic [ NUM_GROUPS-1:0]                   launch,
+    input logic [      CTX_W-1:0]                   launch_ctx,
+    input logic [NUM_COLLARS-1:0]                   launch_collars,
+    input logic [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_busy,
+    input logic [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_done,
+    input logic                                     busy,
+    input logic                                     done,
+    input logic                                     done_pulse,
+    input logic                                     prog_err,
+    input logic                                     budget_err,
+    input logic                                     prog_req,
+    input logic                                     prog_gnt,
+    input logic [ ELEM_IDX_W-1:0]                   prog_index,
+    input logic [      CTX_W-1:0]                   prog_tag
+);
+
+  localparam int unsigned NC = NUM_COLLARS;
+
+  logic        [  BUDGET_W-1:0]                   budget_q;
+  logic        [  NUM_MEMS-1:0]                   enable_q;
+  logic        [  NUM_MEMS-1:0]                   launched;
+  logic        [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] running;
+  int unsigned                                    ctx_weight      [NUM_GROUPS][NUM_CONTEXTS];
+  int unsigned                                    running_weight;
+  int unsigned                                    launch_weight;
+  logic                                           launch_one_type;
+  logic        [   GROUP_W-1:0]                   launch_group;
+
+  // Weight and type check of the batch going out
+  always_comb begin
+    int unsigned first_type;
+    logic        seen;
+    launch_weight = 0;
+    launch_one_type = 1'b1;
+    launch_group = '0;
+    first_type = 0;
+    seen = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (launch[g]) begin
+        launch_group = GROUP_W'(g);
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (launch_collars[c]) begin
+        launch_weight += MEM_TYPES[mem_type(launch_group, c)].weight;
+        if (seen && (mem_type(launch_group, c) != first_type)) begin
+          launch_one_type = 1'b0;
+        end
+        if (!seen) begin
+          first_type = mem_type(launch_group, c);
+        end
+        seen = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    running_weight = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (running[g][c]) begin
+          running_weight += ctx_weight[g][c];
+        end
+      end
+    end
+  end
+
+  // Running batches as the groups see them: from launch to ctx_done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      budget_q <= '0;
+      enable_q <= '0;
+      launched <= '0;
+      running  <= '0;
+    end else begin
+      if (start) begin
+        budget_q <= budget;
+        enable_q <= mem_enable;
+        launched <= '0;
+      end
+      running <= running & ~ctx_done;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (launch[g]) begin
+          launched[g*NC+:NC] <= launched[g*NC+:NC] | launch_collars;
+          running[g][launch_ctx] <= 1'b1;
+          ctx_weight[g][launch_ctx] <= launch_weight;
+        end
+      end
+    end
+  end
+
+  a_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) running_weight <= int'(budget_q))
+  else $error("running batches weigh %0d over budget %0d", running_weight, budget_q);
+
+  a_one_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(launch));
+
+  a_launch_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (launch != '0) |-> (running_weight + launch_weight <= int'(budget_q)));
+
+  a_launch_free_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (launch != '0) |-> !ctx_busy[launch_group][launch_ctx] && !running[launch_group][launch_ctx]);
+
+  a_launch_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (launch != '0) |-> ((launched[launch_group*NC+:NC] & launch_collars) == '0));
+
+  a_launch_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (launch != '0) |-> ((~enable_q[launch_group*NC+:NC] & launch_collars) == '0));
+
+  a_launch_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (launch != '0) |-> (launch_collars != '0) && launch_one_type);
+
+  a_no_launch_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (launch != '0) |-> !hold && !abort && busy);
+
+  a_done_from_own :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_done & ~running) == '0);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done_pulse == (done && !$past(done)));
+
+  a_done_clears_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done_pulse |-> !busy);
+
+  a_error_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (prog_err || budget_err) |-> !busy && !done && $past(
+      busy
+  ));
+
+  a_prog_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prog_req && !prog_gnt |=> prog_req && $stable(
+      prog_index
+  ) && $stable(
+      prog_tag
+  ));
+
+  a_prog_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) prog_gnt |-> prog_req);
+
+endmodule
+
+bind cmb_scheduler cmb_sched_checker u_sched_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (start_accept),
+    .budget        (ctrl.budget),
+    .mem_enable    (ctrl.mem_enable),
+    .hold          (hold),
+    .abort         (state == SCHED_ABORT),
+    .launch        (launch_pulse),
+    .launch_ctx    (launch_ctx),
+    .launch_collars(launch_collars),
+    .ctx_busy      (ctx_busy),
+    .ctx_done      (ctx_done),
+    .busy          (busy),
+    .done          (done),
+    .done_pulse    (done_pulse),
+    .prog_err      (prog_err),
+    .budget_err    (budget_err),
+    .prog_req      (prog.req),
+    .prog_gnt      (prog.gnt),
+    .prog_index    (prog.index),
+    .prog_tag      (prog.tag)
+);

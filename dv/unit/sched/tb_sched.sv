@@ -1,0 +1,950 @@
+// Scheduler unit testbench: behavioral groups and program store around cmb_scheduler
+module tb_sched;
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+
+  localparam int unsigned NC = NUM_COLLARS;
+  localparam int unsigned RAM_LEN = PROG_RAM_ELEMS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  cmb_ctrl_if   ctrl ();
+  cmb_prog_if   prog ();
+  cmb_launch_if lif [NUM_GROUPS] ();
+
+  cmb_scheduler u_dut (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .ctrl  (ctrl.sched),
+    .prog  (prog.requester),
+    .launch(lif)
+  );
+
+  // Settings
+  int unsigned seed;
+  int unsigned store_latency;
+  int unsigned max_extra;
+  int unsigned fail_percent;
+  string       test_name;
+  string       budget_list;
+  int unsigned prog_select;
+  bit          enforce_target;
+  int unsigned errors;
+  int unsigned target_misses;
+  int unsigned target_runs;
+
+  // Programs: 0 is the RAM, 1 MATS+, 2 March C-
+  elem_t ram_prog [RAM_LEN];
+  elem_t rom_prog [3][8];
+  int unsigned rom_len [3];
+
+  // Per-test scoreboard
+  logic [NUM_MEMS-1:0]                     sb_enable;
+  logic [NUM_MEMS-1:0]                     sb_launched;
+  int unsigned                             sb_budget;
+  int unsigned                             sb_launches;
+  int unsigned                             sb_busy_cycles;
+  bit                                      sb_in_test;
+  longint unsigned                         expect_cycles [NUM_TYPES];
+
+  // Loop bounds kept in variables so that the simulator does not unroll the walks
+  int index_limit = 64;
+  int type_limit = NUM_TYPES;
+  int mem_limit = NUM_MEMS;
+  bit type_present [NUM_TYPES];
+
+  // Group model state
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mon_busy;
+  logic [NUM_GROUPS-1:0]                   mon_outputs;
+  bit          ctx_run      [NUM_GROUPS][NUM_CONTEXTS];
+  longint      ctx_left     [NUM_GROUPS][NUM_CONTEXTS];
+  int unsigned ctx_weight   [NUM_GROUPS][NUM_CONTEXTS];
+  int unsigned abort_left   [NUM_GROUPS][NUM_CONTEXTS];
+  int unsigned hold_lag     [NUM_GROUPS];
+  int unsigned hold_seen    [NUM_GROUPS];
+
+  // ---------------------------------------------------------------------------
+  // Program encoding
+
+  function automatic op_t mk_op(bit write, src_e src, bit hammer = 0, bit mask = 0);
+    op_t op;
+    op.write = write;
+    op.src = src;
+    op.hammer = hammer;
+    op.mask = mask;
+    return op;
+  endfunction
+
+  function automatic elem_t mk_march(order_e order, int unsigned count, op_t op0, op_t op1 = '0);
+    elem_t elem;
+    elem = '0;
+    elem.kind = KIND_MARCH;
+    elem.order = order;
+    elem.op_count = 4'(count);
+    elem.ops[0] = op0;
+    elem.ops[1] = op1;
+    return elem;
+  endfunction
+
+  function automatic elem_t mk_end();
+    elem_t elem;
+    elem = '0;
+    elem.kind = KIND_END;
+    return elem;
+  endfunction
+
+  task automatic build_roms();
+    op_t w0, w1, r0, r1;
+    w0 = mk_op(1, SRC_D);
+    w1 = mk_op(1, SRC_ND);
+    r0 = mk_op(0, SRC_D);
+    r1 = mk_op(0, SRC_ND);
+    rom_len[0] = RAM_LEN;
+    rom_prog[1][0] = mk_march(ORDER_EITHER, 1, w0);
+    rom_prog[1][1] = mk_march(ORDER_UP, 2, r0, w1);
+    rom_prog[1][2] = mk_march(ORDER_DOWN, 2, r1, w0);
+    rom_prog[1][3] = mk_end();
+    rom_len[1] = 4;
+    rom_prog[2][0] = mk_march(ORDER_EITHER, 1, w0);
+    rom_prog[2][1] = mk_march(ORDER_UP, 2, r0, w1);
+    rom_prog[2][2] = mk_march(ORDER_UP, 2, r1, w0);
+    rom_prog[2][3] = mk_march(ORDER_DOWN, 2, r0, w1);
+    rom_prog[2][4] = mk_march(ORDER_DOWN, 2, r1, w0);
+    rom_prog[2][5] = mk_march(ORDER_EITHER, 1, r0);
+    rom_prog[2][6] = mk_end();
+    rom_len[2] = 7;
+  endtask
+
+  function automatic elem_t prog_elem(int unsigned select, int unsigned index);
+    if (select == 0) begin
+      return (index < RAM_LEN) ? ram_prog[index] : mk_end();
+    end
+    if (select <= 2) begin
+      return (index < rom_len[select]) ? rom_prog[select][index] : mk_end();
+    end
+    return mk_end();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test length as the specification defines it
+
+  function automatic int unsigned iterations_of(int unsigned t, loop_mode_e mode, logic [7:0] count);
+    int unsigned width;
+    int unsigned levels;
+    width = MEM_TYPES[t].width;
+    levels = 0;
+    while ((1 << levels) < width) levels++;
+    case (mode)
+      LOOP_LOG2B: return levels + count;
+      LOOP_B:     return width + count;
+      default:    return count;
+    endcase
+  endfunction
+
+  function automatic bit takes_part(int unsigned t, elem_t elem);
+    bit masked;
+    masked = 0;
+    for (int k = 0; k < elem.op_count && k < MAX_OPS; k++) begin
+      if (elem.ops[k].mask) masked = 1;
+    end
+    if (masked && MEM_TYPES[t].mask_bytes == 0) return 0;
+    if (elem.intra == INTRA_UNRESTRICTED && MEM_TYPES[t].org == ORG_SUBARRAY) return 0;
+    if (elem.intra == INTRA_RESTRICTED && MEM_TYPES[t].org != ORG_ADJACENT) return 0;
+    return 1;
+  endfunction
+
+  function automatic longint unsigned ops_per_word(elem_t elem);
+    longint unsigned ops;
+    ops = 0;
+    for (int k = 0; k < elem.op_count && k < MAX_OPS; k++) begin
+      ops += elem.ops[k].hammer ? ((elem.hammer_count == 0) ? 1 : elem.hammer_count) : 1;
+    end
+    return ops;
+  endfunction
+
+  // Test cycles of one type: its passes, and its delays once per iteration it runs
+  function automatic longint unsigned type_length(int unsigned select, int unsigned t);
+    longint unsigned total;
+    longint unsigned body;
+    int unsigned     iterations;
+    bit              in_loop;
+    elem_t           elem;
+    total = 0;
+    body = 0;
+    iterations = 0;
+    in_loop = 0;
+    for (int index = 0; index < index_limit; index++) begin
+      longint unsigned cost;
+      elem = prog_elem(select, index);
+      if (elem.kind == KIND_END) break;
+      cost = 0;
+      if (elem.kind == KIND_DELAY) begin
+        cost = longint'(elem.delay_count) << elem.delay_shift;
+      end else if (elem.kind == KIND_MARCH) begin
+        if (elem.loop_begin) begin
+          in_loop = 1;
+          body = 0;
+          iterations = iterations_of(t, elem.loop_mode, elem.loop_count);
+        end
+        if (takes_part(t, elem)) cost = longint'(MEM_TYPES[t].depth) * ops_per_word(elem);
+      end
+      if (in_loop) begin
+        body += cost;
+      end else begin
+        total += cost;
+      end
+      if (elem.kind == KIND_MARCH && elem.loop_end) begin
+        total += body * iterations;
+        in_loop = 0;
+      end
+    end
+    return total;
+  endfunction
+
+  // Expected cycles of every type for the selected program
+  task automatic compute_expect();
+    for (int t = 0; t < type_limit; t++) begin
+      expect_cycles[t] = type_used(t) ? type_length(prog_select, t) : 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Program store model: grant after a random wait, answer a fixed time later
+
+  logic              store_gnt;
+  int unsigned       gnt_wait;
+  logic [63:0]       rsp_pipe_valid;
+  logic [ELEM_IDX_W-1:0] rsp_pipe_index [64];
+  logic [CTX_W-1:0]  rsp_pipe_tag [64];
+
+  assign prog.gnt = store_gnt;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_gnt <= 1'b0;
+      gnt_wait <= 0;
+      rsp_pipe_valid <= '0;
+      prog.rsp_valid <= 1'b0;
+    end else begin
+      store_gnt <= 1'b0;
+      if (prog.req && !store_gnt) begin
+        if (gnt_wait == 0) begin
+          store_gnt <= 1'b1;
+          gnt_wait <= $urandom_range(0, 2);
+        end else begin
+          gnt_wait <= gnt_wait - 1;
+        end
+      end
+      rsp_pipe_valid <= {rsp_pipe_valid[62:0], prog.req && store_gnt};
+      for (int k = 63; k > 0; k--) begin
+        rsp_pipe_index[k] <= rsp_pipe_index[k-1];
+        rsp_pipe_tag[k] <= rsp_pipe_tag[k-1];
+      end
+      rsp_pipe_index[0] <= prog.index;
+      rsp_pipe_tag[0] <= prog.tag;
+      prog.rsp_valid <= rsp_pipe_valid[store_latency-1];
+      prog.rsp_tag <= rsp_pipe_tag[store_latency-1];
+      prog.rsp_elem <= prog_elem(prog_select, rsp_pipe_index[store_latency-1]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group models
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    logic [NUM_CONTEXTS-1:0] busy;
+    logic [NUM_CONTEXTS-1:0] done;
+    logic                    held;
+    logic                    any_fail;
+
+    assign lif[g].ctx_busy = busy;
+    assign lif[g].ctx_done = done;
+    assign lif[g].held = held;
+    assign lif[g].any_fail = any_fail;
+    assign mon_busy[g] = busy;
+    assign mon_outputs[g] = lif[g].launch || lif[g].hold || lif[g].abort;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        busy <= '0;
+        done <= '0;
+        held <= 1'b1;
+        any_fail <= 1'b0;
+        hold_seen[g] <= 0;
+        hold_lag[g] <= 0;
+        for (int c = 0; c < NUM_CONTEXTS; c++) begin
+          ctx_run[g][c] <= 0;
+        end
+      end else begin
+        done <= '0;
+        if (lif[g].test_start) begin
+          any_fail <= 1'b0;
+        end
+
+        // Hold takes effect a random number of cycles after it rises
+        if (lif[g].hold) begin
+          hold_seen[g] <= hold_seen[g] + 1;
+        end else begin
+          hold_seen[g] <= 0;
+          hold_lag[g] <= $urandom_range(0, 3);
+        end
+        held <= !lif[g].hold ? (busy == '0) : (hold_seen[g] >= hold_lag[g]);
+
+        for (int c = 0; c < NUM_CONTEXTS; c++) begin
+          if (ctx_run[g][c]) begin
+            if (lif[g].abort) begin
+              if (abort_left[g][c] == 0) begin
+                ctx_run[g][c] <= 0;
+                busy[c] <= 1'b0;
+                done[c] <= 1'b1;
+              end else begin
+                abort_left[g][c] <= abort_left[g][c] - 1;
+              end
+            end else if (!(lif[g].hold && hold_seen[g] >= hold_lag[g])) begin
+              if (ctx_left[g][c] <= 1) begin
+                ctx_run[g][c] <= 0;
+                busy[c] <= 1'b0;
+                done[c] <= 1'b1;
+                if ($urandom_range(0, 99) < fail_percent) begin
+                  any_fail <= 1'b1;
+                end
+              end else begin
+                ctx_left[g][c] <= ctx_left[g][c] - 1;
+              end
+            end
+          end
+        end
+
+        if (lif[g].launch) begin
+          int unsigned c;
+          c = lif[g].launch_ctx;
+          check_launch(g, c, lif[g].launch_collars, lif[g].launch_session, lif[g].hold, lif[g].abort, busy[c]);
+          ctx_run[g][c] <= 1;
+          busy[c] <= 1'b1;
+          // A batch is of one type (checked above), so it runs that type's cycles
+          ctx_left[g][c] <= expect_cycles[batch_type(g, lif[g].launch_collars)] + $urandom_range(0, max_extra) + 1;
+          abort_left[g][c] <= $urandom_range(0, 5);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+
+  function automatic int unsigned weight_of(int unsigned group, logic [NC-1:0] collars);
+    int unsigned sum;
+    sum = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (collars[c]) sum += MEM_TYPES[mem_type(group, c)].weight;
+    end
+    return sum;
+  endfunction
+
+  function automatic int unsigned running_weight();
+    int unsigned sum;
+    sum = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (ctx_run[g][c]) sum += ctx_weight[g][c];
+      end
+    end
+    return sum;
+  endfunction
+
+  task automatic fail(string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  task automatic check_launch(int unsigned g, int unsigned c, logic [NC-1:0] collars,
+                              logic [SESSION_W-1:0] session, logic hold, logic abort, logic busy);
+    int unsigned first_type;
+    int unsigned weight;
+    if (!sb_in_test) fail($sformatf("launch on group %0d outside a test", g));
+    if (hold || abort) fail($sformatf("launch on group %0d while hold=%0b abort=%0b", g, hold, abort));
+    if (busy || ctx_run[g][c]) fail($sformatf("launch on busy context %0d of group %0d", c, g));
+    if (collars == '0) fail("empty batch");
+    if (session != SESSION_W'(sb_launches)) begin
+      fail($sformatf("session %0d, expected %0d", session, sb_launches));
+    end
+    first_type = NUM_TYPES;
+    for (int k = 0; k < NC; k++) begin
+      if (collars[k]) begin
+        int unsigned m;
+        m = g * NC + k;
+        if (first_type == NUM_TYPES) first_type = mem_type(g, k);
+        if (mem_type(g, k) != first_type) fail($sformatf("batch of group %0d mixes types", g));
+        if (!sb_enable[m]) fail($sformatf("memory %0d launched but not enabled", m));
+        if (sb_launched[m]) fail($sformatf("memory %0d launched twice", m));
+        sb_launched[m] = 1'b1;
+      end
+    end
+    weight = weight_of(g, collars);
+    ctx_weight[g][c] = weight;
+    if (running_weight() + weight > sb_budget) begin
+      fail($sformatf("launch of weight %0d over budget %0d with %0d running", weight, sb_budget,
+                     running_weight()));
+    end
+    sb_launches++;
+  endtask
+
+  // Budget and hold checks every cycle
+  always @(posedge clk) begin
+    if (rst_n && sb_in_test) begin
+      if (running_weight() > sb_budget) fail("running weight over budget");
+      if (ctrl.busy) sb_busy_cycles++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host side
+
+  typedef enum int {CMD_START, CMD_ABORT, CMD_PAUSE, CMD_RESUME} command_e;
+
+  // Commands change at the falling edge and last one cycle
+  task automatic command(command_e which);
+    case (which)
+      CMD_START: ctrl.start = 1'b1;
+      CMD_ABORT: ctrl.abort = 1'b1;
+      CMD_PAUSE: ctrl.pause = 1'b1;
+      default:   ctrl.resume = 1'b1;
+    endcase
+    @(negedge clk);
+    ctrl.start = 1'b0;
+    ctrl.abort = 1'b0;
+    ctrl.pause = 1'b0;
+    ctrl.resume = 1'b0;
+  endtask
+
+  task automatic idle_cycles(int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic int unsigned batch_type(int unsigned group, logic [NC-1:0] collars);
+    for (int c = 0; c < NC; c++) begin
+      if (collars[c]) return mem_type(group, c);
+    end
+    return 0;
+  endfunction
+
+  // Scoreboard and inputs for a new START
+  task automatic begin_test(int unsigned budget, logic [NUM_MEMS-1:0] enable);
+    compute_expect();
+    ctrl.budget = BUDGET_W'(budget);
+    ctrl.mem_enable = enable;
+    ctrl.prog_sel = PROG_SEL_W'(prog_select);
+    sb_budget = budget;
+    sb_enable = enable;
+    sb_launched = '0;
+    sb_launches = 0;
+    sb_busy_cycles = 0;
+    sb_in_test = 1;
+  endtask
+
+  // Start a test and wait for it to end; returns 0 done, 1 prog error, 2 budget error, 3 both
+  task automatic run_test(int unsigned budget, logic [NUM_MEMS-1:0] enable, output int unsigned outcome,
+                          input longint unsigned watchdog = 0);
+    longint unsigned cycles_waited;
+    longint unsigned limit;
+    bit              got_prog_err;
+    bit              got_budget_err;
+    begin_test(budget, enable);
+    command(CMD_START);
+    if (!ctrl.busy) fail("BUSY not set after START");
+    if (ctrl.done) fail("DONE not cleared by START");
+    got_prog_err = 0;
+    got_budget_err = 0;
+    cycles_waited = 0;
+    limit = (watchdog != 0) ? watchdog : 64'd50_000_000;
+    while (ctrl.busy) begin
+      @(negedge clk);
+      got_prog_err |= ctrl.prog_err;
+      got_budget_err |= ctrl.budget_err;
+      cycles_waited++;
+      if (cycles_waited > limit) begin
+        fail($sformatf("watchdog: test still busy after %0d cycles", cycles_waited));
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+    outcome = {got_budget_err, got_prog_err};
+    sb_in_test = 0;
+  endtask
+
+  // Checks after a test that should have completed
+  task automatic check_done(string label);
+    longint unsigned longest;
+    real             area;
+    real             bound;
+    real             ratio;
+    longint unsigned measured;
+    if (!ctrl.done) fail($sformatf("%s: DONE not set", label));
+    if (ctrl.aborted) fail($sformatf("%s: ABORTED set", label));
+    if (sb_launched != sb_enable) begin
+      fail($sformatf("%s: launched %h, enabled %h", label, sb_launched, sb_enable));
+    end
+    if (ctrl.sessions != SESSION_W'(sb_launches)) begin
+      fail($sformatf("%s: SESSIONS %0d, launches %0d", label, ctrl.sessions, sb_launches));
+    end
+    if (ctrl.cycles != CYCLE_W'(sb_busy_cycles)) begin
+      fail($sformatf("%s: cycles %0d, busy for %0d", label, ctrl.cycles, sb_busy_cycles));
+    end
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      if (u_dut.type_cycles[t] != CYCLE_W'(expect_cycles[t]) && type_used(t)) begin
+        fail($sformatf("%s: type %0d test cycles %0d, expected %0d", label, t, u_dut.type_cycles[t],
+                       expect_cycles[t]));
+      end
+    end
+
+    // Scheduling bound
+    longest = 0;
+    area = 0.0;
+    for (int m = 0; m < mem_limit; m++) begin
+      if (sb_enable[m]) begin
+        int unsigned t;
+        t = mem_type(m / NC, m % NC);
+        if (expect_cycles[t] > longest) longest = expect_cycles[t];
+        area += real'(MEM_TYPES[t].weight) * real'(expect_cycles[t]);
+      end
+    end
+    bound = area / real'(sb_budget);
+    if (real'(longest) > bound) bound = real'(longest);
+    measured = ctrl.cycles;
+    if (bound > 0.0) begin
+      ratio = real'(measured) / bound;
+      target_runs++;
+      if (ratio > 1.15) target_misses++;
+      $display("SCHED %s budget=%0d launches=%0d measured=%0d bound=%0.0f ratio=%0.4f target=1.15 %s", label,
+               sb_budget, sb_launches, measured, bound, ratio, (ratio <= 1.15) ? "MET" : "MISSED");
+    end
+  endtask
+
+  function automatic bit type_used(int unsigned t);
+    return type_present[t];
+  endfunction
+
+  function automatic logic [NUM_MEMS-1:0] all_present();
+    return '1;
+  endfunction
+
+  function automatic int unsigned max_weight(logic [NUM_MEMS-1:0] enable);
+    int unsigned w;
+    w = 0;
+    for (int m = 0; m < mem_limit; m++) begin
+      if (enable[m] && MEM_TYPES[mem_type(m / NC, m % NC)].weight > w) begin
+        w = MEM_TYPES[mem_type(m / NC, m % NC)].weight;
+      end
+    end
+    return w;
+  endfunction
+
+  task automatic expect_outcome(int unsigned outcome, int unsigned expected, string label);
+    if (outcome != expected) fail($sformatf("%s: outcome %0d, expected %0d", label, outcome, expected));
+    if (expected != 0) begin
+      if (ctrl.done) fail($sformatf("%s: DONE set after an error", label));
+      if (sb_launches != 0) fail($sformatf("%s: %0d launches after an error", label, sb_launches));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    ctrl.start = 0;
+    ctrl.abort = 0;
+    ctrl.pause = 0;
+    ctrl.resume = 0;
+    ctrl.cont = 0;
+    idle_cycles(3);
+    rst_n = 1'b1;
+    idle_cycles(0);
+  endtask
+
+  task automatic scenario_sweep();
+    int unsigned outcome;
+    int unsigned budget;
+    string       rest;
+    int          comma;
+    rest = budget_list;
+    while (rest.len() > 0) begin
+      comma = -1;
+      for (int i = 0; i < rest.len(); i++) begin
+        if (rest[i] == ",") begin
+          comma = i;
+          break;
+        end
+      end
+      if (comma < 0) begin
+        budget = rest.atoi();
+        rest = "";
+      end else begin
+        budget = rest.substr(0, comma - 1).atoi();
+        rest = rest.substr(comma + 1, rest.len() - 1);
+      end
+      run_test(budget, all_present(), outcome);
+      expect_outcome(outcome, 0, "sweep");
+      check_done($sformatf("prog%0d", prog_select));
+      idle_cycles($urandom_range(0, 3));
+    end
+  endtask
+
+  // A random valid RAM program
+  task automatic random_program(int unsigned max_elems);
+    int unsigned count;
+    int unsigned loop_first;
+    int unsigned loop_last;
+    bit          with_loop;
+    count = $urandom_range(1, max_elems);
+    with_loop = $urandom_range(0, 1);
+    loop_first = $urandom_range(0, count - 1);
+    loop_last = $urandom_range(loop_first, count - 1);
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = elem_t'({$urandom, $urandom, $urandom, $urandom});
+    for (int i = 0; i < count; i++) begin
+      elem_t e;
+      e = elem_t'({$urandom, $urandom, $urandom, $urandom});
+      if ($urandom_range(0, 9) == 0 && !(with_loop && (i == loop_first || i == loop_last))) begin
+        e.kind = KIND_DELAY;
+        e.delay_count = 24'($urandom_range(0, 40));
+        e.delay_shift = 4'($urandom_range(0, 2));
+      end else begin
+        e.kind = KIND_MARCH;
+        e.order = order_e'($urandom_range(0, 2));
+        e.bg_mode = bg_mode_e'($urandom_range(0, 2));
+        e.intra = intra_e'($urandom_range(0, 2));
+        e.loop_mode = loop_mode_e'($urandom_range(0, 2));
+        e.bg_set = bg_set_e'($urandom_range(0, 9));
+        e.op_count = 4'($urandom_range(1, 8));
+        e.hammer_count = 8'($urandom_range(0, 3));
+        e.loop_count = 8'($urandom_range(0, 2));
+        for (int k = 0; k < MAX_OPS; k++) begin
+          e.ops[k].hammer = ($urandom_range(0, 4) == 0);
+          e.ops[k].mask = ($urandom_range(0, 5) == 0);
+        end
+        e.loop_begin = with_loop && (i == loop_first);
+        e.loop_end = with_loop && (i == loop_last);
+        if (e.loop_begin && e.loop_mode == LOOP_FIXED) e.loop_count = 8'($urandom_range(1, 3));
+      end
+      ram_prog[i] = e;
+    end
+    ram_prog[count] = mk_end();
+    for (int i = count + 1; i < RAM_LEN; i++) begin
+      if ($urandom_range(0, 1) == 0) ram_prog[i].kind = KIND_RSVD;
+    end
+  endtask
+
+  task automatic scenario_random_programs(int unsigned runs);
+    int unsigned outcome;
+    logic [NUM_MEMS-1:0] enable;
+    int unsigned budget;
+    prog_select = 0;
+    for (int r = 0; r < runs; r++) begin
+      random_program(10);
+      for (int m = 0; m < mem_limit; m++) enable[m] = ($urandom_range(0, 3) != 0);
+      budget = max_weight(enable) + $urandom_range(0, 12);
+      if (budget == 0) budget = 1;
+      run_test(budget, enable, outcome);
+      expect_outcome(outcome, 0, $sformatf("random program %0d", r));
+      check_done($sformatf("ram%0d", r));
+    end
+  endtask
+
+  // Each malformed program of the program check, then the budget error
+  task automatic scenario_errors();
+    int unsigned outcome;
+    op_t         w0;
+    elem_t       good;
+    int unsigned budget;
+    w0 = mk_op(1, SRC_D);
+    good = mk_march(ORDER_UP, 1, w0);
+    prog_select = 0;
+    for (int k = 0; k < 15; k++) begin
+      for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
+      ram_prog[5] = mk_end();
+      case (k)
+        0: for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
+        1: ram_prog[2].kind = KIND_RSVD;
+        2: ram_prog[2].order = ORDER_RSVD;
+        3: ram_prog[2].bg_mode = BGM_RSVD;
+        4: ram_prog[2].intra = INTRA_RSVD;
+        5: ram_prog[2].loop_mode = LOOP_RSVD;
+        6: ram_prog[2].bg_set = bg_set_e'(4'd10);
+        7: ram_prog[2].bg_set = bg_set_e'(4'd15);
+        8: ram_prog[2].op_count = 4'd0;
+        9: ram_prog[2].op_count = 4'd9;
+        10: ram_prog[2].loop_end = 1'b1;
+        11: begin
+          ram_prog[1].loop_begin = 1'b1;
+          ram_prog[1].loop_count = 8'd2;
+          ram_prog[3].loop_begin = 1'b1;
+          ram_prog[3].loop_count = 8'd2;
+          ram_prog[4].loop_end = 1'b1;
+        end
+        12: begin
+          ram_prog[3].loop_begin = 1'b1;
+          ram_prog[3].loop_count = 8'd2;
+        end
+        13: begin
+          ram_prog[3].loop_begin = 1'b1;
+          ram_prog[3].loop_end = 1'b1;
+          ram_prog[3].loop_count = 8'd0;
+        end
+        default: begin
+          ram_prog[31] = mk_end();
+          ram_prog[5] = good;
+          ram_prog[30].kind = KIND_RSVD;
+        end
+      endcase
+      run_test(max_weight(all_present()), all_present(), outcome);
+      expect_outcome(outcome, 1, $sformatf("program error case %0d", k));
+      idle_cycles($urandom_range(0, 2));
+    end
+
+    // Elements after END are not part of the program
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
+    ram_prog[3] = mk_end();
+    ram_prog[4].kind = KIND_RSVD;
+    ram_prog[5].op_count = 4'd0;
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "garbage after END");
+    check_done("after-end");
+
+    // END in the last RAM element
+    for (int i = 0; i < RAM_LEN - 1; i++) ram_prog[i] = good;
+    ram_prog[RAM_LEN-1] = mk_end();
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "END in the last element");
+    check_done("last-end");
+
+    // Budget one below the heaviest enabled memory, then that memory disabled
+    prog_select = 2;
+    budget = max_weight(all_present()) - 1;
+    run_test(budget, all_present(), outcome);
+    expect_outcome(outcome, 2, "budget error");
+    begin
+      logic [NUM_MEMS-1:0] light;
+      for (int m = 0; m < mem_limit; m++) begin
+        light[m] = (MEM_TYPES[mem_type(m / NC, m % NC)].weight <= budget);
+      end
+      if (light != '0) begin
+        run_test(budget, light, outcome);
+        expect_outcome(outcome, 0, "heavy memories disabled");
+        check_done("light");
+      end
+    end
+
+    // Both errors at once, and no memory enabled
+    ram_prog[2].kind = KIND_RSVD;
+    prog_select = 0;
+    run_test(0, all_present(), outcome);
+    expect_outcome(outcome, 3, "program and budget error");
+    prog_select = 2;
+    run_test(0, '0, outcome);
+    expect_outcome(outcome, 0, "nothing enabled");
+    if (!ctrl.done || sb_launches != 0) fail("nothing enabled: expected DONE and no launch");
+  endtask
+
+  // ABORT at a random point of a running test, then a clean test
+  task automatic scenario_abort(int unsigned runs);
+    int unsigned outcome;
+    int unsigned when;
+    int unsigned launches_at_abort;
+    longint unsigned waited;
+    prog_select = 2;
+    for (int r = 0; r < runs; r++) begin
+      begin_test(max_weight(all_present()) * 2, all_present());
+      when = $urandom_range(1, (r == 0) ? 5 : 400);
+      command(CMD_START);
+      idle_cycles(when);
+      if (!ctrl.busy) begin
+        sb_in_test = 0;
+        continue;
+      end
+      if (r % 2 == 1) begin
+        command(CMD_PAUSE);
+        idle_cycles($urandom_range(0, 10));
+      end
+      launches_at_abort = sb_launches;
+      command(CMD_ABORT);
+      waited = 0;
+      while (ctrl.busy) begin
+        idle_cycles(1);
+        waited++;
+        if (waited > 100000) begin
+          fail("abort: still busy");
+          break;
+        end
+      end
+      sb_in_test = 0;
+      if (sb_launches > launches_at_abort + 1) fail("abort: launches after ABORT");
+      if (!ctrl.done || !ctrl.aborted) fail("abort: DONE and ABORTED expected");
+      if (mon_busy != '0) fail("abort: DONE while a context is busy");
+      $display("abort run %0d after %0d cycles: %0d launches, %0d cycles", r, when, sb_launches, ctrl.cycles);
+      run_test(max_weight(all_present()), all_present(), outcome);
+      expect_outcome(outcome, 0, "test after abort");
+      check_done("after-abort");
+    end
+  endtask
+
+  // PAUSE and RESUME at random points; no launch while paused
+  task automatic scenario_pause(int unsigned runs);
+    int unsigned launches_at_pause;
+    longint unsigned waited;
+    prog_select = 2;
+    for (int r = 0; r < runs; r++) begin
+      ctrl.budget = BUDGET_W'(max_weight(all_present()) + r);
+      ctrl.mem_enable = all_present();
+      ctrl.prog_sel = PROG_SEL_W'(prog_select);
+        compute_expect();
+      sb_budget = max_weight(all_present()) + r;
+      sb_enable = all_present();
+      sb_launched = '0;
+      sb_launches = 0;
+      sb_busy_cycles = 0;
+      sb_in_test = 1;
+      command(CMD_START);
+      for (int p = 0; p < 3; p++) begin
+        idle_cycles($urandom_range(1, 300));
+        if (!ctrl.busy) break;
+        command(CMD_PAUSE);
+        launches_at_pause = sb_launches;
+        waited = 0;
+        while (!ctrl.paused && ctrl.busy) begin
+          idle_cycles(1);
+          waited++;
+          if (waited > 1000) begin
+            fail("pause: PAUSED not set");
+            break;
+          end
+        end
+        idle_cycles($urandom_range(0, 50));
+        if (sb_launches > launches_at_pause + 1) fail("pause: launch while paused");
+        if (ctrl.busy && !ctrl.paused) fail("pause: PAUSED dropped while holding");
+        if (p == 1) command(CMD_PAUSE);
+        command(CMD_RESUME);
+        idle_cycles(1);
+        if (ctrl.paused) fail("pause: PAUSED still set after RESUME");
+      end
+      waited = 0;
+      while (ctrl.busy) begin
+        idle_cycles(1);
+        waited++;
+        if (waited > 50000000) begin
+          fail("pause: never finished");
+          break;
+        end
+      end
+      sb_in_test = 0;
+      check_done("pause");
+    end
+  endtask
+
+  // START in the first cycle after reset, and a reset in the middle of a test
+  task automatic scenario_reset();
+    int unsigned outcome;
+    prog_select = 1;
+    run_test(max_weight(all_present()), all_present(), outcome);
+    expect_outcome(outcome, 0, "start after reset");
+    check_done("first-cycle");
+    begin_test(max_weight(all_present()), all_present());
+    command(CMD_START);
+    idle_cycles($urandom_range(5, 200));
+    sb_in_test = 0;
+    do_reset();
+    if (ctrl.busy || ctrl.done || ctrl.sessions != 0 || ctrl.cycles != 0) fail("reset: status not cleared");
+    if (mon_outputs != '0) fail("reset: group outputs not idle");
+    run_test(max_weight(all_present()), all_present(), outcome);
+    expect_outcome(outcome, 0, "start after mid-test reset");
+    check_done("after-reset");
+  endtask
+
+  // Group fail flags follow the groups from the first launch and clear at START
+  task automatic scenario_fail_flags();
+    int unsigned outcome;
+    prog_select = 1;
+    fail_percent = 100;
+    run_test(65535, all_present(), outcome);
+    check_done("fail-flags");
+    if (!ctrl.any_fail || ctrl.group_fail != '1) fail("fail flags: every group should show a fail");
+    fail_percent = 0;
+    begin_test(65535, all_present());
+    command(CMD_START);
+    if (ctrl.any_fail || ctrl.group_fail != '0) fail("fail flags: not cleared by START");
+    while (ctrl.busy) idle_cycles(1);
+    sb_in_test = 0;
+    check_done("no-fail");
+    if (ctrl.any_fail) fail("fail flags: fail without a failing group");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sweep";
+    if (!$value$plusargs("budgets=%s", budget_list)) budget_list = "65535";
+    if (!$value$plusargs("prog=%d", prog_select)) prog_select = 2;
+    if (!$value$plusargs("store_latency=%d", store_latency)) store_latency = 1;
+    if (!$value$plusargs("extra=%d", max_extra)) max_extra = 0;
+    if (!$value$plusargs("fail_percent=%d", fail_percent)) fail_percent = 10;
+    enforce_target = $test$plusargs("enforce_target");
+    errors = 0;
+    target_misses = 0;
+    target_runs = 0;
+    sb_in_test = 0;
+    build_roms();
+    for (int m = 0; m < mem_limit; m++) type_present[mem_type(m / NC, m % NC)] = 1;
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
+    ctrl.budget = '0;
+    ctrl.mem_enable = '0;
+    ctrl.prog_sel = '0;
+    ctrl.diag_mode = DIAG_GONOGO;
+    ctrl.repair_mode = 1'b0;
+    ctrl.max_passes = 4'd3;
+    do_reset();
+
+    case (test_name)
+      "sweep": scenario_sweep();
+      "errors": scenario_errors();
+      "random": scenario_random_programs(20);
+      "abort": scenario_abort(8);
+      "pause": scenario_pause(4);
+      "reset": scenario_reset();
+      "flags": scenario_fail_flags();
+      "control": begin
+        scenario_reset();
+        scenario_errors();
+        scenario_abort(4);
+        scenario_pause(2);
+        scenario_fail_flags();
+      end
+      "all": begin
+        scenario_reset();
+        scenario_errors();
+        scenario_random_programs(10);
+        scenario_abort(6);
+        scenario_pause(3);
+        scenario_fail_flags();
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    idle_cycles(5);
+    if (target_runs != 0) begin
+      $display("SCHED summary: %0d runs, %0d within 15%% of the bound, %0d missed", target_runs,
+               target_runs - target_misses, target_misses);
+    end
+    if (enforce_target && target_misses != 0) begin
+      fail($sformatf("%0d runs missed the 15%% scheduling target", target_misses));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,540 @@
+// Program check and per-type cycle pass, run once at START. We stream the
+// selected program from the store with up to FETCH_CREDITS reads in flight,
+// check every element, and add each element's cost into one accumulator per
+// memory type of the build. A loop body is summed on its own and multiplied by
+// each type's iteration count with a shift-and-add; the types are then ranked
+// by test cycles for the batch chooser.
+module cmb_sched_plan
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+(
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              start,
+    input  logic                 [ BUDGET_W-1:0]              budget,
+    input  logic                 [ NUM_MEMS-1:0]              mem_enable,
+           cmb_prog_if.requester                              prog,
+    output logic                                              plan_done,
+    output logic                                              prog_err,
+    output logic                                              budget_err,
+    output logic                 [NUM_TYPES-1:0][CYCLE_W-1:0] type_cycles,
+    output logic                 [NUM_TYPES-1:0][ TYPE_W-1:0] rank_type
+);
+
+  localparam int unsigned FETCH_CREDITS = 4;
+  localparam int unsigned CREDIT_W = 3;
+  localparam int unsigned OPW_W = 11;
+  localparam int unsigned RANK_W = 4;
+  localparam logic [ELEM_IDX_W-1:0] LAST_INDEX = ELEM_IDX_W'(PROG_RAM_ELEMS - 1);
+  localparam logic [CYCLE_W-1:0] CYCLES_MAX = '1;
+
+  // Build constants
+  function automatic logic [NUM_TYPES-1:0] types_present();
+    logic [NUM_TYPES-1:0] present;
+    present = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_COLLARS; c++) begin
+        present[mem_type(g, c)] = 1'b1;
+      end
+    end
+    return present;
+  endfunction
+
+  function automatic logic [NUM_TYPES-1:0][NUM_MEMS-1:0] type_members();
+    logic [NUM_TYPES-1:0][NUM_MEMS-1:0] members;
+    members = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_COLLARS; c++) begin
+        members[mem_type(g, c)][g*NUM_COLLARS+c] = 1'b1;
+      end
+    end
+    return members;
+  endfunction
+
+  localparam logic [NUM_TYPES-1:0] TYPE_PRESENT = types_present();
+  localparam logic [NUM_TYPES-1:0][NUM_MEMS-1:0] TYPE_MEMBERS = type_members();
+
+  // Decoded element, as kept in the fetch queue
+  typedef struct packed {
+    logic        bad;
+    logic        is_march;
+    logic        is_delay;
+    logic        is_end;
+    logic        loop_begin;
+    logic        loop_end;
+    loop_mode_e  loop_mode;
+    logic [7:0]  loop_count;
+    intra_e      intra;
+    logic        has_mask;
+    logic [3:0]  plain_ops;
+    logic [3:0]  hammer_ops;
+    logic [7:0]  hammer_count;
+    logic [23:0] delay_count;
+    logic [3:0]  delay_shift;
+  } elem_info_t;
+
+  // Walk, background index and mask pattern are the group's own fields, so the check reads the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic elem_info_t decode(input elem_t elem);
+    elem_info_t info;
+    info = '0;
+    info.is_march = (elem.kind == KIND_MARCH);
+    info.is_delay = (elem.kind == KIND_DELAY);
+    info.is_end = (elem.kind == KIND_END);
+    info.bad = (elem.kind == KIND_RSVD);
+    if (info.is_march) begin
+      info.loop_begin = elem.loop_begin;
+      info.loop_end = elem.loop_end;
+      info.loop_mode = elem.loop_mode;
+      info.loop_count = elem.loop_count;
+      info.intra = elem.intra;
+      info.hammer_count = elem.hammer_count;
+      for (int k = 0; k < MAX_OPS; k++) begin
+        if (k < int'(elem.op_count)) begin
+          info.has_mask = info.has_mask | elem.ops[k].mask;
+          if (elem.ops[k].hammer) begin
+            info.hammer_ops = info.hammer_ops + 4'd1;
+          end else begin
+            info.plain_ops = info.plain_ops + 4'd1;
+          end
+        end
+      end
+      if ((elem.order == ORDER_RSVD) || (elem.bg_mode == BGM_RSVD) || (elem.intra == INTRA_RSVD) ||
+          (elem.loop_mode == LOOP_RSVD) || (elem.bg_set > BG_CRCFDST) || (elem.op_count == 4'd0) ||
+          (elem.op_count > 4'(MAX_OPS)) ||
+          (elem.loop_begin && (elem.loop_mode == LOOP_FIXED) && (elem.loop_count == 8'd0))) begin
+        info.bad = 1'b1;
+      end
+    end
+    if (info.is_delay) begin
+      info.delay_count = elem.delay_count;
+      info.delay_shift = elem.delay_shift;
+    end
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [CYCLE_W-1:0] sat_add(input logic [CYCLE_W-1:0] a,
+                                                 input logic [CYCLE_W-1:0] b);
+    logic [CYCLE_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[CYCLE_W] ? CYCLES_MAX : sum[CYCLE_W-1:0];
+  endfunction
+
+  typedef enum logic [2:0] {
+    PLAN_IDLE,
+    PLAN_FETCH,
+    PLAN_DRAIN,
+    PLAN_RANK,
+    PLAN_REPORT
+  } plan_state_e;
+
+  plan_state_e                               state;
+
+  // Fetch
+  logic                                      fetch_on;
+  logic                                      stopped;
+  logic                                      end_seen;
+  logic                                      error_seen;
+  logic        [ELEM_IDX_W-1:0]              fetch_index;
+  logic                                      last_requested;
+  logic        [  CREDIT_W-1:0]              outstanding;
+  logic        [  CREDIT_W-1:0]              queued;
+  logic        [  CREDIT_W-1:0]              credits_next;
+  logic                                      req_q;
+  logic                                      want_next;
+  logic                                      pop;
+  logic                                      push;
+
+  // Queue
+  elem_info_t                                queue          [FETCH_CREDITS];
+  logic        [           1:0]              queue_head;
+  logic        [           1:0]              queue_tail;
+  elem_info_t                                head;
+
+  // Element pipeline
+  logic                                      loop_open;
+  logic                                      struct_err;
+  logic                                      a_valid;
+  logic                                      a_loop_begin;
+  logic                                      a_loop_end;
+  logic                                      a_in_loop;
+  logic                                      a_march;
+  logic                                      a_delay;
+  logic        [     OPW_W-1:0]              a_opw;
+  logic        [   CYCLE_W-1:0]              a_delay_cycles;
+  logic        [           7:0]              hammer_repeat;
+  intra_e                                    a_intra;
+  logic                                      a_has_mask;
+  loop_mode_e                                a_loop_mode;
+  logic        [           7:0]              a_loop_count;
+  logic                                      b_valid;
+  logic                                      b_loop_begin;
+  logic                                      b_loop_end;
+  logic                                      b_in_loop;
+  loop_mode_e                                b_loop_mode;
+  logic        [           7:0]              b_loop_count;
+  logic                                      multiplying;
+  logic                                      stall;
+  logic                                      pipe_empty;
+
+  // Per-type accumulators
+  logic        [ NUM_TYPES-1:0][CYCLE_W-1:0] total;
+  logic        [ NUM_TYPES-1:0]              iter_left;
+
+  // Budget check
+  logic        [  NUM_MEMS-1:0]              enable_q;
+  logic        [  BUDGET_W-1:0]              budget_q;
+  logic        [ NUM_TYPES-1:0]              type_over;
+  logic                                      budget_bad;
+
+  // Ranking
+  logic        [    RANK_W-1:0]              rank_step;
+  logic                                      rank_valid;
+  logic        [    TYPE_W-1:0]              rank_cur;
+  logic        [   CYCLE_W-1:0]              rank_cycles;
+  logic        [    RANK_W-1:0]              rank_pos;
+
+  // Fetch credits: granted reads not yet taken from the queue
+  assign push = prog.rsp_valid && !stopped;
+  assign pop = (queued != '0) && !stall && !stopped && (state == PLAN_FETCH);
+  assign credits_next = outstanding + queued + CREDIT_W'(req_q && prog.gnt) -
+                        CREDIT_W'(prog.rsp_valid) - CREDIT_W'(pop) + CREDIT_W'(push);
+  assign want_next = fetch_on && !stopped && !last_requested && (credits_next < CREDIT_W'(FETCH_CREDITS));
+
+  assign prog.req = req_q;
+  assign prog.index = fetch_index;
+  assign prog.tag = fetch_index[CTX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+      fetch_index <= '0;
+      last_requested <= 1'b0;
+      outstanding <= '0;
+    end else if (start && (state == PLAN_IDLE)) begin
+      req_q <= 1'b0;
+      fetch_index <= '0;
+      last_requested <= 1'b0;
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + CREDIT_W'(req_q && prog.gnt) - CREDIT_W'(prog.rsp_valid);
+      if (req_q && prog.gnt) begin
+        if (fetch_index == LAST_INDEX) begin
+          last_requested <= 1'b1;
+          req_q <= 1'b0;
+        end else begin
+          fetch_index <= fetch_index + ELEM_IDX_W'(1);
+          req_q <= want_next;
+        end
+      end else if (!req_q) begin
+        req_q <= want_next;
+      end
+    end
+  end
+
+  // Response queue of decoded elements
+  assign head = queue[queue_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head <= '0;
+      queue_tail <= '0;
+      queued <= '0;
+    end else if (stopped || (start && (state == PLAN_IDLE))) begin
+      queue_head <= '0;
+      queue_tail <= '0;
+      queued <= '0;
+    end else begin
+      if (push) begin
+        queue_tail <= queue_tail + 2'd1;
+      end
+      if (pop) begin
+        queue_head <= queue_head + 2'd1;
+      end
+      queued <= queued + CREDIT_W'(push) - CREDIT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue[queue_tail] <= decode(prog.rsp_elem);
+    end
+  end
+
+  // Structure check at the queue head
+  always_comb begin
+    struct_err = head.bad;
+    if (head.is_march) begin
+      if (head.loop_begin && loop_open) begin
+        struct_err = 1'b1;
+      end
+      if (head.loop_end && !loop_open && !head.loop_begin) begin
+        struct_err = 1'b1;
+      end
+    end
+    if (head.is_end && loop_open) begin
+      struct_err = 1'b1;
+    end
+  end
+
+  // A loop end waits for its multiply before the next element enters
+  assign stall = (a_valid && a_loop_end) || (b_valid && b_loop_end) || multiplying;
+  assign pipe_empty = !a_valid && !b_valid && !multiplying;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_on <= 1'b0;
+      stopped <= 1'b0;
+      end_seen <= 1'b0;
+      error_seen <= 1'b0;
+      loop_open <= 1'b0;
+    end else if (start && (state == PLAN_IDLE)) begin
+      fetch_on <= 1'b1;
+      stopped <= 1'b0;
+      end_seen <= 1'b0;
+      error_seen <= 1'b0;
+      loop_open <= 1'b0;
+    end else if (pop) begin
+      if (struct_err) begin
+        error_seen <= 1'b1;
+        stopped <= 1'b1;
+        fetch_on <= 1'b0;
+      end else if (head.is_end) begin
+        end_seen <= 1'b1;
+        stopped  <= 1'b1;
+        fetch_on <= 1'b0;
+      end else if (head.is_march) begin
+        loop_open <= (loop_open || head.loop_begin) && !head.loop_end;
+      end
+    end else if (state == PLAN_REPORT) begin
+      fetch_on <= 1'b0;
+      stopped  <= 1'b0;
+    end
+  end
+
+  // Stage A: ops per word and delay length
+  assign hammer_repeat = (head.hammer_count == 8'd0) ? 8'd1 : head.hammer_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+    end else begin
+      a_valid <= pop && !struct_err && (head.is_march || head.is_delay);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      a_march <= head.is_march;
+      a_delay <= head.is_delay;
+      a_loop_begin <= head.loop_begin;
+      a_loop_end <= head.loop_end;
+      a_in_loop <= head.is_march ? (loop_open || head.loop_begin) : loop_open;
+      a_opw <= OPW_W'(head.plain_ops) + OPW_W'(head.hammer_ops) * OPW_W'(hammer_repeat);
+      a_delay_cycles <= CYCLE_W'(head.delay_count) << head.delay_shift;
+      a_intra <= head.intra;
+      a_has_mask <= head.has_mask;
+      a_loop_mode <= head.loop_mode;
+      a_loop_count <= head.loop_count;
+    end
+  end
+
+  // Stage B: cost of the element for each type
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+    end else begin
+      b_valid <= a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid) begin
+      b_loop_begin <= a_march && a_loop_begin;
+      b_loop_end <= a_march && a_loop_end;
+      b_in_loop <= a_in_loop;
+      b_loop_mode <= a_loop_mode;
+      b_loop_count <= a_loop_count;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TYPES; t++) begin : g_type
+    if (TYPE_PRESENT[t]) begin : g_present
+      localparam logic [CYCLE_W-1:0] DEPTH = CYCLE_W'(MEM_TYPES[t].depth);
+      localparam bit HAS_MASK = (MEM_TYPES[t].mask_bytes != 0);
+
+      logic               takes_part;
+      logic [CYCLE_W-1:0] cost;
+      logic [CYCLE_W-1:0] total_q;
+      logic [CYCLE_W-1:0] body_q;
+      logic [ ITER_W-1:0] iter_q;
+
+      assign takes_part = intra_runs(t, a_intra) && (HAS_MASK || !a_has_mask);
+
+      always_ff @(posedge clk) begin
+        if (a_valid) begin
+          if (a_delay) begin
+            cost <= a_delay_cycles;
+          end else if (takes_part) begin
+            cost <= DEPTH * CYCLE_W'(a_opw);
+          end else begin
+            cost <= '0;
+          end
+        end
+      end
+
+      // Stage C: accumulate, or multiply a finished loop body
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          total_q <= '0;
+          body_q  <= '0;
+          iter_q  <= '0;
+        end else if (start && (state == PLAN_IDLE)) begin
+          total_q <= '0;
+          body_q  <= '0;
+          iter_q  <= '0;
+        end else if (multiplying) begin
+          if (iter_q[0]) begin
+            total_q <= sat_add(total_q, body_q);
+          end
+          body_q <= body_q[CYCLE_W-1] ? CYCLES_MAX : {body_q[CYCLE_W-2:0], 1'b0};
+          iter_q <= iter_q >> 1;
+        end else if (b_valid) begin
+          if (b_loop_begin) begin
+            body_q <= cost;
+            iter_q <= loop_iterations(t, b_loop_mode, b_loop_count);
+          end else if (b_in_loop) begin
+            body_q <= sat_add(body_q, cost);
+          end else begin
+            total_q <= sat_add(total_q, cost);
+          end
+        end
+      end
+
+      assign total[t] = total_q;
+      assign iter_left[t] = (iter_q > ITER_W'(1));
+    end else begin : g_absent
+      assign total[t] = '0;
+      assign iter_left[t] = 1'b0;
+    end
+  end
+
+  // The multiply runs while any type has iteration bits left
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      multiplying <= 1'b0;
+    end else if (multiplying) begin
+      multiplying <= (iter_left != '0);
+    end else begin
+      multiplying <= b_valid && b_loop_end;
+    end
+  end
+
+  // Budget check, from the enables and budget taken at START
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q   <= '0;
+      budget_q   <= '0;
+      type_over  <= '0;
+      budget_bad <= 1'b0;
+    end else begin
+      if (start && (state == PLAN_IDLE)) begin
+        enable_q <= mem_enable;
+        budget_q <= budget;
+      end
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        type_over[t] <= ((enable_q & TYPE_MEMBERS[t]) != '0) &&
+                        (BUDGET_W'(MEM_TYPES[t].weight) > budget_q);
+      end
+      budget_bad <= (type_over != '0);
+    end
+  end
+
+  // Rank: position of type t = number of types ahead of it (more cycles, or equal and lower)
+  always_comb begin
+    rank_pos = '0;
+    for (int u = 0; u < NUM_TYPES; u++) begin
+      if ((total[u] > rank_cycles) || ((total[u] == rank_cycles) && (u < int'(rank_cur)))) begin
+        rank_pos = rank_pos + RANK_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_valid <= 1'b0;
+      rank_cur <= '0;
+      rank_cycles <= '0;
+      for (int r = 0; r < NUM_TYPES; r++) begin
+        rank_type[r] <= TYPE_W'(r);
+      end
+    end else begin
+      rank_valid <= (state == PLAN_RANK) && (rank_step < RANK_W'(NUM_TYPES));
+      rank_cur <= TYPE_W'(rank_step);
+      rank_cycles <= (rank_step < RANK_W'(NUM_TYPES)) ? total[rank_step] : '0;
+      if (rank_valid) begin
+        rank_type[rank_pos] <= rank_cur;
+      end
+    end
+  end
+
+  // Sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= PLAN_IDLE;
+      rank_step <= '0;
+      plan_done <= 1'b0;
+      prog_err <= 1'b0;
+      budget_err <= 1'b0;
+    end else begin
+      plan_done  <= 1'b0;
+      prog_err   <= 1'b0;
+      budget_err <= 1'b0;
+      case (state)
+        PLAN_IDLE: begin
+          if (start) begin
+            state <= PLAN_FETCH;
+          end
+        end
+
+        PLAN_FETCH: begin
+          if (stopped || (last_requested && (outstanding == '0) && (queued == '0))) begin
+            state <= PLAN_DRAIN;
+          end
+        end
+
+        PLAN_DRAIN: begin
+          if (pipe_empty && !req_q && (outstanding == '0)) begin
+            if (error_seen || !end_seen) begin
+              state <= PLAN_REPORT;
+            end else begin
+              state <= PLAN_RANK;
+              rank_step <= '0;
+            end
+          end
+        end
+
+        PLAN_RANK: begin
+          if (rank_step == RANK_W'(NUM_TYPES + 1)) begin
+            state <= PLAN_REPORT;
+          end else begin
+            rank_step <= rank_step + RANK_W'(1);
+          end
+        end
+
+        PLAN_REPORT: begin
+          state <= PLAN_IDLE;
+          plan_done <= 1'b1;
+          prog_err <= error_seen || !end_seen;
+          budget_err <= budget_bad;
+        end
+
+        default: state <= PLAN_IDLE;
+      endcase
+    end
+  end
+
+  assign type_cycles = total;
+
+endmodule
