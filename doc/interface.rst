@@ -412,8 +412,10 @@ System reset alone (``rst_n`` low)
    (``JST_NONE``) and is never executed later. After reset ends, the system
    side of the bridge ignores a request that is already high until it has
    seen it low once, and keeps its reset indication towards the TCK side
-   asserted until then, so that the TCK side always learns of a reset, however
-   short, even with TCK stopped.
+   asserted until then. So an access open during a system reset, however
+   short and even with TCK stopped, is always reported as not done. When no
+   access is open, a reset that the TCK side did not sample changes nothing
+   that it shows.
 
 JTAG reset alone (``trst_n`` low, or Test-Logic-Reset)
    Only the TAP and its registers reset. A running test, including one in a
@@ -647,7 +649,7 @@ The REGACC register is shifted least significant bit first.
      - captured (Capture-DR)
    * - 31:0
      - write data
-     - read data of the last completed read, else 0
+     - read data of the last access if it was a completed read, else 0
    * - 43:32
      - register byte address
      - address of the last access
