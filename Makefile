@@ -23,10 +23,11 @@ lint:
 	  slang -q -F rtl/$$b.f --top cmb_top || exit 1; \
 	done
 
-elab:
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p build/elab
-	$(foreach b,$(BUILDS),$(call elab_build,$(b))
-	)
+	$(call elab_build,$*)
 
 model-test:
 	dv/model/test/run.sh
