@@ -60,8 +60,16 @@ Inside a loop the costs go into a second accumulator (the body). When the
 loop-end element has been added, the body is multiplied by the type's own
 iteration count (``cmb_pkg::loop_iterations`` of the loop-begin element) with
 a shift-and-add, one bit per cycle, and added to the total. The next element
-waits for the multiply, which takes at most 10 cycles. Every sum saturates at
-2^40-1.
+waits for the multiply, which takes at most 10 cycles after one closing
+cycle. Every sum saturates at 2^40-1.
+
+A 40-bit add does not fit in one cycle, so each accumulator is kept as two
+20-bit halves. The carry out of the low half is registered and goes into the
+high half in the next cycle, and saturation is a sticky overflow bit that
+forces the result to 2^40-1. A sum is therefore whole one cycle after its last
+add. The closing cycle after a loop end lets the body settle before the
+multiply shifts it, and the pass waits one more cycle at the end before the
+ranking reads the totals.
 
 The result is each type's test cycles T[t]. A worked example is March C- on
 the spad type: 4,096 words times 10 ops gives 40,960 cycles. The same program
@@ -70,7 +78,7 @@ gives 81,920 for cache and 2,560 for rf.
 Next, the types are ranked, one type per cycle. A type's rank is the number
 of types with more cycles, or with equal cycles and a lower type number.
 Types absent from the build have 0 cycles and rank last. The whole pass takes
-about 20 cycles for March C- with the store's one-cycle answer.
+about 21 cycles for March C- with the store's one-cycle answer.
 
 The budget check runs beside the pass. It raises BUDGET_ERR when an enabled
 memory's type weight exceeds BUDGET. Program and budget errors are reported
@@ -104,6 +112,37 @@ pipeline catches up. The same rule covers the later repair passes: a memory
 that comes back for a re-test joins its group's pending set (the ``retest``
 input of ``cmb_sched_launch``, tied off in this release) and is picked up by
 the same choice.
+
+The launcher takes six cycles per launch, one per state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - work
+   * - ``LS_WAIT``
+     - waits while idle or held
+   * - ``LS_CHOOSE``
+     - picks the pair from the candidate, fit and backfill flags, which are
+       registered in rank order
+   * - ``LS_FORM``
+     - takes the pair's pending memories, and registers for every k whether
+       k memories fit the free budget of the next cycle
+   * - ``LS_SELECT``
+     - keeps a pending memory when the count of pending memories up to and
+       including it fits (the count is a log-depth prefix sum)
+   * - ``LS_WEIGH``
+     - looks up the batch weight from its type and size
+   * - ``LS_LAUNCH``
+     - launches, takes the weight off the free budget and records the end
+
+The earliest end of the running batches is a minimum over every context, one
+or two compares per stage: per group, per block of four groups, overall, and
+then a copy aligned with ``now``. A context not running counts as never
+ending. The backfill test T <= earliest end - now is made as
+now + T <= earliest end, with now + T of each type added in two halves over
+two cycles. The expected end of a launch is added the same way during
+``LS_SELECT`` and ``LS_WEIGH`` from the ``now`` of ``LS_SELECT`` plus two.
 
 Largest-cycles-first keeps the longest memories off the end of the
 schedule. Before the RTL was written we compared three variants of step 4 in
@@ -199,62 +238,62 @@ from seed to seed.
      - ratio
    * - 65535
      - 32
-     - 81,993
+     - 81,998
      - 81,920
      - 1.001
    * - 600
      - 33
-     - 81,996
+     - 81,991
      - 81,920
      - 1.001
    * - 400
      - 33
-     - 102,488
+     - 102,485
      - 90,112
      - 1.137
    * - 300
-     - 56
-     - 122,975
+     - 67
+     - 122,974
      - 120,149
      - 1.024
    * - 200
      - 45
-     - 184,431
+     - 184,428
      - 180,224
      - 1.023
    * - 160
-     - 59
-     - 235,659
+     - 66
+     - 235,657
      - 225,280
      - 1.046
    * - 120
-     - 69
-     - 302,240
+     - 65
+     - 302,241
      - 300,373
      - 1.006
    * - 64
-     - 80
-     - 565,964
+     - 102
+     - 568,503
      - 563,200
-     - 1.005
+     - 1.009
    * - 32
-     - 126
-     - 1,162,715
+     - 122
+     - 1,165,219
      - 1,126,400
-     - 1.032
+     - 1.034
    * - 16
      - 144
-     - 2,417,257
+     - 2,417,263
      - 2,252,800
      - 1.073
    * - 12
      - 168
-     - 3,400,589
+     - 3,400,588
      - 3,003,733
      - 1.132
    * - 8
      - 144
-     - 5,244,649
+     - 5,244,650
      - 4,505,600
      - 1.164
 
@@ -296,7 +335,7 @@ given below, with the budgets that miss the target.
      - March C-
      - 65535 to 16
      - 1.190 (16)
-     - 16
+     - 128, 16
    * - rand_d
      - 3 x 15
      - MATS+

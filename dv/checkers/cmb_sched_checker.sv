@@ -36,7 +36,17 @@ module cmb_sched_checker
   int unsigned                                    running_weight;
   int unsigned                                    launch_weight;
   logic                                           launch_one_type;
+  logic                                           launch_in_order;
   logic        [   GROUP_W-1:0]                   launch_group;
+
+  function automatic int unsigned first_collar(input logic [NC-1:0] collars);
+    for (int c = 0; c < NC; c++) begin
+      if (collars[c]) begin
+        return c;
+      end
+    end
+    return 0;
+  endfunction
 
   // Weight and type check of the batch going out
   always_comb begin
@@ -54,14 +64,33 @@ module cmb_sched_checker
     end
     for (int c = 0; c < NC; c++) begin
       if (launch_collars[c]) begin
-        launch_weight += MEM_TYPES[mem_type(launch_group, c)].weight;
-        if (seen && (mem_type(launch_group, c) != first_type)) begin
+        launch_weight += MEM_TYPES[mem_type(int'(launch_group), c)].weight;
+        if (seen && (mem_type(int'(launch_group), c) != first_type)) begin
           launch_one_type = 1'b0;
         end
         if (!seen) begin
-          first_type = mem_type(launch_group, c);
+          first_type = mem_type(int'(launch_group), c);
         end
         seen = 1'b1;
+      end
+    end
+  end
+
+  // A batch takes its type's pending memories of the group in memory-number order
+  always_comb begin
+    int unsigned batch_type;
+    logic        waiting;
+    logic        skipped;
+    batch_type = mem_type(int'(launch_group), first_collar(launch_collars));
+    launch_in_order = 1'b1;
+    skipped = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      waiting = enable_q[launch_group*NC+c] && !launched[launch_group*NC+c] &&
+          (mem_type(int'(launch_group), c) == batch_type);
+      if (waiting && !launch_collars[c]) begin
+        skipped = 1'b1;
+      end else if (waiting && skipped) begin
+        launch_in_order = 1'b0;
       end
     end
   end
@@ -127,6 +156,9 @@ module cmb_sched_checker
   a_launch_batch :
   assert property (@(posedge clk) disable iff (!rst_n)
     (launch != '0) |-> (launch_collars != '0) && launch_one_type);
+
+  a_launch_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (launch != '0) |-> launch_in_order);
 
   a_no_launch_held :
   assert property (@(posedge clk) disable iff (!rst_n) (launch != '0) |-> !hold && !abort && busy);

@@ -34,6 +34,11 @@ module cmb_sched_launch
   localparam int unsigned COUNT_W = $clog2(NUM_COLLARS + 1);
   localparam int unsigned SETTLE = 6;
   localparam int unsigned SETTLE_W = 3;
+  localparam int unsigned PREFIX_LEVELS = $clog2(NUM_COLLARS);
+  localparam int unsigned LOW_W = CYCLE_W / 2;
+  localparam int unsigned HIGH_W = CYCLE_W - LOW_W;
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned CHUNKS = CYCLE_W / CHUNK_W;
   localparam logic [CYCLE_W-1:0] CYCLES_MAX = '1;
 
   // Build constants
@@ -57,11 +62,67 @@ module cmb_sched_launch
   endfunction
 
   localparam logic [NUM_GROUPS-1:0][NUM_TYPES-1:0][NC-1:0] TYPE_MASK = type_masks();
+  // Weight of k memories of each type, for k up to a whole group
+  function automatic logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] type_multiples();
+    logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] multiples;
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      for (int k = 0; k <= NC; k++) begin
+        multiples[t][k] = BUDGET_W'(k * MEM_TYPES[t].weight);
+      end
+    end
+    return multiples;
+  endfunction
+
   localparam logic [NUM_TYPES-1:0][BUDGET_W-1:0] WEIGHT = type_weights();
+  localparam logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] MULTIPLE = type_multiples();
+
+  // a < b, compared in byte chunks side by side rather than along one 40-bit chain
+  function automatic logic below(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
+    logic less;
+    logic equal;
+    less  = 1'b0;
+    equal = 1'b1;
+    for (int k = CHUNKS - 1; k >= 0; k--) begin
+      less  = less | (equal & (a[k*CHUNK_W+:CHUNK_W] < b[k*CHUNK_W+:CHUNK_W]));
+      equal = equal & (a[k*CHUNK_W+:CHUNK_W] == b[k*CHUNK_W+:CHUNK_W]);
+    end
+    return less;
+  endfunction
 
   function automatic logic [CYCLE_W-1:0] min_of(input logic [CYCLE_W-1:0] a,
                                                 input logic [CYCLE_W-1:0] b);
-    return (a < b) ? a : b;
+    return below(a, b) ? a : b;
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] lowest_group(input logic [NUM_GROUPS-1:0] groups);
+    logic [GROUP_W-1:0] index;
+    index = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (groups[g]) begin
+        index = GROUP_W'(g);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] min_of_four(input logic [3:0][CYCLE_W-1:0] four);
+    return min_of(min_of(four[0], four[1]), min_of(four[2], four[3]));
+  endfunction
+
+  // Number of set bits at or below each position, in log2(NC) adder levels
+  function automatic logic [NC-1:0][COUNT_W-1:0] prefix_count(input logic [NC-1:0] bits);
+    logic [NC-1:0][COUNT_W-1:0] count;
+    logic [NC-1:0][COUNT_W-1:0] next;
+    for (int c = 0; c < NC; c++) begin
+      count[c] = COUNT_W'(bits[c]);
+    end
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int c = 0; c < NC; c++) begin
+        next[c] = (c >= (1 << level)) ? count[c] + count[c-(1<<level)] : count[c];
+      end
+      count = next;
+    end
+    return count;
   endfunction
 
   typedef enum logic [2:0] {
@@ -80,9 +141,10 @@ module cmb_sched_launch
   logic          [  NUM_MEMS-1:0]                   pending;
   logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mine;
   logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_free;
-  logic          [  BUDGET_W-1:0]                   ctx_weight    [NUM_GROUPS][NUM_CONTEXTS];
-  logic          [   CYCLE_W-1:0]                   ctx_end       [NUM_GROUPS][NUM_CONTEXTS];
+  logic          [  BUDGET_W-1:0]                   ctx_weight     [NUM_GROUPS][NUM_CONTEXTS];
+  logic          [   CYCLE_W-1:0]                   run_end        [NUM_GROUPS][NUM_CONTEXTS];
   logic          [  BUDGET_W-1:0]                   free_budget;
+  logic          [  BUDGET_W-1:0]                   budget_next;
 
   // Release pipeline
   logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] released;
@@ -92,7 +154,10 @@ module cmb_sched_launch
   logic          [  BUDGET_W-1:0]                   release_sum;
 
   // Candidates
-  logic          [NUM_GROUPS-1:0][   NUM_TYPES-1:0] cand;
+  logic          [ NUM_TYPES-1:0][  NUM_GROUPS-1:0] cand_now;
+  logic          [ NUM_TYPES-1:0]                   fits_now;
+  logic          [ NUM_TYPES-1:0]                   short_now;
+  logic          [ NUM_TYPES-1:0][  NUM_GROUPS-1:0] cand;
   logic          [ NUM_TYPES-1:0]                   fits;
   logic          [ NUM_TYPES-1:0]                   short_enough;
   logic          [  SETTLE_W-1:0]                   settle;
@@ -100,9 +165,17 @@ module cmb_sched_launch
 
   // Earliest end of a running batch
   logic          [NUM_GROUPS-1:0][     CYCLE_W-1:0] group_min_end;
+  logic          [  4*BLOCKS-1:0][     CYCLE_W-1:0] group_min_pad;
   logic          [    BLOCKS-1:0][     CYCLE_W-1:0] block_min_end;
+  logic          [   CYCLE_W-1:0]                   earliest_block;
   logic          [   CYCLE_W-1:0]                   min_end;
-  logic          [   CYCLE_W-1:0]                   slack;
+  logic          [   CYCLE_W-1:0]                   min_end_late;
+
+  // now + T of each type, low half a cycle ahead of the high half
+  logic          [ NUM_TYPES-1:0][         LOW_W:0] reach_low;
+  logic          [    HIGH_W-1:0]                   now_high;
+  logic          [ NUM_TYPES-1:0][        HIGH_W:0] reach_high;
+  logic          [ NUM_TYPES-1:0][       CYCLE_W:0] reach;
 
   // Choice and batch
   logic                                             pick_valid;
@@ -111,17 +184,22 @@ module cmb_sched_launch
   logic          [   GROUP_W-1:0]                   sel_group;
   logic          [    TYPE_W-1:0]                   sel_type;
   logic          [        NC-1:0]                   batch_pending;
-  logic          [  BUDGET_W-1:0]                   batch_unit;
   logic          [   CYCLE_W-1:0]                   batch_cycles;
   logic          [        NC-1:0]                   batch_collars;
-  logic          [          NC:1]                   count_fits;
-  logic          [        NC-1:0][     COUNT_W-1:0] ahead;
-  logic          [   COUNT_W-1:0]                   batch_count;
+  logic          [          NC:0]                   count_fits;
+  logic          [        NC-1:0][     COUNT_W-1:0] upto;
+  logic          [        NC-1:0][     COUNT_W-1:0] chosen_upto;
   logic          [  BUDGET_W-1:0]                   batch_weight;
+  logic          [       LOW_W:0]                   end_low;
+  logic          [    HIGH_W-1:0]                   end_base;
+  logic          [      HIGH_W:0]                   end_high;
+  logic          [   CYCLE_W-1:0]                   batch_end;
   logic                                             ctx_found;
   logic          [     CTX_W-1:0]                   ctx_pick;
+  logic                                             launching;
 
   assign ctx_free = ~ctx_busy & ~mine;
+  assign budget_next = free_budget + total_release;
 
   // Release: ctx_done, then per group, then the total
   always_comb begin
@@ -150,86 +228,132 @@ module cmb_sched_launch
   end
 
   // Candidates: pending (group, type) pairs of groups with a free context
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        cand_now[t][g] = ((pending[g*NC+:NC] & TYPE_MASK[g][t]) != '0) && (ctx_free[g] != '0);
+      end
+      fits_now[t] = (WEIGHT[t] <= free_budget);
+      short_now[t] = (type_cycles[t] == '0) ||
+          (!reach[t][CYCLE_W] && !below(min_end_late, reach[t][CYCLE_W-1:0]));
+    end
+  end
+
+  // Registered in rank order; the ranking is fixed before the first launch
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       cand <= '0;
       fits <= '0;
       short_enough <= '0;
     end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        for (int t = 0; t < NUM_TYPES; t++) begin
-          cand[g][t] <= ((pending[g*NC+:NC] & TYPE_MASK[g][t]) != '0) && (ctx_free[g] != '0);
-        end
-      end
-      for (int t = 0; t < NUM_TYPES; t++) begin
-        fits[t] <= (WEIGHT[t] <= free_budget);
-        short_enough[t] <= (type_cycles[t] <= slack);
+      for (int r = 0; r < NUM_TYPES; r++) begin
+        cand[r] <= cand_now[rank_type[r]];
+        fits[r] <= fits_now[rank_type[r]];
+        short_enough[r] <= short_now[rank_type[r]];
       end
     end
   end
 
-  // Earliest expected end, four stages; a context not running counts as never ending
+  // Expected end of each running batch; a context not running never ends
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (!rst_n || clear) begin
+          run_end[g][c] <= CYCLES_MAX;
+        end else if (launching && (sel_group == GROUP_W'(g)) && (ctx_pick == CTX_W'(c))) begin
+          run_end[g][c] <= batch_end;
+        end else if (ctx_done[g][c]) begin
+          run_end[g][c] <= CYCLES_MAX;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    group_min_pad = '1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_min_pad[g] = group_min_end[g];
+    end
+    earliest_block = block_min_end[0];
+    for (int b = 1; b < BLOCKS; b++) begin
+      earliest_block = min_of(earliest_block, block_min_end[b]);
+    end
+  end
+
+  // Earliest expected end, one or two compares per stage
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       group_min_end <= '1;
       block_min_end <= '1;
       min_end <= '1;
-      slack <= '0;
+      min_end_late <= '1;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_min_end[g] <= min_of(
-            min_of(
-                mine[g][0] ? ctx_end[g][0] : CYCLES_MAX, mine[g][1] ? ctx_end[g][1] : CYCLES_MAX
-            ),
-            min_of(
-                mine[g][2] ? ctx_end[g][2] : CYCLES_MAX, mine[g][3] ? ctx_end[g][3] : CYCLES_MAX)
-        );
+        group_min_end[g] <=
+            min_of_four({run_end[g][3], run_end[g][2], run_end[g][1], run_end[g][0]});
       end
       for (int b = 0; b < BLOCKS; b++) begin
-        block_min_end[b] <= CYCLES_MAX;
-        for (int g = 4 * b; g < 4 * b + 4; g++) begin
-          if ((g < NUM_GROUPS) && (group_min_end[g] < block_min_end[b])) begin
-            block_min_end[b] <= group_min_end[g];
-          end
-        end
+        block_min_end[b] <= min_of_four(group_min_pad[4*b+:4]);
       end
-      min_end <= CYCLES_MAX;
-      for (int b = 0; b < BLOCKS; b++) begin
-        if (block_min_end[b] < min_end) begin
-          min_end <= block_min_end[b];
-        end
+      min_end <= earliest_block;
+      min_end_late <= min_end;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      reach_high[t] = {1'b0, now_high} + {1'b0, type_cycles[t][CYCLE_W-1:LOW_W]} +
+          (HIGH_W + 1)'(reach_low[t][LOW_W]);
+    end
+  end
+
+  // now + T for the backfill limit. The low half uses now one cycle early, so
+  // it adds one, and reach then holds the now of the cycle in which
+  // min_end_late is loaded; T <= min_end - now becomes now + T <= min_end.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      reach_low <= '0;
+      now_high  <= '0;
+      reach     <= '0;
+    end else begin
+      now_high <= now[CYCLE_W-1:LOW_W];
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        reach_low[t] <= {1'b0, now[LOW_W-1:0]} + {1'b0, type_cycles[t][LOW_W-1:0]} +
+            (LOW_W + 1)'(1);
+        reach[t] <= {reach_high[t], reach_low[t][LOW_W-1:0]};
       end
-      slack <= (min_end > now) ? (min_end - now) : '0;
     end
   end
 
   // Choice: first candidate in (rank, group) order that fits, where any
   // candidate but the top one must also end before the earliest running batch
   always_comb begin
-    logic                  top_seen;
-    logic [NUM_GROUPS-1:0] row;
-    logic [    TYPE_W-1:0] rank_t;
-    logic                  eligible;
+    logic [NUM_TYPES-1:0] row_any;
+    logic [NUM_TYPES-1:0] row_open;
+    logic [NUM_TYPES-1:0] row_first;
+    logic                 above_any;
+    logic                 above_open;
 
-    pick_valid = 1'b0;
+    // Rows in parallel, then the first open row, then its lowest group
+    for (int r = 0; r < NUM_TYPES; r++) begin
+      row_any[r] = (cand[r] != '0);
+    end
+    above_any  = 1'b0;
+    above_open = 1'b0;
+    for (int r = 0; r < NUM_TYPES; r++) begin
+      row_open[r] = row_any[r] && fits[r] && (!above_any || (short_enough[r] && backfill_ok));
+      row_first[r] = row_open[r] && !above_open;
+      above_any = above_any || row_any[r];
+      above_open = above_open || row_open[r];
+    end
+
+    pick_valid = (row_open != '0);
     pick_group = '0;
     pick_type  = '0;
-    top_seen   = 1'b0;
     for (int r = 0; r < NUM_TYPES; r++) begin
-      rank_t = rank_type[r];
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        row[g] = cand[g][rank_t];
-      end
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        eligible = row[g] && fits[rank_t] && (!top_seen || (short_enough[rank_t] && backfill_ok));
-        if (eligible && !pick_valid) begin
-          pick_valid = 1'b1;
-          pick_group = GROUP_W'(g);
-          pick_type  = rank_t;
-        end
-      end
-      if (row != '0) begin
-        top_seen = 1'b1;
+      if (row_first[r]) begin
+        pick_type  = pick_type | rank_type[r];
+        pick_group = pick_group | lowest_group(cand[r]);
       end
     end
   end
@@ -237,21 +361,8 @@ module cmb_sched_launch
   assign backfill_ok = (settle == '0);
 
   // Batch: pending memories of the pair, first ones first, while they fit
-  always_comb begin
-    for (int k = 1; k <= NC; k++) begin
-      count_fits[k] = (BUDGET_W'(k) * batch_unit <= free_budget);
-    end
-    batch_count = '0;
-    for (int c = 0; c < NC; c++) begin
-      batch_count = batch_count + COUNT_W'(batch_collars[c]);
-    end
-    for (int c = 0; c < NC; c++) begin
-      ahead[c] = '0;
-      for (int j = 0; j < c; j++) begin
-        ahead[c] = ahead[c] + COUNT_W'(batch_pending[j]);
-      end
-    end
-  end
+  assign upto = prefix_count(batch_pending);
+  assign chosen_upto = prefix_count(batch_collars);
 
   // First free context of the chosen group
   always_comb begin
@@ -265,6 +376,8 @@ module cmb_sched_launch
     end
   end
 
+  assign launching = (state == LS_LAUNCH) && !hold && ctx_found && (batch_collars != '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= LS_WAIT;
@@ -276,10 +389,13 @@ module cmb_sched_launch
       sel_group <= '0;
       sel_type <= '0;
       batch_pending <= '0;
-      batch_unit <= '0;
       batch_cycles <= '0;
       batch_collars <= '0;
+      count_fits <= '0;
       batch_weight <= '0;
+      end_low <= '0;
+      end_base <= '0;
+      batch_end <= '0;
       launch <= '0;
       launch_ctx <= '0;
       launch_collars <= '0;
@@ -296,7 +412,7 @@ module cmb_sched_launch
     end else begin
       launch <= '0;
       mine <= mine & ~ctx_done;
-      free_budget <= free_budget + total_release;
+      free_budget <= budget_next;
       pending <= pending | retest;
       if (settle != '0) begin
         settle <= settle - SETTLE_W'(1);
@@ -321,28 +437,37 @@ module cmb_sched_launch
           state <= (pick_valid && !hold) ? LS_FORM : LS_WAIT;
         end
 
+        // The free budget can only grow before LS_SELECT, by this cycle's
+        // release, so the fit of k memories is settled here from budget_next.
         LS_FORM: begin
           batch_pending <= pending[sel_group*NC+:NC] & TYPE_MASK[sel_group][sel_type];
-          batch_unit <= WEIGHT[sel_type];
-          batch_cycles <= type_cycles[sel_type];
+          batch_cycles  <= type_cycles[sel_type];
+          for (int k = 0; k <= NC; k++) begin
+            count_fits[k] <= (MULTIPLE[sel_type][k] <= budget_next);
+          end
           state <= LS_SELECT;
         end
 
+        // The expected end is taken as now + 2 + T, since now moves on by
+        // two before the launch; the add is split over this cycle and the next.
         LS_SELECT: begin
           for (int c = 0; c < NC; c++) begin
-            batch_collars[c] <= batch_pending[c] && count_fits[ahead[c]+COUNT_W'(1)];
+            batch_collars[c] <= batch_pending[c] && count_fits[upto[c]];
           end
+          end_low <= {1'b0, now[LOW_W-1:0]} + {1'b0, batch_cycles[LOW_W-1:0]} + (LOW_W + 1)'(2);
+          end_base <= now[CYCLE_W-1:LOW_W];
           state <= LS_WEIGH;
         end
 
         LS_WEIGH: begin
-          batch_weight <= BUDGET_W'(batch_count) * batch_unit;
+          batch_weight <= MULTIPLE[sel_type][chosen_upto[NC-1]];
+          batch_end <= end_high[HIGH_W] ? CYCLES_MAX : {end_high[HIGH_W-1:0], end_low[LOW_W-1:0]};
           state <= LS_LAUNCH;
         end
 
         LS_LAUNCH: begin
           state <= LS_WAIT;
-          if (!hold && ctx_found && (batch_collars != '0)) begin
+          if (launching) begin
             launch[sel_group] <= 1'b1;
             launch_ctx <= ctx_pick;
             launch_collars <= batch_collars;
@@ -351,7 +476,7 @@ module cmb_sched_launch
             mine[sel_group][ctx_pick] <= 1'b1;
             pending[sel_group*NC+:NC] <= (pending[sel_group*NC+:NC] & ~batch_collars) |
                                          retest[sel_group*NC+:NC];
-            free_budget <= free_budget + total_release - batch_weight;
+            free_budget <= budget_next - batch_weight;
             settle <= SETTLE_W'(SETTLE);
           end
         end
@@ -361,14 +486,15 @@ module cmb_sched_launch
     end
   end
 
-  // Weight and expected end of each running batch
+  assign end_high = {1'b0, end_base} + {1'b0, batch_cycles[CYCLE_W-1:LOW_W]} +
+      (HIGH_W + 1)'(end_low[LOW_W]);
+
+  // Weight of each running batch
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if ((state == LS_LAUNCH) && !hold && ctx_found && (batch_collars != '0) &&
-            (sel_group == GROUP_W'(g)) && (ctx_pick == CTX_W'(c))) begin
+        if (launching && (sel_group == GROUP_W'(g)) && (ctx_pick == CTX_W'(c))) begin
           ctx_weight[g][c] <= batch_weight;
-          ctx_end[g][c] <= ((now + batch_cycles) < now) ? CYCLES_MAX : (now + batch_cycles);
         end
       end
     end

@@ -26,6 +26,10 @@ module cmb_sched_plan
   localparam int unsigned OPW_W = 11;
   localparam int unsigned RANK_W = 4;
   localparam logic [ELEM_IDX_W-1:0] LAST_INDEX = ELEM_IDX_W'(PROG_RAM_ELEMS - 1);
+  localparam int unsigned LOW_W = CYCLE_W / 2;
+  localparam int unsigned HIGH_W = CYCLE_W - LOW_W;
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned CHUNKS = CYCLE_W / CHUNK_W;
   localparam logic [CYCLE_W-1:0] CYCLES_MAX = '1;
 
   // Build constants
@@ -114,11 +118,17 @@ module cmb_sched_plan
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [CYCLE_W-1:0] sat_add(input logic [CYCLE_W-1:0] a,
-                                                 input logic [CYCLE_W-1:0] b);
-    logic [CYCLE_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[CYCLE_W] ? CYCLES_MAX : sum[CYCLE_W-1:0];
+  // a > b and a == b, compared in byte chunks side by side
+  function automatic logic above(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
+    logic more;
+    logic equal;
+    more  = 1'b0;
+    equal = 1'b1;
+    for (int k = CHUNKS - 1; k >= 0; k--) begin
+      more  = more | (equal & (a[k*CHUNK_W+:CHUNK_W] > b[k*CHUNK_W+:CHUNK_W]));
+      equal = equal & (a[k*CHUNK_W+:CHUNK_W] == b[k*CHUNK_W+:CHUNK_W]);
+    end
+    return more;
   endfunction
 
   typedef enum logic [2:0] {
@@ -171,16 +181,17 @@ module cmb_sched_plan
   logic                                      b_valid;
   logic                                      b_loop_begin;
   logic                                      b_loop_end;
-  logic                                      b_in_loop;
   loop_mode_e                                b_loop_mode;
   logic        [           7:0]              b_loop_count;
+  logic                                      closing;
   logic                                      multiplying;
+  logic                                      settling;
   logic                                      stall;
   logic                                      pipe_empty;
 
   // Per-type accumulators
   logic        [ NUM_TYPES-1:0][CYCLE_W-1:0] total;
-  logic        [ NUM_TYPES-1:0]              iter_left;
+  logic        [ NUM_TYPES-1:0]              type_multiply;
 
   // Budget check
   logic        [  NUM_MEMS-1:0]              enable_q;
@@ -279,8 +290,8 @@ module cmb_sched_plan
   end
 
   // A loop end waits for its multiply before the next element enters
-  assign stall = (a_valid && a_loop_end) || (b_valid && b_loop_end) || multiplying;
-  assign pipe_empty = !a_valid && !b_valid && !multiplying;
+  assign stall = (a_valid && a_loop_end) || (b_valid && b_loop_end) || closing || multiplying;
+  assign pipe_empty = !a_valid && !b_valid && !closing && !multiplying && !settling;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -352,9 +363,8 @@ module cmb_sched_plan
   always_ff @(posedge clk) begin
     if (a_valid) begin
       b_loop_begin <= a_march && a_loop_begin;
-      b_loop_end <= a_march && a_loop_end;
-      b_in_loop <= a_in_loop;
-      b_loop_mode <= a_loop_mode;
+      b_loop_end   <= a_march && a_loop_end;
+      b_loop_mode  <= a_loop_mode;
       b_loop_count <= a_loop_count;
     end
   end
@@ -366,68 +376,123 @@ module cmb_sched_plan
 
       logic               takes_part;
       logic [CYCLE_W-1:0] cost;
-      logic [CYCLE_W-1:0] total_q;
-      logic [CYCLE_W-1:0] body_q;
+      logic [CYCLE_W-1:0] cost_total;
+      logic [CYCLE_W-1:0] cost_body;
+      logic               multiply;
+      logic               more_bits;
+      logic [CYCLE_W-1:0] total_add;
+      logic [  LOW_W-1:0] total_low;
+      logic [ HIGH_W-1:0] total_high;
+      logic               total_carry;
+      logic               total_over;
+      logic [  LOW_W-1:0] body_low;
+      logic [ HIGH_W-1:0] body_high;
+      logic               body_carry;
+      logic               body_over;
+      logic [    LOW_W:0] total_low_sum;
+      logic [   HIGH_W:0] total_high_sum;
+      logic [    LOW_W:0] body_low_sum;
+      logic [   HIGH_W:0] body_high_sum;
       logic [ ITER_W-1:0] iter_q;
 
       assign takes_part = intra_runs(t, a_intra) && (HAS_MASK || !a_has_mask);
 
-      always_ff @(posedge clk) begin
-        if (a_valid) begin
-          if (a_delay) begin
-            cost <= a_delay_cycles;
-          end else if (takes_part) begin
-            cost <= DEPTH * CYCLE_W'(a_opw);
-          end else begin
-            cost <= '0;
-          end
+      always_comb begin
+        if (a_delay) begin
+          cost = a_delay_cycles;
+        end else if (takes_part) begin
+          cost = DEPTH * CYCLE_W'(a_opw);
+        end else begin
+          cost = '0;
         end
       end
 
-      // Stage C: accumulate, or multiply a finished loop body
+      // The cost goes to the loop body or to the total, and is zero otherwise
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          total_q <= '0;
-          body_q  <= '0;
-          iter_q  <= '0;
-        end else if (start && (state == PLAN_IDLE)) begin
-          total_q <= '0;
-          body_q  <= '0;
-          iter_q  <= '0;
-        end else if (multiplying) begin
-          if (iter_q[0]) begin
-            total_q <= sat_add(total_q, body_q);
-          end
-          body_q <= body_q[CYCLE_W-1] ? CYCLES_MAX : {body_q[CYCLE_W-2:0], 1'b0};
+          cost_total <= '0;
+          cost_body  <= '0;
+        end else begin
+          cost_total <= (a_valid && !a_in_loop) ? cost : '0;
+          cost_body  <= (a_valid && a_in_loop) ? cost : '0;
+        end
+      end
+
+      // Stage C: accumulate, or multiply a finished loop body. The sums are
+      // split in halves, the low carry going into the high half a cycle later,
+      // and saturation is a sticky overflow bit. A value is read only after a
+      // cycle without an add has taken its last carry in.
+      assign total_add = cost_total | ((multiply && iter_q[0]) ? {body_high, body_low} : '0);
+      assign total_low_sum = {1'b0, total_low} + {1'b0, total_add[LOW_W-1:0]};
+      assign total_high_sum = {1'b0, total_high} + {1'b0, total_add[CYCLE_W-1:LOW_W]} +
+                              (HIGH_W + 1)'(total_carry);
+      assign body_low_sum = {1'b0, body_low} + {1'b0, cost_body[LOW_W-1:0]};
+      assign body_high_sum = {1'b0, body_high} + {1'b0, cost_body[CYCLE_W-1:LOW_W]} +
+                             (HIGH_W + 1)'(body_carry);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || (start && (state == PLAN_IDLE))) begin
+          total_low   <= '0;
+          total_high  <= '0;
+          total_carry <= 1'b0;
+          total_over  <= 1'b0;
+        end else begin
+          total_low <= total_low_sum[LOW_W-1:0];
+          total_high <= total_high_sum[HIGH_W-1:0];
+          total_carry <= total_low_sum[LOW_W];
+          total_over <= total_over || total_high_sum[HIGH_W] ||
+              (multiply && iter_q[0] && body_over);
+        end
+      end
+
+      // Each type multiplies for as many cycles as its own count has bits. The
+      // body starts at zero, so the loop-begin element is added like the rest,
+      // and it is cleared in the last multiply cycle for the next loop.
+      assign more_bits = (iter_q > ITER_W'(1));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || (start && (state == PLAN_IDLE))) begin
+          multiply <= 1'b0;
+          body_low <= '0;
+          body_high <= '0;
+          body_carry <= 1'b0;
+          body_over <= 1'b0;
+          iter_q <= '0;
+        end else if (multiply) begin
+          multiply <= more_bits;
+          {body_high, body_low} <= more_bits ? {body_high[HIGH_W-2:0], body_low, 1'b0} : '0;
+          body_over <= more_bits && (body_over || body_high[HIGH_W-1]);
           iter_q <= iter_q >> 1;
-        end else if (b_valid) begin
-          if (b_loop_begin) begin
-            body_q <= cost;
+        end else begin
+          multiply   <= closing;
+          body_low   <= body_low_sum[LOW_W-1:0];
+          body_high  <= body_high_sum[HIGH_W-1:0];
+          body_carry <= body_low_sum[LOW_W];
+          body_over  <= body_over || body_high_sum[HIGH_W];
+          if (b_valid && b_loop_begin) begin
             iter_q <= loop_iterations(t, b_loop_mode, b_loop_count);
-          end else if (b_in_loop) begin
-            body_q <= sat_add(body_q, cost);
-          end else begin
-            total_q <= sat_add(total_q, cost);
           end
         end
       end
 
-      assign total[t] = total_q;
-      assign iter_left[t] = (iter_q > ITER_W'(1));
+      assign total[t] = total_over ? CYCLES_MAX : {total_high, total_low};
+      assign type_multiply[t] = multiply;
     end else begin : g_absent
       assign total[t] = '0;
-      assign iter_left[t] = 1'b0;
+      assign type_multiply[t] = 1'b0;
     end
   end
 
-  // The multiply runs while any type has iteration bits left
+  // The pass waits while any type multiplies
+  assign multiplying = (type_multiply != '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      multiplying <= 1'b0;
-    end else if (multiplying) begin
-      multiplying <= (iter_left != '0);
+      closing  <= 1'b0;
+      settling <= 1'b0;
     end else begin
-      multiplying <= b_valid && b_loop_end;
+      closing  <= b_valid && b_loop_end;
+      settling <= b_valid || multiplying;
     end
   end
 
@@ -455,7 +520,7 @@ module cmb_sched_plan
   always_comb begin
     rank_pos = '0;
     for (int u = 0; u < NUM_TYPES; u++) begin
-      if ((total[u] > rank_cycles) || ((total[u] == rank_cycles) && (u < int'(rank_cur)))) begin
+      if (above(total[u], rank_cycles) || ((total[u] == rank_cycles) && (u < int'(rank_cur)))) begin
         rank_pos = rank_pos + RANK_W'(1);
       end
     end

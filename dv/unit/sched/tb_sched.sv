@@ -881,6 +881,7 @@ module tb_sched;
   endtask
 
   initial begin
+    string steps[$];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "sweep";
@@ -905,31 +906,24 @@ module tb_sched;
     ctrl.max_passes = 4'd3;
     do_reset();
 
+    // Each scenario has one call site, which keeps the Verilator model small
     case (test_name)
-      "sweep": scenario_sweep();
-      "errors": scenario_errors();
-      "random": scenario_random_programs(20);
-      "abort": scenario_abort(8);
-      "pause": scenario_pause(4);
-      "reset": scenario_reset();
-      "flags": scenario_fail_flags();
-      "control": begin
-        scenario_reset();
-        scenario_errors();
-        scenario_abort(4);
-        scenario_pause(2);
-        scenario_fail_flags();
-      end
-      "all": begin
-        scenario_reset();
-        scenario_errors();
-        scenario_random_programs(10);
-        scenario_abort(6);
-        scenario_pause(3);
-        scenario_fail_flags();
-      end
-      default: fail($sformatf("unknown test %s", test_name));
+      "control": steps = '{"reset", "errors", "abort", "pause", "flags"};
+      "all": steps = '{"reset", "errors", "random", "abort", "pause", "flags"};
+      default: steps = '{test_name};
     endcase
+    foreach (steps[i]) begin
+      case (steps[i])
+        "sweep": scenario_sweep();
+        "errors": scenario_errors();
+        "random": scenario_random_programs((test_name == "all") ? 10 : 20);
+        "abort": scenario_abort((test_name == "all") ? 6 : ((test_name == "control") ? 4 : 8));
+        "pause": scenario_pause((test_name == "all") ? 3 : ((test_name == "control") ? 2 : 4));
+        "reset": scenario_reset();
+        "flags": scenario_fail_flags();
+        default: fail($sformatf("unknown test %s", test_name));
+      endcase
+    end
 
     idle_cycles(5);
     if (target_runs != 0) begin
