@@ -21,3 +21,20 @@ reason.
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``) and full-size synthesis (``make synth``)
      - not set up yet
+   * - ``sched_chip_marchc_b8``: scheduling target missed on the chip table
+       at budget 8 (1.164 of the bound against 1.15)
+     - the weights cannot fill this budget; the best schedule possible takes
+       5,242,880 cycles (1.164) and the measured one is within 0.04% of it
+       (doc/scheduler.rst)
+   * - ``sched_rand_c_target``: target missed on random table rand_c at
+       budgets 128 (1.160) and 16 (1.190)
+     - not yet known whether a better schedule exists at these budgets; the
+       best possible figure has not been computed
+   * - ``sched_rand_d_target``: target missed on random table rand_d at
+       budgets 16 (1.192) and 8 (1.273)
+     - as for rand_c
+   * - Passes that no collar takes part in cost about 5 cycles each in the
+       element fetch, so a run of them after a short pass leaves a gap
+     - only seen with the small test types (3 cycles after a 32-cycle pass
+       followed by 6 skipped elements); chip depths are 256 words or more
+
