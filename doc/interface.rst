@@ -406,7 +406,8 @@ signals beside it, and they sit behind ``cmb_sync`` wrappers.
 
 System reset alone (``rst_n`` low)
    Every register returns to its reset value, every test stops and every
-   memory returns to functional mode in the first cycle of reset. ``pready``
+   memory returns to functional mode at the first rising edge of ``clk`` with
+   reset asserted. A macro op already at the pins completes at that edge. ``pready``
    is low while reset is asserted, so no APB transfer completes. A JTAG access
    open at the time, or started during reset, is reported as not done
    (``JST_NONE``) and is never executed later. After reset ends, the system
