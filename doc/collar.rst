@@ -51,10 +51,15 @@ bits to hold at the top level.
 
 ``test_mode`` is a register that sets in the cycle after ``test_en`` rises. It
 clears only when ``test_en`` is low and nothing is in flight, so the mux never
-switches under an op even if ``test_en`` falls early. The register output is
-also gated with ``rst_n``. The macro therefore sees the functional bus from the
-first cycle of a system reset, and at power-up it never sees a random op from
-uninitialized flops before the first reset edge.
+switches under an op even if ``test_en`` falls early. A system reset clears it
+synchronously, and the mux is driven by the register alone, so the memory
+returns to functional mode at the first rising edge of ``clk`` with ``rst_n``
+low. An op that is at the macro pins in the cycle before that edge completes at
+the edge. We keep ``rst_n`` out of the mux because in the chip build the reset
+tree on some 300 select bits per collar would miss the clock by about 0.2 ns.
+Before the first edge in reset at power-up, the pins may carry whatever the
+uninitialized flops hold, which is harmless because the memory contents are
+undefined at that point anyway.
 
 The repair port (``rep_row_en``, ``rep_row``, ``rep_col_en``, ``rep_col_io``) is
 driven 0 in this release. The repair register will drive it in both modes from
@@ -316,6 +321,8 @@ Assertions
      - no op while ``test_en`` is low
    * - ``a_mode_switch``
      - ``test_mode`` changes only with nothing in flight
+   * - ``a_reset_mode``
+     - ``test_mode`` is low after every clock edge with ``rst_n`` low
    * - ``a_desc_lead``, ``a_desc_before_pass``
      - a descriptor arrives before every pass, at least two cycles ahead
    * - ``a_clear_idle``

@@ -114,6 +114,16 @@ these hold:
 - the element has no op with the byte-mask flag, or the type has a write mask;
 - outside a loop, or the iteration is below the type's own count.
 
+The take-part flags are registered with the element, so the decisions of the
+planning cycle (keep or drop, push, loop again) start from flops. For a
+fetched element we compute them from the response as it is registered. The
+loop-count condition comes from a per-type flag registered a cycle before,
+which is safe because ``in_loop`` and the iteration settle at least two cycles
+before a response can arrive. The loop set-up cycle adds the count check of
+iteration 0, and when the walker goes back to the loop-begin element it
+computes the flags of the next iteration in the same cycle. None of this adds
+a cycle to the walk.
+
 The barrier is the depth of the deepest type that takes part. Because the
 depths are constants, the "deeper than" relation between types is fixed at
 elaboration, and the barrier is a one-hot select of a constant, not a

@@ -152,6 +152,11 @@ module cmb_collar_checker
   assert property (test_mode != test_mode_q |-> !busy_q)
   else $error("collar: mode switched with an op in flight");
 
+  // Functional mode after every edge in reset, checked through the reset itself
+  a_reset_mode :
+  assert property (disable iff (1'b0) !rst_n |=> !test_mode)
+  else $error("collar: still in test mode after a clock edge in reset");
+
   a_desc_lead :
   assert property (desc_valid |-> !first_op ##1 !first_op)
   else $error("collar: descriptor less than two cycles before the first op");

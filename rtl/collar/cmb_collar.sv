@@ -402,9 +402,10 @@ module cmb_collar
     end
   end
 
-  // Reset gates the mux as well, so the macro sees the functional bus from the
-  // first cycle of reset and never a random op from the flops at power-up.
-  assign test_mode = test_mode_q && rst_n;
+  // The mux follows the register alone, to keep the reset tree off some 300
+  // select bits. The macro leaves test mode at the first edge in reset, and an
+  // op already at its pins completes at that edge.
+  assign test_mode = test_mode_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

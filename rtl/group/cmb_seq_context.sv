@@ -130,13 +130,18 @@ module cmb_seq_context
   logic [ITER_W-1:0] batch_base;
   logic enter_loop;
 
-  logic [NUM_TYPES-1:0] class_runs;
-  logic [NUM_TYPES-1:0] below_count;
+  logic [NUM_TYPES-1:0] fresh_runs;
+  logic [NUM_TYPES-1:0] fresh_part;
+  logic [NUM_TYPES-1:0] in_count;
+  logic [NUM_TYPES-1:0] first_in_count;
+  logic [NUM_TYPES-1:0] next_in_count;
+  logic [NUM_TYPES-1:0] loop_part;
   logic [NUM_TYPES-1:0] takes_part;
   logic [NUM_TYPES-1:0] deepest;
   logic [ADDR_W-1:0] barrier_last;
   logic [MAX_OPS-1:0] op_used;
   logic has_mask;
+  logic fresh_mask;
   loop_mode_e plan_loop_mode;
   logic [7:0] plan_loop_count;
   pass_t plan;
@@ -220,10 +225,22 @@ module cmb_seq_context
       endcase
     end
 
-    // Take part in the pass of work_elem at the current iteration
-    assign class_runs[t] = intra_runs(t, work_elem.intra);
-    assign below_count[t] = !in_loop || (iteration < type_limit[t]);
-    assign takes_part[t] = present[t] && class_runs[t] && below_count[t] && (HAS_MASK || !has_mask);
+    // Take part in a fresh element. The count flag may lag by a cycle because in_loop and
+    // iteration settle at least two cycles before the element arrives.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_count[t] <= 1'b1;
+      end else begin
+        in_count[t] <= !in_loop || (iteration < type_limit[t]);
+      end
+    end
+
+    assign fresh_runs[t] = intra_runs(t, elem.intra);
+    assign fresh_part[t] = present[t] && in_count[t] && fresh_runs[t] && (HAS_MASK || !fresh_mask);
+
+    // Count flags of the first and the next iteration of a loop
+    assign first_in_count[t] = (type_base[t] + ITER_W'(work_elem.loop_count)) != '0;
+    assign next_in_count[t] = ({1'b0, iteration} + (ITER_W + 1)'(1)) < {1'b0, type_limit[t]};
 
     assign deepest[t] = takes_part[t] && !(|(takes_part & DEEPER));
   end
@@ -258,7 +275,14 @@ module cmb_seq_context
       work_elem.ops[5].mask, work_elem.ops[4].mask, work_elem.ops[3].mask,
       work_elem.ops[2].mask, work_elem.ops[1].mask, work_elem.ops[0].mask});
 
-  assign plan_loop_mode = in_loop ? loop_elem.loop_mode : work_elem.loop_mode;
+  always_comb begin
+    fresh_mask = 1'b0;
+    for (int unsigned k = 0; k < MAX_OPS; k++) begin
+      fresh_mask |= (k < elem.op_count) && elem.ops[k].mask;
+    end
+  end
+
+  assign plan_loop_mode  = in_loop ? loop_elem.loop_mode : work_elem.loop_mode;
   assign plan_loop_count = in_loop ? loop_elem.loop_count : work_elem.loop_count;
 
   always_comb begin
@@ -316,6 +340,8 @@ module cmb_seq_context
       iteration_last <= '0;
       iteration_active <= 1'b0;
       type_limit <= '0;
+      takes_part <= '0;
+      loop_part <= '0;
     end else if (launch_now) begin
       walk_state <= WALK_FETCH;
       work_index <= '0;
@@ -334,7 +360,8 @@ module cmb_seq_context
 
         WALK_WAIT: begin
           if (elem_valid) begin
-            work_elem <= elem;
+            work_elem  <= elem;
+            takes_part <= fresh_part;
             if (stopping) begin
               walk_state <= WALK_STOP;
             end else if (!in_loop && elem.loop_begin) begin
@@ -357,6 +384,8 @@ module cmb_seq_context
               iteration_active <= 1'b0;
               loop_elem <= work_elem;
               loop_index <= work_index;
+              loop_part <= takes_part;
+              takes_part <= takes_part & first_in_count;
               iteration_last <= batch_base + ITER_W'(work_elem.loop_count) - ITER_W'(1);
               for (int unsigned t = 0; t < NUM_TYPES; t++) begin
                 type_limit[t] <= type_base[t] + ITER_W'(work_elem.loop_count);
@@ -374,6 +403,7 @@ module cmb_seq_context
             end else if (loop_again) begin
               work_elem <= loop_elem;
               work_index <= loop_index;
+              takes_part <= loop_part & next_in_count;
               iteration <= iteration + ITER_W'(1);
               iteration_active <= 1'b0;
               walk_state <= WALK_PLAN;
