@@ -127,7 +127,7 @@ module cmb_collar_checker
   else $error("collar: functional bus not passed through");
 
   a_read_data :
-  assert property (func_rd_data == mem_rd_data)
+  assert property (func_rd_data === mem_rd_data)
   else $error("collar: read data not passed through");
 
   // Busy
