@@ -1,0 +1,278 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``cmb_top`` only through its ports, the way a
+chip would: APB and JTAG on the host side, a behavioral SRAM macro on every
+memory bus, and idle or random traffic on the functional side. Expected values
+come from the C reference model (``doc/model.rst``) over DPI-C, or straight
+from the interface specification. Nothing is taken from the RTL.
+
+The same testbench runs on both test builds. ``dv/tb/tb_one.f`` builds it
+around the ``tb_one`` table (one group of four test types: latency 1 and 3,
+a 1R1W type, a depth of 40) and ``dv/tb/tb_mix.f`` around ``tb_mix`` (two
+groups with the 1,536-word buf, the 256x256 rf and the 2,048x72 fifo beside
+small types). Each list pulls in the build's RTL list, the bound checkers of
+``dv/checkers``, the testbench and the model sources.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``dv/tb/tb_top.sv``
+     - clocks (425 MHz ``clk``, TCK from the JTAG driver), the DUT, one macro
+       model and one op monitor per memory, functional traffic, the eFuse
+       array, per-cycle checks and the watchdog
+   * - ``dv/tb/tests/cmb_tb_tests.svh``
+     - host helpers, program builders and the test bodies, picked by
+       ``+TEST=name``
+   * - ``dv/tb/cmb_tb_sram.sv``
+     - macro model of one memory type, storage and faults in the model
+   * - ``dv/tb/cmb_tb_op_monitor.sv``
+     - compares each macro op with the model's op stream, in order
+   * - ``dv/tb/cmb_tb_jtag.sv``
+     - bit-level JTAG host with the REGACC protocol
+   * - ``dv/tb/cmb_tb_apb.sv``
+     - APB4 master with random idle cycles
+   * - ``dv/tb/cmb_model_dpi_pkg.sv``
+     - the model's DPI-C imports and fault kinds
+   * - ``dv/tb/tests.list``
+     - the registered tests
+
+How a test runs
+---------------
+
+A test first loads the model: every memory of the build with its type, the
+program (a ROM select, or the same 32 elements that the host will write into
+the program RAM) and, for fault tests, a fault list per memory. The model then
+predicts each memory's op stream, its fail flag and its column-fail vector.
+The testbench clears the macro storage and arms the op monitors with the
+predicted op count of every enabled memory (0 for the others).
+
+The host then writes the program, PROG_SEL, MEM_EN, BUDGET and IRQ_EN, clears
+IRQ_STATUS and ERROR, writes START and polls STATUS until DONE. All of this
+goes through one host process, over APB or over JTAG as the test chooses.
+At the end the test checks:
+
+- STATUS: DONE set, BUSY and PAUSED clear, ABORTED as expected, PASS and FAIL
+  from the model's fail flags;
+- every monitor saw exactly its predicted op count (a prefix after ABORT);
+- per memory through RESULT_SEL: TESTED, FAIL and the 256-bit column-fail
+  vector against the model, SESSION below SESSIONS;
+- the monitors' own view of the read data against the model, which checks
+  the macro models and the prediction;
+- GROUP_FAIL, CYCLES not shorter than the longest op span, IRQ_STATUS.DONE
+  and the ``irq`` pin, and every memory back in functional mode.
+
+Macro model
+~~~~~~~~~~~
+
+Each macro model takes the memory's type from ``cmb_cfg_pkg``. A read whose
+``rd_en`` is sampled at rising edge k returns data that is sampled at edge
+k+L, L being the type's latency. The data is driven only for that one cycle.
+In every other cycle the output is random, or unknown with ``+sram_x``, so a
+collar that captures a cycle early or late sees wrong data. A read and a write
+in the same cycle on a 1R1W macro read the old contents. The model reports a
+single-port macro that sees both enables in one cycle, an unknown enable and
+an address beyond the depth. It ignores ``wr_mask`` on types without a mask.
+The repair-port inputs are taken but not applied: spare rows and columns come
+with the redundancy analysis in later work.
+
+Per-cycle checks
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - op stream
+     - in test mode every write matches the next predicted op in address,
+       data (unused bits 0) and mask; every read matches in address, and its
+       data at the latency is compared with the expected data
+   * - functional mode
+     - with ``mem_test`` low every ``mem_*`` request equals its ``func_*``
+       input, and ``func_rd_data`` equals ``mem_rd_data``
+   * - one op per cycle
+     - never a read and a write in one cycle in test mode, and no op while a
+       test holds the memories paused
+   * - system reset
+     - ``mem_test`` low from the second edge of reset, ``pready`` and
+       ``repair_ready`` low
+   * - power budget
+     - the weights of the memories with ``mem_test`` high never exceed the
+       BUDGET that the test wrote
+   * - known outputs
+     - ``pready``, ``irq``, ``repair_ready``, ``tdo_en`` and every
+       ``mem_test`` known after the first reset
+   * - JTAG
+     - ``tdo_en`` high in every shift bit, low in Run-Test/Idle and in TRST;
+       bits 47:44 of REGACC captured as 0; an answer names the address of its
+       own access
+   * - watchdog
+     - a test that has not ended after 3,000,000 cycles (or ``+WATCHDOG=N``)
+       fails
+
+The JTAG driver repeats a request scan that captured pending, then polls
+with command none until its own answer is no longer pending, as the
+specification describes. It can run TCK from 50 MHz down and leave random
+gaps with TCK stopped between scans.
+
+Tests
+-----
+
+Every test prints ``TEST PASSED`` or ``TEST FAILED`` and fails through
+``$error`` as well. Names in the table drop the ``top_`` prefix and the build,
+which ``tests.list`` adds (``top_one_march``, ``top_mix_march``). A suffix
+``_vl`` runs the test in Verilator and ``_random`` in the four-state simulator
+with ``cmb_top`` started from a random two-state state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 12
+
+   * - test
+     - builds
+     - what it checks
+     - review
+   * - ``registers``
+     - one
+     - reset values of every register, ID by APB and JTAG, IDCODE, BYPASS and
+       an unused instruction, the first REGACC capture after TAP reset
+       (not done), refused reads and writes (read-only, unknown address,
+       strobe low), field widths, MEM_EN bits of absent memories, RESULT_SEL
+       beyond the table, CMD_ERR for zero or two command bits, idle commands,
+       BURN refused, W1C registers
+     -
+   * - ``mats``, ``march``
+     - one, mix
+     - MATS+ and March C- on every memory and then on a random subset,
+       fault-free, with random functional traffic; every op matches the model
+     - R2
+   * - ``mats_faults``, ``march_faults``
+     - one, mix
+     - five rounds of random faults, two kinds per memory per round, so that
+       every fault model of the model reaches every memory; fail flags,
+       column-fail vectors, STATUS and GROUP_FAIL against the model
+     -
+   * - ``user_program``
+     - one, mix
+     - a RAM program written by APB (``_jtag``: by JTAG, and started and read
+       back by JTAG) with descending order, fast-row walking, complement,
+       checkerboard and both stripes, masked writes and reads with two mask
+       patterns, hammer counts 0 and 3, a retention delay and either order;
+       then the same program with random faults
+     - R10
+   * - ``descending``
+     - one, mix
+     - descending with complement in both walks, op by op; then March C- with
+       complement on every element and idempotent coupling faults between
+       addresses 1 and N-1 in both directions
+     - R6
+   * - ``abort``
+     - one, mix
+     - ABORT at a random point, and ABORT after PAUSE: each op stream a
+       prefix of the model's, ABORTED and DONE, results as seen at the pins,
+       memories in functional mode; then a full March C-
+     -
+   * - ``pause``
+     - one, mix
+     - three PAUSE and RESUME rounds at random points: PAUSED within 5,000
+       cycles, no op and no launch while paused, PAUSED clear after RESUME,
+       and a RESUME right behind a PAUSE; the whole op stream in order
+     -
+   * - ``reset_system``
+     - one, mix
+     - system reset just after Update-DR of a JTAG write in mid-test, and a
+       JTAG write during reset: both not done and never run; memories in
+       functional mode at once; APB and JTAG reads in the first cycle after
+       reset; register reset values; a full test afterwards
+     - R5
+   * - ``reset_trst``
+     - one
+     - TRST with TCK stopped after a handed-over JTAG write, TRST right after
+       Update-DR, and Test-Logic-Reset by TMS, all during a retention delay;
+       the write lands once, the first access after TRST works, the test
+       stays in the delay and finishes with every op and result correct
+     - R5
+   * - ``start_after_reset``
+     - one
+     - START and BURN in the first cycle after system reset: refused with
+       NOT_READY while ``repair_ready`` is low, START accepted only once it
+       is high; then a full test
+     - R3
+   * - ``errors``
+     - one
+     - each case of the program check (no END, reserved kind, order, index
+       mode, intra-word class and count mode, sets 10 and 15, op counts 0 and
+       9, loop end without begin, loop begin in a loop, END in a loop, fixed
+       count 0): PROG_ERR, IRQ_STATUS.ERROR, no DONE, no session and no op,
+       and the model agrees; BUDGET below the heaviest weight and 0 give
+       BUDGET_ERR, a budget equal to it runs; START and every configuration
+       write refused while busy, IRQ_EN and RESULT_SEL still served
+     -
+   * - ``jtag_slow``
+     - one
+     - MATS+ set up, started and read back by JTAG at 5 MHz with gaps up to
+       1 us while APB reads run back to back, then March C- by JTAG at 50 MHz
+       with shorter gaps
+     - R5
+   * - ``efficiency``
+     - mix
+     - the issue-efficiency figure (below)
+     - R2
+   * - ``schedule``
+     - mix
+     - the scheduling figure at budgets 10, 17 and 65,535 (``_tight``: 6 and
+       8), with the power-budget check on every cycle
+     - R1
+
+Figures
+~~~~~~~
+
+``efficiency`` runs March C- on each memory of 1,024 words or more alone
+and reads CYCLES. The requirement is met when CYCLES is at most the model's
+op count (``cmb_model_ops_per_memory``) plus 0.5% of it plus 63 cycles of
+fill. Each memory prints one line starting ``FIGURE issue-efficiency``.
+
+``schedule`` runs March C- on every memory at each budget and compares CYCLES
+with the model's bound, max(longest memory, sum of weight times cycles divided
+by the budget). The requirement is within 15% of the bound, and each budget
+prints one line starting ``FIGURE scheduling``. On ``tb_mix`` no schedule can
+meet it at budgets 6 and 8. At 6 the buf (weight 6) must run alone for 15,360
+cycles, and the fifo (weight 4) cannot share with the rf (weight 3), so at
+least about 38,400 cycles are needed against 35,190 allowed. At 8 the buf and
+the fifo cannot overlap, so at least 35,840 cycles are needed against about
+26,400 allowed. ``schedule_tight`` therefore fails by design of the table,
+and it stays in the suite with that reason.
+
+Cover points
+~~~~~~~~~~~~
+
+These are the events that the tests above must reach. They are checked by
+the tests' own assertions and messages, and they are not yet collected as
+covergroups for the coverage run.
+
+- every type of both builds tested under MATS+, March C- and the user
+  program, and every fault kind injected on every type;
+- latency-1 and latency-3 collars reading in the same cycle (``tb_one``);
+- descending with complement on an even depth of 1,536 and on depth 40;
+- a masked element skipped by a type without a write mask (tb, buf);
+- a hammer count of 0 and of 3;
+- a retention delay between march elements, with and without TRST in it;
+- PAUSE, ABORT and system reset landing in every element of March C-
+  across the seeds;
+- a REGACC scan that captured pending, and an access answered not done;
+- an APB transfer waiting for ``pready`` right after reset;
+- START refused for each ERROR cause, and while busy.
+
+Running
+-------
+
+``dv/bin/run_tests top_`` runs every test here, ``dv/bin/run_tests
+top_one_march`` one group of them. Logs are in ``build/tests/<name>/run.log``.
+A test can be run by hand with the simulator wrapper, for example
+``tools/sim -F dv/tb/tb_one.f --top tb_top --seed 1 +TEST=march``.

@@ -1,0 +1,180 @@
+// Compares one memory's macro ops with the reference model's op stream
+module cmb_tb_op_monitor
+  import cmb_pkg::*;
+  import cmb_model_dpi_pkg::*;
+#(
+  parameter int unsigned MEM  = 0,
+  parameter int unsigned TYPE = 0
+) (
+  input  logic              clk,
+  input  longint            cycle,
+  input  logic              rst_n,
+  input  logic              check_en,
+  input  logic              arm,
+  input  logic              enabled,
+  input  logic              faulty,
+  input  logic              quiet,
+
+  input  logic              func_rd_en,
+  input  logic [ADDR_W-1:0] func_rd_addr,
+  input  logic              func_wr_en,
+  input  logic [ADDR_W-1:0] func_wr_addr,
+  input  logic [DATA_W-1:0] func_wr_data,
+  input  logic [MASK_W-1:0] func_wr_mask,
+  input  logic [DATA_W-1:0] func_rd_data,
+
+  input  logic              mem_test,
+  input  logic              mem_rd_en,
+  input  logic [ADDR_W-1:0] mem_rd_addr,
+  input  logic              mem_wr_en,
+  input  logic [ADDR_W-1:0] mem_wr_addr,
+  input  logic [DATA_W-1:0] mem_wr_data,
+  input  logic [MASK_W-1:0] mem_wr_mask,
+  input  logic [DATA_W-1:0] mem_rd_data,
+
+  output int                seen,
+  output int                expected,
+  output int                errors,
+  output bit                read_fail,
+  output bit [DATA_W-1:0]   col_fail,
+  output longint            first_cycle,
+  output longint            last_cycle,
+  output longint            test_cycles
+);
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam mem_type_t   KIND    = MEM_TYPES[TYPE];
+  localparam int unsigned LATENCY = KIND.latency;
+  localparam int unsigned WIDTH   = KIND.width;
+  localparam bit [DATA_W-1:0] WIDTH_MASK = (WIDTH == DATA_W) ? '1 : ((DATA_W'(1) << WIDTH) - 1);
+  localparam int unsigned ERROR_PRINTS = 8;
+
+  typedef struct {
+    longint          due;
+    int              index;
+    int              addr;
+    bit [DATA_W-1:0] data;
+  } pending_read_t;
+
+  pending_read_t pending [$];
+  int            reset_edges = 0;
+
+  initial begin
+    seen        = 0;
+    expected    = 0;
+    errors      = 0;
+    read_fail   = 1'b0;
+    col_fail    = '0;
+    first_cycle = -1;
+    last_cycle  = -1;
+    test_cycles = 0;
+  end
+
+  function automatic void report(input string message);
+    errors++;
+    if (errors <= ERROR_PRINTS) $error("mem %0d at cycle %0d: %s", MEM, cycle, message);
+  endfunction
+
+  // Next op of the stream, checked against the pins
+  function automatic void take_op(input bit write, input logic [ADDR_W-1:0] addr,
+                                  input logic [DATA_W-1:0] data, input logic [MASK_W-1:0] mask);
+    int              model_write;
+    int              model_addr;
+    bit [DATA_W-1:0] model_data;
+    bit [31:0]       model_mask;
+    pending_read_t   entry;
+
+    if (seen >= expected) begin
+      report($sformatf("%s at %0h beyond the %0d predicted ops", write ? "write" : "read", addr,
+                       expected));
+      seen++;
+      return;
+    end
+    cmb_model_get_op(MEM, seen, model_write, model_addr, model_data, model_mask);
+    if (first_cycle < 0) first_cycle = cycle;
+    last_cycle = cycle;
+
+    if (write != (model_write != 0) || addr !== ADDR_W'(model_addr)) begin
+      report($sformatf("op %0d: %s at %0h, model %s at %0h", seen, write ? "write" : "read", addr,
+                       model_write ? "write" : "read", model_addr));
+    end else if (write && (data !== model_data || mask !== model_mask)) begin
+      report($sformatf("op %0d: write at %0h data %h mask %h, model data %h mask %h", seen, addr,
+                       data, mask, model_data, model_mask));
+    end else if (!write) begin
+      entry.due   = cycle + LATENCY;
+      entry.index = seen;
+      entry.addr  = model_addr;
+      entry.data  = model_data;
+      pending.push_back(entry);
+    end
+    seen++;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [DATA_W-1:0] difference;
+
+    if (arm) begin
+      seen        = 0;
+      expected    = enabled ? cmb_model_op_count(MEM) : 0;
+      read_fail   = 1'b0;
+      col_fail    = '0;
+      first_cycle = -1;
+      last_cycle  = -1;
+      test_cycles = 0;
+      pending.delete();
+    end
+
+    // Reset: functional mode after the first edge, reads in flight dropped
+    reset_edges = rst_n ? 0 : reset_edges + 1;
+    if (!rst_n) pending.delete();
+    if (reset_edges > 1 && mem_test !== 1'b0) report("not in functional mode during reset");
+
+    if (check_en && rst_n) begin
+      if ($isunknown(mem_test)) report("mem_test unknown");
+
+      // Functional mode: combinational pass-through
+      if (mem_test === 1'b0) begin
+        if (mem_rd_en !== func_rd_en || mem_wr_en !== func_wr_en ||
+            mem_rd_addr !== func_rd_addr || mem_wr_addr !== func_wr_addr ||
+            mem_wr_data !== func_wr_data || mem_wr_mask !== func_wr_mask) begin
+          report("functional mode: macro request differs from the functional inputs");
+        end
+      end
+
+      // Test mode: the model's op stream, in order
+      if (mem_test === 1'b1) begin
+        test_cycles++;
+        if ($isunknown({mem_rd_en, mem_wr_en})) report("unknown macro enable in test mode");
+        if (mem_rd_en === 1'b1 && mem_wr_en === 1'b1) report("read and write in one cycle");
+        if ((mem_rd_en === 1'b1 || mem_wr_en === 1'b1) && quiet) report("op issued while held");
+        if (mem_wr_en === 1'b1) take_op(1'b1, mem_wr_addr, mem_wr_data, mem_wr_mask);
+        else if (mem_rd_en === 1'b1) take_op(1'b0, mem_rd_addr, '0, '0);
+      end
+    end
+
+    // Unknown bits are skipped, since a two-state start turns them into values
+    if (check_en && !$isunknown(mem_rd_data) && func_rd_data !== mem_rd_data) begin
+      report("func_rd_data differs from mem_rd_data");
+    end
+
+    // Read data due at this edge
+    while (pending.size() > 0 && pending[0].due <= cycle) begin
+      if (pending[0].due == cycle) begin
+        difference = (mem_rd_data ^ pending[0].data) & WIDTH_MASK;
+        if ($isunknown(mem_rd_data & WIDTH_MASK)) begin
+          report($sformatf("op %0d: unknown read data", pending[0].index));
+        end else if (difference != '0) begin
+          read_fail = 1'b1;
+          col_fail |= difference;
+          if (!faulty) begin
+            report($sformatf("op %0d: read at %0h returned %h, expected %h", pending[0].index,
+                             pending[0].addr, mem_rd_data & WIDTH_MASK, pending[0].data));
+          end
+        end
+      end
+      void'(pending.pop_front());
+    end
+  end
+
+endmodule
