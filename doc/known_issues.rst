@@ -37,4 +37,9 @@ reason.
        element fetch, so a run of them after a short pass leaves a gap
      - only seen with the small test types (3 cycles after a 32-cycle pass
        followed by 6 skipped elements); chip depths are 256 words or more
+   * - ``top_mix_schedule_tight``: scheduling target missed on the tb_mix
+       build at budgets 6 (1.259) and 8 (1.566)
+     - the weights cannot fill these budgets; the best schedules possible
+       take about 38,400 and 35,840 cycles and the measured ones take 38,537
+       and 35,944
 
