@@ -81,8 +81,9 @@ module cmb_scheduler
   assign start_accept = ctrl.start && (state == SCHED_IDLE);
   assign hold = pausing || (state == SCHED_ABORT);
 
-  // A PAUSE or ABORT seen this cycle already stops the launch that would go out with it
-  assign launch_block = hold || (busy && (ctrl.pause || ctrl.abort));
+  // A PAUSE or ABORT seen this cycle already stops the launch that would go out with it.
+  // Outside a test nothing launches, so memories left pending by an ABORT stay put.
+  assign launch_block = !busy || hold || ctrl.pause || ctrl.abort;
 
   // Re-test after soft repair will return memories to the pending list here
   assign retest = '0;
