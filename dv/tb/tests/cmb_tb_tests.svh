@@ -614,6 +614,35 @@ task automatic test_user(input bit via_jtag, input int seed);
   run_full(0, ALL_MEMS, 1'b1, "user program with faults");
 endtask
 
+// The user program again, with random bits in every field that its elements do
+// not use: op slots past the op count, delay fields of march elements, march
+// fields of the delay and END elements
+task automatic test_unused_fields(input int seed);
+  elem_t elem;
+  power_up();
+  build_user_program(150);
+  for (int e = 0; e < program_length; e++) begin
+    elem = program_elems[e];
+    for (int k = int'(elem.op_count); k < MAX_OPS; k++) begin
+      elem.ops[k] = op_t'($urandom);
+    end
+    if (elem.kind == KIND_MARCH) begin
+      elem.delay_count = 24'($urandom);
+      elem.delay_shift = 4'($urandom);
+    end else begin
+      elem.order     = order_e'($urandom_range(0, 2));
+      elem.op_count  = 4'($urandom);
+      elem.bg_set    = bg_set_e'($urandom_range(0, 9));
+      elem.ops       = (MAX_OPS * $bits(op_t))'({$urandom, $urandom});
+      elem.loop_mode = loop_mode_e'($urandom_range(0, 2));
+    end
+    program_elems[e] = elem;
+  end
+  model_setup(0);
+  if (cmb_model_check_program() != 0) fail("model refuses the program with unused fields set");
+  run_full(0, ALL_MEMS, 1'b0, "user program with unused fields set");
+endtask
+
 // Descending order with complement on the deepest memory, op by op
 task automatic test_descending(input int seed);
   elem_t elem;
@@ -1224,6 +1253,7 @@ task automatic run_test(input string name, input int seed);
     "march_faults":     test_faults(2, seed);
     "user_apb":         test_user(1'b0, seed);
     "user_jtag":        test_user(1'b1, seed);
+    "unused_fields":    test_unused_fields(seed);
     "descending":       test_descending(seed);
     "abort":            test_abort(seed);
     "pause":            test_pause(seed);

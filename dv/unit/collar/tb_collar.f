@@ -1,0 +1,10 @@
+../../../rtl/pkg/cmb_pkg.sv
+../../../rtl/if/cmb_op_if.sv
+../../../rtl/if/cmb_mem_if.sv
+../../../rtl/collar/cmb_addr_gen.sv
+../../../rtl/collar/cmb_bg_gen.sv
+../../../rtl/collar/cmb_compare.sv
+../../../rtl/collar/cmb_collar.sv
+../../checkers/cmb_addr_gen_checker.sv
+../../checkers/cmb_collar_checker.sv
+tb_collar_take_part.sv
