@@ -51,7 +51,7 @@ is in the specification and its test is planned.
        after TRST or system reset.
      - serious
      - Four-phase level handshake with each side aware of the other's reset.
-     - ``access_*`` reset tests; ``top_one_reset_*``
+     - ``access_sys_reset_*``, ``access_trst_*``, ``access_tlr_*``; ``top_one_reset_system``, ``top_one_reset_trst``
    * - R6
      - Descending with complement defined as 1535, 0, 1534, 1 misses a CFid
        for aggressor 1 and victim 1535.
@@ -115,7 +115,7 @@ is in the specification and its test is planned.
      - serious
      - The system side keeps its reset indication asserted until it has seen
        the request low.
-     - ``access_sysreset_tck_stopped``
+     - ``access_reset_tck_stopped``
    * - S3
      - Fails still queued in a collar FIFO are logged with the session number
        of the re-test.
@@ -140,4 +140,4 @@ is in the specification and its test is planned.
      - serious
      - TRST resets the TAP controller directly and asynchronously, recorded
        as a reset-crossing exception.
-     - ``access_trst_first_edge``
+     - ``access_trst_shift_ir``
