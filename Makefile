@@ -34,6 +34,7 @@ model-test:
 
 formal:
 	dv/formal/addr_gen/run.sh
+	dv/formal/sched/run.sh quick
 
 formal-quick:
 	dv/formal/addr_gen/run.sh quick

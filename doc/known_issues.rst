@@ -42,4 +42,12 @@ reason.
      - the weights cannot fill these budgets; the best schedules possible
        take about 38,400 and 35,840 cycles and the measured ones take 38,537
        and 35,944
+   * - Scheduler proofs are bounded at 50 cycles
+     - the unbounded proofs (abc pdr) ran 14 minutes without a result; the
+       bounded checks pass (dv/formal/sched/README.rst)
+   * - Refusal of START with NOT_READY is not reached at the top level
+     - with no fuse load, repair_ready rises before the first APB access
+       after reset can complete; the register block's rule is in place
+   * - Chip-build lint in Verilator takes about 4.5 minutes and 6.7 GB
+     - the 192 collars are elaborated flat; the smaller builds take seconds
 

@@ -166,6 +166,9 @@ module cmb_sched_checker
   a_done_from_own :
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_done & ~running) == '0);
 
+  a_idle_no_batch :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (running == '0));
+
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done_pulse == (done && !$past(done)));
 
