@@ -19,8 +19,12 @@ reason.
      - not built; background sets 8 and 9 read as all zero
    * - Coverage, mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
-   * - Layout (``make pnr``) and full-size synthesis (``make synth``)
-     - not set up yet
+   * - Layout (``make pnr``), equivalence of routed netlists, gate-level
+       simulation from X
+     - not set up yet; synthesis (``make synth``) runs and meets the clock
+   * - Coverage figures (line, branch, cover points)
+     - not measured yet; the cover points are listed in doc/verification.rst
+       but not written as covergroups
    * - ``sched_chip_marchc_b8``: scheduling target missed on the chip table
        at budget 8 (1.164 of the bound against 1.15)
      - the weights cannot fill this budget; the best schedule possible takes
