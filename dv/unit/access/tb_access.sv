@@ -568,6 +568,19 @@ module tb_access;
     apb_access(1'b0, APB_BASE + 12'h18, '0, 4'h0);
   endtask
 
+  // After a TAP reset the waiting access completes once, and its answer stays hidden
+  task automatic expect_hidden_answer();
+    select_instruction(IR_REGACC);
+    fork
+      jtag_poll_raw(JST_NONE);
+      begin
+        #3000;
+        u_regs.stall_jtag = 1'b0;
+      end
+    join
+    consume_hidden(JTAG_BASE + 12'h34, 32'hCAFE_0002);
+  endtask
+
   // Reset hits an access waiting for its answer (req and bus request high)
   task automatic test_reset_waiting(input int unsigned kind);
     jtag_access(JCMD_WRITE, JTAG_BASE + 12'h30, 32'hCAFE_0001, 1'b0);
@@ -596,28 +609,12 @@ module tb_access;
         // TRST with TCK stopped: the access completes once, its answer is hidden
         trst_pulse(40);
         tck_idle(1);
-        select_instruction(IR_REGACC);
-        fork
-          jtag_poll_raw(JST_NONE);
-          begin
-            #3000;
-            u_regs.stall_jtag = 1'b0;
-          end
-        join
-        consume_hidden(JTAG_BASE + 12'h34, 32'hCAFE_0002);
+        expect_hidden_answer();
       end
       default: begin
         // Test-Logic-Reset by TMS
         tap_reset_by_tms();
-        select_instruction(IR_REGACC);
-        fork
-          jtag_poll_raw(JST_NONE);
-          begin
-            #3000;
-            u_regs.stall_jtag = 1'b0;
-          end
-        join
-        consume_hidden(JTAG_BASE + 12'h34, 32'hCAFE_0002);
+        expect_hidden_answer();
       end
     endcase
     jtag_access(JCMD_READ, JTAG_BASE + 12'h34, '0, 1'b0);
