@@ -522,6 +522,24 @@ busy" means refused while STATUS.BUSY is set.
      - every present memory enabled
      - bit i enables memory 32w + i; bits of absent memories read 0 and
        ignore writes
+   * - 0x060, 0x064, 0x068
+     - LOG_DATA0, LOG_DATA1, LOG_DATA2
+     - RO
+     - 0
+     - words 0 to 2 of the record at the head of the diagnosis log, 0 when
+       the log is empty; reading has no side effect
+   * - 0x06C
+     - LOG_STATUS
+     - RO
+     - 0
+     - [5:0] records in the log, [8] DRAINED (the log and every collar
+       and group queue are empty), [9] LOG_FULL
+   * - 0x070
+     - LOG_POP
+     - WO
+     - 0
+     - writing 1 in bit 0 removes the head record; no effect when the log is
+       empty
    * - 0x080
      - RESULT_SEL
      - RW
@@ -533,12 +551,35 @@ busy" means refused while STATUS.BUSY is set.
      - RESULT_STATUS
      - RO
      - 0
-     - [0] TESTED, [1] FAIL, [25:16] SESSION
+     - [0] TESTED, [1] FAIL, [2] REPAIRED, [3] UNREPAIRABLE, [7:4] PASSES,
+       [25:16] SESSION
+   * - 0x088, 0x08C
+     - RESULT_REPAIR_ROW[k], k = 0 to 1
+     - RO
+     - 0
+     - spare rows 2k (bits 11:0) and 2k+1 (bits 27:16), each [9:0] physical
+       row, [10] enable, [11] retired
+   * - 0x090
+     - RESULT_REPAIR_COL
+     - RO
+     - 0
+     - spare columns 0 (bits 9:0) and 1 (bits 25:16), each [7:0] IO,
+       [8] enable, [9] retired
    * - 0x0A0 + 4w, w = 0 to 7
      - RESULT_COLFAIL[w]
      - RO
      - 0
      - bits 32w+31 to 32w of the column-fail vector
+   * - 0x0C0
+     - FUSE_PULSE
+     - RW, refused while a burn runs
+     - see fuse chapter
+     - [15:0] program pulse width in cycles
+   * - 0x0C4
+     - FUSE_STATUS
+     - RO
+     - 0
+     - load and burn results, see the fuse chapter
    * - 0x400 + 16e + 4w
      - PROG_RAM[e][w]
      - RW, writes refused while busy
@@ -1044,3 +1085,35 @@ The collar decides from it and its own type whether it takes part, and which
 index is its last level. The context computes the same to set the element
 barrier, the number of steps of the pass, which is the largest depth among the
 collars that take part. A pass in which no collar takes part costs no cycle.
+
+Fail queue, collector and log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each collar keeps a short queue of ``fail_entry_t`` (session, logical
+address, element, iteration, op index, syndrome) and offers its head on
+``cmb_fail_if`` (``valid``, ``entry``; the collector answers with ``pop``).
+The collar raises ``threshold`` while its queue holds fewer free entries than
+fails that can still arrive after its context holds, and the group holds that
+context at its next op boundary. The group's collector adds the memory number
+and passes ``log_record_t`` to the central log on ``cmb_log_if`` (``valid``,
+``record``, ``ready``). The log drives ``hold`` to every group while it is
+full or waiting for CONTINUE, and each group reports ``pending`` while any of
+its queues holds an entry.
+
+Repair register and analysis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``repair_t`` holds, for every spare row and column, an enable, an address
+(physical row or IO) and a retired bit. Each repairable collar has one
+``cmb_repair_reg``, which drives the macro's repair port in both modes and is
+written from two sources: the analysis at the end of a repair pass, and an
+update from the repair chain. Each repairable collar also has one ``cmb_ra``,
+which starts a pass from the repair register, takes one fail vector with its
+physical row per cycle, and gives its solution once the pass has ended.
+
+The launch interface carries REPAIR_MODE and MAX_PASSES to the groups, and in
+the cycle that a context reports done, ``retest`` marks the collars of its
+batch that go back on the pending list for another pass.
+
+The repair chain (``cmb_chain_if``) runs through the repairable collars of
+each group in table order, and from group to group in group order.

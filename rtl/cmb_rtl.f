@@ -6,6 +6,9 @@ if/cmb_launch_if.sv
 if/cmb_op_if.sv
 if/cmb_rb_if.sv
 if/cmb_mem_if.sv
+if/cmb_fail_if.sv
+if/cmb_log_if.sv
+if/cmb_chain_if.sv
 lib/cmb_sync.sv
 lib/cmb_reset_sync.sv
 access/cmb_tap.sv

@@ -19,9 +19,16 @@
 #define CMB_SESSIONS                0x02Cu
 #define CMB_GROUP_FAIL              0x030u
 #define CMB_MEM_EN(w)               (0x040u + 4u * (uint32_t)(w))
+#define CMB_LOG_DATA(w)             (0x060u + 4u * (uint32_t)(w))
+#define CMB_LOG_STATUS              0x06Cu
+#define CMB_LOG_POP                 0x070u
 #define CMB_RESULT_SEL              0x080u
 #define CMB_RESULT_STATUS           0x084u
+#define CMB_RESULT_REPAIR_ROW(k)    (0x088u + 4u * (uint32_t)(k))
+#define CMB_RESULT_REPAIR_COL       0x090u
 #define CMB_RESULT_COLFAIL(w)       (0x0A0u + 4u * (uint32_t)(w))
+#define CMB_FUSE_PULSE              0x0C0u
+#define CMB_FUSE_STATUS             0x0C4u
 #define CMB_PROG_RAM(e, w)          (0x400u + 16u * (uint32_t)(e) + 4u * (uint32_t)(w))
 
 #define CMB_MEM_EN_WORDS            8u
@@ -95,6 +102,19 @@
 #define CMB_RESULT_SEL_MASK         0xFFu
 #define CMB_RESULT_TESTED           (1u << 0)
 #define CMB_RESULT_FAIL             (1u << 1)
+#define CMB_RESULT_REPAIRED         (1u << 2)
+#define CMB_RESULT_UNREPAIRABLE     (1u << 3)
+#define CMB_RESULT_PASSES_SHIFT     4u
+#define CMB_RESULT_PASSES_MASK      (0xFu << CMB_RESULT_PASSES_SHIFT)
+
+/* RESULT_REPAIR_ROW and RESULT_REPAIR_COL: two spares per word, at bits 0 and 16 */
+#define CMB_SPARE_SHIFT(n)          (16u * ((uint32_t)(n) & 1u))
+#define CMB_SPARE_ROW_MASK          0x3FFu
+#define CMB_SPARE_ROW_ENABLE        (1u << 10)
+#define CMB_SPARE_ROW_RETIRED       (1u << 11)
+#define CMB_SPARE_COL_MASK          0xFFu
+#define CMB_SPARE_COL_ENABLE        (1u << 8)
+#define CMB_SPARE_COL_RETIRED       (1u << 9)
 #define CMB_RESULT_SESSION_SHIFT    16u
 #define CMB_RESULT_SESSION_MASK     (0x3FFu << CMB_RESULT_SESSION_SHIFT)
 

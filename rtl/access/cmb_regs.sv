@@ -26,6 +26,8 @@ module cmb_regs
   localparam int unsigned BANK_W = $clog2(BANK_WORDS);
   localparam int unsigned RESULT_SEL_W = 8;
   localparam int unsigned HOST_WORD_W = $clog2(PROG_RAM_ELEMS * ELEM_WORDS);
+  localparam int unsigned SPARE_ROW_W = $bits(spare_row_t);
+  localparam int unsigned SPARE_COL_W = $bits(spare_col_t);
 
   // Word offsets of single registers
   localparam logic [WORD_W-1:0] OFFSET_ID = WORD_W'('h000 >> 2);
@@ -43,6 +45,9 @@ module cmb_regs
   localparam logic [WORD_W-1:0] OFFSET_GROUP_FAIL = WORD_W'('h030 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_SEL = WORD_W'('h080 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_STATUS = WORD_W'('h084 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW01 = WORD_W'('h088 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW23 = WORD_W'('h08C >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_RESULT_COL = WORD_W'('h090 >> 2);
 
   // Banks of eight words and the program RAM window, by their upper address bits
   localparam int unsigned BANK_TAG_W = REG_ADDR_W - BANK_W - 2;
@@ -93,6 +98,9 @@ module cmb_regs
     REG_RESULT_SEL,
     REG_RESULT_STATUS,
     REG_RESULT_COLFAIL,
+    REG_RESULT_ROW01,
+    REG_RESULT_ROW23,
+    REG_RESULT_COL,
     REG_PROG_RAM
   } reg_e;
 
@@ -227,6 +235,9 @@ module cmb_regs
         OFFSET_GROUP_FAIL: target = REG_GROUP_FAIL;
         OFFSET_RESULT_SEL: target = REG_RESULT_SEL;
         OFFSET_RESULT_STATUS: target = REG_RESULT_STATUS;
+        OFFSET_RESULT_ROW01: target = REG_RESULT_ROW01;
+        OFFSET_RESULT_ROW23: target = REG_RESULT_ROW23;
+        OFFSET_RESULT_COL: target = REG_RESULT_COL;
         default: target = REG_NONE;
       endcase
     end
@@ -235,7 +246,7 @@ module cmb_regs
   always_comb begin
     case (target)
       REG_ID, REG_STATUS, REG_CYCLES_LO, REG_CYCLES_HI, REG_SESSIONS, REG_GROUP_FAIL,
-      REG_RESULT_STATUS, REG_RESULT_COLFAIL:
+      REG_RESULT_STATUS, REG_RESULT_COLFAIL, REG_RESULT_ROW01, REG_RESULT_ROW23, REG_RESULT_COL:
       read_only = 1'b1;
       default: read_only = 1'b0;
     endcase
@@ -327,7 +338,22 @@ module cmb_regs
       REG_RESULT_STATUS: begin
         read_value[0] = result.tested;
         read_value[1] = result.fail;
+        read_value[2] = result.repaired;
+        read_value[3] = result.unrepairable;
+        read_value[4+:PASS_W] = result.passes;
         read_value[16+:SESSION_W] = result.session;
+      end
+      REG_RESULT_ROW01: begin
+        read_value[0+:SPARE_ROW_W] = result.repair.rows[0];
+        read_value[16+:SPARE_ROW_W] = result.repair.rows[1];
+      end
+      REG_RESULT_ROW23: begin
+        read_value[0+:SPARE_ROW_W] = result.repair.rows[2];
+        read_value[16+:SPARE_ROW_W] = result.repair.rows[3];
+      end
+      REG_RESULT_COL: begin
+        read_value[0+:SPARE_COL_W] = result.repair.cols[0];
+        read_value[16+:SPARE_COL_W] = result.repair.cols[1];
       end
       REG_RESULT_COLFAIL: read_value = col_fail_padded[bank_word];
       default: read_value = '0;

@@ -178,6 +178,9 @@ module cmb_group
 
   assign launch.any_fail = any_fail;
 
+  // Repair passes are not built yet, so no memory asks for a re-test
+  assign launch.retest = '0;
+
   // Readback: request register, then the collar mux register
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -10,11 +10,14 @@ interface cmb_launch_if;
   logic [SESSION_W-1:0]    launch_session;
   logic                    hold;
   logic                    abort;
+  logic                    repair_mode;
+  logic [PASS_W-1:0]       max_passes;
 
   logic [NUM_CONTEXTS-1:0] ctx_busy;
   logic [NUM_CONTEXTS-1:0] ctx_done;
   logic                    held;
   logic                    any_fail;
+  logic [NUM_COLLARS-1:0]  retest;
 
   modport sched(
     output test_start,
@@ -24,10 +27,13 @@ interface cmb_launch_if;
     output launch_session,
     output hold,
     output abort,
+    output repair_mode,
+    output max_passes,
     input  ctx_busy,
     input  ctx_done,
     input  held,
-    input  any_fail
+    input  any_fail,
+    input  retest
   );
 
   modport group(
@@ -38,9 +44,12 @@ interface cmb_launch_if;
     input  launch_session,
     input  hold,
     input  abort,
+    input  repair_mode,
+    input  max_passes,
     output ctx_busy,
     output ctx_done,
     output held,
-    output any_fail
+    output any_fail,
+    output retest
   );
 endinterface

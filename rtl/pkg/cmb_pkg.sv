@@ -227,12 +227,55 @@ package cmb_pkg;
     logic [SYND_COUNT_W-1:0] count;
   } syndrome_t;
 
+  // One entry of a collar's fail queue; the session is the one current when the
+  // fail was captured
+  typedef struct packed {
+    logic [SESSION_W-1:0]  session;
+    logic [ADDR_W-1:0]     addr;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [ITER_W-1:0]     iteration;
+    logic [2:0]            op_index;
+    syndrome_t             syndrome;
+  } fail_entry_t;
+
+  // Diagnosis record: a fail entry with the memory number added by the group
+  localparam int unsigned MEM_NUM_W = 8;
+
+  typedef struct packed {
+    logic [MEM_NUM_W-1:0] mem;
+    fail_entry_t          entry;
+  } log_record_t;
+
+  // Repair register, one field set per spare
+  localparam int unsigned PASS_W = 4;
+
+  typedef struct packed {
+    logic             retired;
+    logic             enable;
+    logic [ROW_W-1:0] row;
+  } spare_row_t;
+
+  typedef struct packed {
+    logic            retired;
+    logic            enable;
+    logic [IO_W-1:0] io;
+  } spare_col_t;
+
+  typedef struct packed {
+    spare_row_t [MAX_SPARE_ROWS-1:0] rows;
+    spare_col_t [MAX_SPARE_COLS-1:0] cols;
+  } repair_t;
+
   // Per-memory results, brought to the register block by the readback bus
   typedef struct packed {
     logic                 tested;
     logic                 fail;
     logic [SESSION_W-1:0] session;
     logic [DATA_W-1:0]    col_fail;
+    logic                 repaired;
+    logic                 unrepairable;
+    logic [PASS_W-1:0]    passes;
+    repair_t              repair;
   } result_t;
 
   // Program select values

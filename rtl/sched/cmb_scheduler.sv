@@ -72,6 +72,8 @@ module cmb_scheduler
     assign launch[g].launch_session = launch_session;
     assign launch[g].hold = hold;
     assign launch[g].abort = (state == SCHED_ABORT);
+    assign launch[g].repair_mode = ctrl.repair_mode;
+    assign launch[g].max_passes = ctrl.max_passes;
     assign ctx_busy[g] = launch[g].ctx_busy;
     assign ctx_done[g] = launch[g].ctx_done;
     assign group_held[g] = launch[g].held;

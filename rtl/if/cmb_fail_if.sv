@@ -1,0 +1,26 @@
+// Fail queue of one collar, drained by its group's fail collector
+interface cmb_fail_if;
+  import cmb_pkg::*;
+
+  diag_mode_e  diag_mode;
+  logic        valid;
+  fail_entry_t entry;
+  logic        pop;
+  logic        threshold;
+
+  modport collar(
+    input  diag_mode,
+    output valid,
+    output entry,
+    input  pop,
+    output threshold
+  );
+
+  modport collect(
+    output diag_mode,
+    input  valid,
+    input  entry,
+    output pop,
+    input  threshold
+  );
+endinterface

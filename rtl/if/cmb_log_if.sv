@@ -1,0 +1,29 @@
+// Diagnosis records from one group to the central log, and the log's hold back
+interface cmb_log_if;
+  import cmb_pkg::*;
+
+  diag_mode_e  diag_mode;
+  logic        hold;
+  logic        valid;
+  log_record_t record;
+  logic        ready;
+  logic        pending;
+
+  modport log(
+    output diag_mode,
+    output hold,
+    input  valid,
+    input  record,
+    output ready,
+    input  pending
+  );
+
+  modport group(
+    input  diag_mode,
+    input  hold,
+    output valid,
+    output record,
+    input  ready,
+    output pending
+  );
+endinterface
