@@ -27,8 +27,12 @@ Structure
        model and one op monitor per memory, functional traffic, the eFuse
        array, per-cycle checks and the watchdog
    * - ``dv/tb/tests/cmb_tb_tests.svh``
-     - host helpers, program builders and the test bodies, picked by
-       ``+TEST=name``
+     - the dispatch by ``+TEST=name``, including one file per feature area
+   * - ``dv/tb/tests/cmb_tb_host.svh``
+     - host access, program builders, model set-up and result checks
+   * - ``dv/tb/tests/cmb_tb_tests_*.svh``
+     - the test bodies of one feature area each (march runs, control and
+       resets, performance figures)
    * - ``dv/tb/cmb_tb_sram.sv``
      - macro model of one memory type, storage and faults in the model
    * - ``dv/tb/cmb_tb_op_monitor.sv``
