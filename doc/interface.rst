@@ -485,7 +485,8 @@ busy" means refused while STATUS.BUSY is set.
      - PROG_SEL
      - RW, refused while busy
      - 2
-     - [3:0] program: 0 program RAM, 1 MATS+, 2 March C-
+     - [3:0] program: 0 program RAM, 1 to 9 a ROM program (see Built-in
+       programs)
    * - 0x01C
      - IRQ_EN
      - RW
@@ -753,6 +754,9 @@ holds bits 31:0.
      - intra-word class
      - 0 always, 1 skip on sub-array types, 2 adjacent types only,
        3 reserved
+   * - 56
+     - class invert
+     - 1: the element runs on exactly the types that its class skips
    * - 28
      - loop begin
      - first element of the loop body
@@ -774,7 +778,7 @@ holds bits 31:0.
    * - 55:52
      - delay shift
      - a delay lasts ``delay_count << delay_shift`` cycles
-   * - 63:56
+   * - 63:57
      - reserved
      - 0
    * - 64+5k+4 : 64+5k
@@ -791,8 +795,8 @@ one with loop end, which may be the same element, and its count comes from the
 loop-begin element. Loop marks are read on march elements only, and a delay
 element between the marks is part of the loop body. Outside a loop, index mode
 1 runs as iteration 0, and index mode 2 takes the element's own count mode and
-count. Inside a loop both take the loop's. A program select other than 0, 1 and
-2 reads as a program with no END, so START is refused with PROG_ERR.
+count. Inside a loop both take the loop's. A program select other than 0 to 9
+reads as a program with no END, so START is refused with PROG_ERR.
 
 Program check
 ~~~~~~~~~~~~~
@@ -815,24 +819,307 @@ exceeds BUDGET.
 Built-in programs
 ~~~~~~~~~~~~~~~~~
 
+The ROM holds nine programs. The bit-oriented tests (MATS+, March C- and
+March LR) run on the solid background D = 0. The word-oriented tests append
+an intra-word part to a bit-oriented one, as in Converting March Tests for
+Bit-Oriented Memories into Tests for Word-Oriented Memories (Sections 5 and
+6). The March C- conversions write and read every pattern of their set and
+its inverse except the solid ones, which March C- already covers. The March LR
+conversions follow the document's optimized March LR: two reads are added to
+March LR, its final read is dropped, and each level of the sequence costs
+seven ops in two elements, the first of which reads the previous level's
+pattern (P). A final read checks the last level.
+
 .. list-table:: ROM programs
    :header-rows: 1
 
    * - select
      - name
-     - march notation (D is the solid background, 0)
-     - ops per word
+     - march notation
    * - 1
      - MATS+
      - ⇕(wD); ⇑(rD, w¬D); ⇓(r¬D, wD)
-     - 5
    * - 2
      - March C-
      - ⇕(wD); ⇑(rD, w¬D); ⇑(r¬D, wD); ⇓(rD, w¬D); ⇓(r¬D, wD); ⇕(rD)
-     - 10
+   * - 3
+     - March LR
+     - ⇕(wD); ⇓(rD, w¬D); ⇑(r¬D, wD, rD, w¬D); ⇑(r¬D, wD);
+       ⇑(rD, w¬D, r¬D, wD); ⇕(rD)
+   * - 4
+     - March LR, uCFdst word test
+     - ⇕(wD); ⇓(rD, w¬D); ⇑(r¬D, wD, rD, rD, w¬D); ⇑(r¬D, wD);
+       ⇑(rD, w¬D, r¬D, r¬D, wD); then for each uCFdst level
+       ⇑(rP, wD, w¬D, r¬D); ⇓(r¬D, wD, rD); then ⇑(rD) on the last level
+   * - 5
+     - March C-, uCFst
+     - March C-; then for each pattern j = 1 to ceil(log2 B) of set 4
+       ⇕(wD, rD, w¬D, r¬D)
+   * - 6
+     - March C-, rCFst
+     - March C-; then ⇕(wD, rD, w¬D, r¬D) on pattern 1 of set 5
+   * - 7
+     - March C-, crCFst
+     - March C-; then for each pattern j = 1 to 3 of set 6
+       ⇕(wD, rD, w¬D, r¬D)
+   * - 8
+     - March C-, cCFst
+     - March C-; then for each pattern j = 1 to B of set 7
+       ⇕(wD, rD, w¬D, r¬D)
+   * - 9
+     - March LR, crCFdst
+     - as select 4 with the three levels of set 9
 
-Each element uses the solid set at index 0, fast-column walking and no
-complement, and the program ends with an END element.
+Every element walks fast column with no complement, and every program ends
+with an END element. The table below gives each element's fields, and fields
+not listed there are 0 (no hammer, no byte mask, no delay). Elements 0 to 5 of
+selects 5 to 8 are those of March C-, and elements 0 to 4 of select 9 are
+those of select 4.
+
+.. list-table:: ROM program elements
+   :header-rows: 1
+
+   * - select
+     - element
+     - order
+     - ops
+     - set, index mode, index
+     - class
+     - loop
+   * - 1
+     - 0, 1, 2
+     - either, up, down
+     - (wD), (rD, w¬D), (r¬D, wD)
+     - 0, fixed, 0
+     - 0
+     - none
+   * - 2
+     - 0 to 5
+     - either, up, up, down, down, either
+     - (wD), (rD, w¬D), (r¬D, wD), (rD, w¬D), (r¬D, wD), (rD)
+     - 0, fixed, 0
+     - 0
+     - none
+   * - 3
+     - 0 to 5
+     - either, down, up, up, up, either
+     - (wD), (rD, w¬D), (r¬D, wD, rD, w¬D), (r¬D, wD), (rD, w¬D, r¬D, wD),
+       (rD)
+     - 0, fixed, 0
+     - 0
+     - none
+   * - 4
+     - 0 to 4
+     - either, down, up, up, up
+     - (wD), (rD, w¬D), (r¬D, wD, rD, rD, w¬D), (r¬D, wD),
+       (rD, w¬D, r¬D, r¬D, wD)
+     - 0, fixed, 0
+     - 0
+     - none
+   * - 4
+     - 5
+     - up
+     - (rP, wD, w¬D, r¬D)
+     - 8, loop, 1
+     - 1
+     - begin, count mode 1, count 0
+   * - 4
+     - 6
+     - down
+     - (r¬D, wD, rD)
+     - 8, loop, 1
+     - 1
+     - end
+   * - 4
+     - 7
+     - up
+     - (rD)
+     - 8, last level, 0
+     - 1
+     - none, count mode 1, count 1
+   * - 4
+     - 8
+     - either
+     - (rD)
+     - 0, fixed, 0
+     - 1, invert
+     - none
+   * - 5
+     - 6
+     - either
+     - (wD, rD, w¬D, r¬D)
+     - 4, loop, 1
+     - 1
+     - begin and end, count mode 1, count 0
+   * - 6
+     - 6
+     - either
+     - (wD, rD, w¬D, r¬D)
+     - 5, fixed, 1
+     - 2
+     - none
+   * - 7
+     - 6
+     - either
+     - (wD, rD, w¬D, r¬D)
+     - 6, loop, 1
+     - 2
+     - begin and end, count mode 0, count 3
+   * - 8
+     - 6
+     - either
+     - (wD, rD, w¬D, r¬D)
+     - 7, loop, 1
+     - 1
+     - begin and end, count mode 2, count 0
+   * - 9
+     - 5
+     - up
+     - (rP, wD, w¬D, r¬D)
+     - 9, loop, 1
+     - 2
+     - begin, count mode 0, count 3
+   * - 9
+     - 6
+     - down
+     - (r¬D, wD, rD)
+     - 9, loop, 1
+     - 2
+     - end
+   * - 9
+     - 7
+     - up
+     - (rD)
+     - 9, fixed, 3
+     - 2
+     - none
+   * - 9
+     - 8
+     - either
+     - (rD)
+     - 0, fixed, 0
+     - 2, invert
+     - none
+
+Element 7 of select 4 sits outside the loop, so its last-level index comes
+from its own count (ceil(log2 B) plus 1) minus 1, which is the loop's last
+level. Element 8 of selects 4 and 9 takes the place of March LR's final read
+on the types that skip the intra-word part, so every write is read back on
+every type. The March C- conversions need no such element because March C-
+ends with a read.
+
+The ops per word of a program on a type is the number of ops it issues at
+each address over the whole program (its op count divided by its depth). It
+depends on the width B through the loop counts and on the organization
+through the intra-word classes. With L = ceil(log2 B):
+
+.. list-table:: Ops per word
+   :header-rows: 1
+
+   * - select
+     - general
+     - spad (144, interleaved)
+     - cache (64, interleaved)
+     - buf (128, interleaved)
+     - fifo (72, sub-array)
+     - rf (256, adjacent)
+     - B = 4
+     - B = 8
+     - B = 16
+   * - 1
+     - 5
+     - 5
+     - 5
+     - 5
+     - 5
+     - 5
+     - 5
+     - 5
+     - 5
+   * - 2
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+   * - 3
+     - 14
+     - 14
+     - 14
+     - 14
+     - 14
+     - 14
+     - 14
+     - 14
+     - 14
+   * - 4
+     - 16+7L, or 16 on sub-array
+     - 72
+     - 58
+     - 65
+     - 16
+     - 72
+     - 30
+     - 37
+     - 44
+   * - 5
+     - 10+4L, or 10 on sub-array
+     - 42
+     - 34
+     - 38
+     - 10
+     - 42
+     - 18
+     - 22
+     - 26
+   * - 6
+     - 14 on adjacent, else 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 14
+     - 14
+     - 14
+     - 14
+   * - 7
+     - 22 on adjacent, else 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 22
+     - 22
+     - 22
+     - 22
+   * - 8
+     - 10+4B, or 10 on sub-array
+     - 586
+     - 266
+     - 522
+     - 10
+     - 1034
+     - 26
+     - 42
+     - 74
+   * - 9
+     - 37 on adjacent, else 16
+     - 16
+     - 16
+     - 16
+     - 16
+     - 37
+     - 37
+     - 37
+     - 37
+
+The columns B = 4, 8 and 16 are for an adjacent type of that width, such as
+the 16 x 4 test type. A type of another organization runs the figure of its
+organization in the general column.
 
 Test execution
 --------------
@@ -851,8 +1138,10 @@ in mode 2. One run of one march element (in one iteration) is a pass.
 
 A memory takes part in a pass unless one of these holds:
 
-- the element's intra-word class is 1 and the type is sub-array, or the class
-  is 2 and the type is not adjacent;
+- the element's intra-word class excludes the type's organization (class 1
+  excludes sub-array types, class 2 excludes interleaved and sub-array types,
+  class 0 excludes none), or with class invert set, the class does not exclude
+  it;
 - some op of the element has the byte-mask flag and the type has no write
   mask;
 - the pass is in iteration i and i is not below the memory's own count.
@@ -932,9 +1221,13 @@ the type has odd mirror. For the pattern with index j of a set, bit i is:
    * - 7 cCFst
      - 0 to B
      - 0 for j = 0, else (i = j-1)
-   * - 8 uCFdst, 9 crCFdst
-     - reserved
-     - 0 in this release
+   * - 8 uCFdst levels
+     - 0 to ceil(log2 B)
+     - 0 for j = 0, else bit j-1 of i
+   * - 9 crCFdst
+     - 0 to 3
+     - j = 0: 0; j = 1: (i mod 3 = 2); j = 2: (i mod 3 = 1); j = 3: (i mod 3
+       not 0)
 
 An index beyond a set's range gives the all-zero pattern. With the element's
 index j for the pass (the fixed index; the iteration plus the index in loop
@@ -944,6 +1237,41 @@ j = 0), not P its inverse. Together with the inverse of each pattern, sets 4
 to 7 are the documents' 2(log2 B+1), 4, 8 and 2B+2 backgrounds (Converting
 March Tests for Bit-Oriented Memories into Tests for Word-Oriented Memories,
 Section 3).
+
+Sets 8 and 9 hold the level patterns of the two disturb-coupling sequences of
+the same document (Section 4). Level k of the uCFdst sequence (k = 0 to
+ceil(log2 B)-1) works on the bit pairs whose indices first differ in bit k,
+with the pattern P = bit k of i, written as P, not P, P after the solid level.
+Set 8 gives that pattern at index k+1, so its patterns are those of set 4 and
+it has a number of its own only so that a program names the faults it targets.
+Set 9 gives the three period-3 patterns of the crCFdst sequence in the
+document's order (0010, 0100, 0110 at B = 4). With index 0 the all-zero
+solid level, the uCFdst sequence has 3+3 ceil(log2 B) backgrounds and the
+crCFdst sequence 12. For B = 4:
+
+.. list-table:: Sets 8 and 9 at B = 4 (bit 0 first)
+   :header-rows: 1
+
+   * - set
+     - j = 0
+     - j = 1
+     - j = 2
+     - j = 3
+   * - 8
+     - 0000
+     - 0101
+     - 0011
+     - 0000 (beyond range)
+   * - 9
+     - 0000
+     - 0010
+     - 0100
+     - 0110
+
+Sets 4 to 9 depend on the data bit index i only, never on the row, the column
+select or the odd mirror. The restricted sets (5, 6 and 9) treat bits i and
+i+1 as neighbours, which holds on adjacent types, and only adjacent types run
+restricted elements in the built-in programs.
 
 Operations at the pins
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1079,8 +1407,8 @@ Before every pass the context sends that pass's descriptor (``desc_t``) with
 ``desc_valid``, at least two cycles before the pass's first op and after the
 previous pass's first op. It carries the element index, the iteration and
 whether the element is in a loop, the order (either resolved to up), walk,
-complement, background set, index mode and index, intra-word class, loop count
-mode and count, whether any op has the byte-mask flag, and the mask pattern.
+complement, background set, index mode and index, intra-word class and class
+invert, loop count mode and count, whether any op has the byte-mask flag, and the mask pattern.
 The collar decides from it and its own type whether it takes part, and which
 index is its last level. The context computes the same to set the element
 barrier, the number of steps of the pass, which is the largest depth among the

@@ -88,6 +88,13 @@
 #define CMB_PROG_SEL_RAM            0u
 #define CMB_PROG_SEL_MATS_PLUS      1u
 #define CMB_PROG_SEL_MARCH_CM       2u
+#define CMB_PROG_SEL_MARCH_LR       3u
+#define CMB_PROG_SEL_LR_UCFDST      4u
+#define CMB_PROG_SEL_CM_UCFST       5u
+#define CMB_PROG_SEL_CM_RCFST       6u
+#define CMB_PROG_SEL_CM_CRCFST      7u
+#define CMB_PROG_SEL_CM_CCFST       8u
+#define CMB_PROG_SEL_LR_CRCFDST     9u
 
 /* IRQ_EN and IRQ_STATUS (write one to clear) */
 #define CMB_IRQ_DONE                (1u << 0)
@@ -155,6 +162,7 @@
 #define CMB_ELEM_MASK_PAT_MASK      (0xFu << CMB_ELEM_MASK_PAT_SHIFT)
 #define CMB_ELEM_DELAY_SHIFT_SHIFT  20u
 #define CMB_ELEM_DELAY_SHIFT_MASK   (0xFu << CMB_ELEM_DELAY_SHIFT_SHIFT)
+#define CMB_ELEM_INTRA_INVERT       (1u << 24)
 
 /* Words 2 and 3: op k at element bit 64 + 5k, delay count at bits 127:104 */
 #define CMB_ELEM_OP_BIT(k)          (64u + 5u * (uint32_t)(k))

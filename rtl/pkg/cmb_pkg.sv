@@ -279,9 +279,16 @@ package cmb_pkg;
   } result_t;
 
   // Program select values
-  localparam logic [PROG_SEL_W-1:0] PROG_RAM       = 4'd0;
-  localparam logic [PROG_SEL_W-1:0] PROG_MATS_PLUS = 4'd1;
-  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_CM  = 4'd2;
+  localparam logic [PROG_SEL_W-1:0] PROG_RAM        = 4'd0;
+  localparam logic [PROG_SEL_W-1:0] PROG_MATS_PLUS  = 4'd1;
+  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_CM   = 4'd2;
+  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_LR   = 4'd3;
+  localparam logic [PROG_SEL_W-1:0] PROG_LR_UCFDST  = 4'd4;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_UCFST   = 4'd5;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_RCFST   = 4'd6;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_CRCFST  = 4'd7;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_CCFST   = 4'd8;
+  localparam logic [PROG_SEL_W-1:0] PROG_LR_CRCFDST = 4'd9;
 
   // Diagnosis modes
   typedef enum logic [1:0] {
