@@ -40,7 +40,7 @@ module cmb_group_checker
     result = '0;
     for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
       type_id = mem_type(GROUP, c);
-      part = collars[c] && intra_runs(type_id, pass.intra) &&
+      part = collars[c] && intra_runs(type_id, pass.intra, pass.intra_invert) &&
           !(pass.has_mask && MEM_TYPES[type_id].mask_bytes == 0) &&
           (!pass.in_loop ||
            pass.iteration < loop_iterations(type_id, pass.loop_mode, pass.loop_count));

@@ -92,6 +92,17 @@ module cmb_bg_gen
       assign crcf_bit = pattern_hot[1] | pattern_hot[3];
     end
 
+    // crCFdst: i mod 3 = 2, i mod 3 = 1, i mod 3 not 0
+    logic crcfd_bit;
+
+    if ((i % 3) == 0) begin : g_crcfd_0
+      assign crcfd_bit = 1'b0;
+    end else if ((i % 3) == 1) begin : g_crcfd_1
+      assign crcfd_bit = pattern_hot[2] | pattern_hot[3];
+    end else begin : g_crcfd_2
+      assign crcfd_bit = pattern_hot[1] | pattern_hot[3];
+    end
+
     assign set_bits[BG_SOLID]      = 1'b0;
     assign set_bits[BG_CHECKER]    = row[0] ^ parity;
     assign set_bits[BG_ROW_STRIPE] = row[0];
@@ -101,9 +112,9 @@ module cmb_bg_gen
     assign set_bits[BG_CRCFST]     = crcf_bit;
     assign set_bits[BG_CCFST]      = pattern_hot[i+1];
 
-    // Word-oriented sequences, reserved
-    assign set_bits[BG_UCFDST]     = 1'b0;
-    assign set_bits[BG_CRCFDST]    = 1'b0;
+    // uCFdst levels reuse the uCFst patterns
+    assign set_bits[BG_UCFDST]     = set_bits[BG_UCFST];
+    assign set_bits[BG_CRCFDST]    = crcfd_bit;
 
     assign data[i]                 = (|(set_hot & set_bits)) ^ invert;
   end

@@ -143,7 +143,7 @@ module cmb_collar
   always_comb begin
     pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
 
-    pend_take = intra_runs(TYPE, pend_desc.intra);
+    pend_take = intra_runs(TYPE, pend_desc.intra, pend_desc.intra_invert);
     if (pend_desc.has_mask && MASK_BYTES == 0) begin
       pend_take = 1'b0;
     end

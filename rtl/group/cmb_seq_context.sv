@@ -235,7 +235,7 @@ module cmb_seq_context
       end
     end
 
-    assign fresh_runs[t] = intra_runs(t, elem.intra);
+    assign fresh_runs[t] = intra_runs(t, elem.intra, elem.intra_invert);
     assign fresh_part[t] = present[t] && in_count[t] && fresh_runs[t] && (HAS_MASK || !fresh_mask);
 
     // Count flags of the first and the next iteration of a loop
@@ -298,6 +298,7 @@ module cmb_seq_context
     plan.desc.bg_mode = work_elem.bg_mode;
     plan.desc.bg_index = work_elem.bg_index;
     plan.desc.intra = work_elem.intra;
+    plan.desc.intra_invert = work_elem.intra_invert;
     plan.desc.loop_mode = plan_loop_mode;
     plan.desc.loop_count = plan_loop_count;
     plan.desc.has_mask = has_mask;

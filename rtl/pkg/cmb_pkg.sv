@@ -169,7 +169,8 @@ package cmb_pkg;
   typedef struct packed {
     logic [23:0]       delay_count;
     op_t [MAX_OPS-1:0] ops;
-    logic [7:0]        reserved;
+    logic [6:0]        reserved;
+    logic              intra_invert;
     logic [3:0]        delay_shift;
     logic [3:0]        mask_pattern;
     logic [7:0]        hammer_count;
@@ -214,6 +215,7 @@ package cmb_pkg;
     bg_mode_e              bg_mode;
     logic [BG_INDEX_W-1:0] bg_index;
     intra_e                intra;
+    logic                  intra_invert;
     loop_mode_e            loop_mode;
     logic [7:0]            loop_count;
     logic                  has_mask;
@@ -338,13 +340,17 @@ package cmb_pkg;
     return base + ITER_W'(count);
   endfunction
 
-  // Whether the type's organization runs an element of this intra-word class
-  function automatic logic intra_runs(input int unsigned type_id, input intra_e intra);
+  // Whether the type's organization runs an element of this intra-word class. With invert set
+  // the element runs on exactly the types that the class skips.
+  function automatic logic intra_runs(input int unsigned type_id, input intra_e intra,
+                                      input logic invert);
+    logic runs;
     case (intra)
-      INTRA_UNRESTRICTED: return MEM_TYPES[type_id].org != ORG_SUBARRAY;
-      INTRA_RESTRICTED:   return MEM_TYPES[type_id].org == ORG_ADJACENT;
-      default:            return 1'b1;
+      INTRA_UNRESTRICTED: runs = MEM_TYPES[type_id].org != ORG_SUBARRAY;
+      INTRA_RESTRICTED:   runs = MEM_TYPES[type_id].org == ORG_ADJACENT;
+      default:            runs = 1'b1;
     endcase
+    return runs ^ invert;
   endfunction
 
 endpackage

@@ -69,6 +69,7 @@ module cmb_sched_plan
     loop_mode_e  loop_mode;
     logic [7:0]  loop_count;
     intra_e      intra;
+    logic        intra_invert;
     logic        has_mask;
     logic [3:0]  plain_ops;
     logic [3:0]  hammer_ops;
@@ -92,6 +93,7 @@ module cmb_sched_plan
       info.loop_mode = elem.loop_mode;
       info.loop_count = elem.loop_count;
       info.intra = elem.intra;
+      info.intra_invert = elem.intra_invert;
       info.hammer_count = elem.hammer_count;
       for (int k = 0; k < MAX_OPS; k++) begin
         if (k < int'(elem.op_count)) begin
@@ -175,6 +177,7 @@ module cmb_sched_plan
   logic        [   CYCLE_W-1:0]              a_delay_cycles;
   logic        [           7:0]              hammer_repeat;
   intra_e                                    a_intra;
+  logic                                      a_intra_invert;
   logic                                      a_has_mask;
   loop_mode_e                                a_loop_mode;
   logic        [           7:0]              a_loop_count;
@@ -345,6 +348,7 @@ module cmb_sched_plan
       a_opw <= OPW_W'(head.plain_ops) + OPW_W'(head.hammer_ops) * OPW_W'(hammer_repeat);
       a_delay_cycles <= CYCLE_W'(head.delay_count) << head.delay_shift;
       a_intra <= head.intra;
+      a_intra_invert <= head.intra_invert;
       a_has_mask <= head.has_mask;
       a_loop_mode <= head.loop_mode;
       a_loop_count <= head.loop_count;
@@ -395,7 +399,7 @@ module cmb_sched_plan
       logic [   HIGH_W:0] body_high_sum;
       logic [ ITER_W-1:0] iter_q;
 
-      assign takes_part = intra_runs(t, a_intra) && (HAS_MASK || !a_has_mask);
+      assign takes_part = intra_runs(t, a_intra, a_intra_invert) && (HAS_MASK || !a_has_mask);
 
       always_comb begin
         if (a_delay) begin

@@ -146,14 +146,15 @@ module tb_sched;
 
   function automatic bit takes_part(int unsigned t, elem_t elem);
     bit masked;
+    bit excluded;
     masked = 0;
     for (int k = 0; k < elem.op_count && k < MAX_OPS; k++) begin
       if (elem.ops[k].mask) masked = 1;
     end
     if (masked && MEM_TYPES[t].mask_bytes == 0) return 0;
-    if (elem.intra == INTRA_UNRESTRICTED && MEM_TYPES[t].org == ORG_SUBARRAY) return 0;
-    if (elem.intra == INTRA_RESTRICTED && MEM_TYPES[t].org != ORG_ADJACENT) return 0;
-    return 1;
+    excluded = (elem.intra == INTRA_UNRESTRICTED && MEM_TYPES[t].org == ORG_SUBARRAY) ||
+               (elem.intra == INTRA_RESTRICTED && MEM_TYPES[t].org != ORG_ADJACENT);
+    return excluded == elem.intra_invert;
   endfunction
 
   function automatic longint unsigned ops_per_word(elem_t elem);
