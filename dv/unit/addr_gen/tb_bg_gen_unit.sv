@@ -61,6 +61,13 @@ module tb_bg_gen_unit
         return 1'b0;
       end
       7: return (j >= 1 && j <= WIDTH) ? (i == j - 1) : 1'b0;
+      8: return (j >= 1 && j <= LEVELS) ? 1'((i >> (j - 1)) & 1) : 1'b0;
+      9: begin
+        if (j == 1) return i % 3 == 2;
+        if (j == 2) return i % 3 == 1;
+        if (j == 3) return i % 3 != 0;
+        return 1'b0;
+      end
       default: return 1'b0;
     endcase
   endfunction
@@ -77,9 +84,38 @@ module tb_bg_gen_unit
     return result;
   endfunction
 
+  // Sets 8 and 9 at B = 4 as printed in the specification, bit 0 first
+  function automatic string printed_b4(input int unsigned set_number, input int unsigned j);
+    if (set_number == 8) begin
+      case (j)
+        1: return "0101";
+        2: return "0011";
+        default: return "0000";
+      endcase
+    end
+    case (j)
+      1: return "0010";
+      2: return "0100";
+      3: return "0110";
+      default: return "0000";
+    endcase
+  endfunction
+
   always @(negedge clk) begin
     logic [WIDTH-1:0] expected;
+    string printed;
     expected = expected_data(set, index, src, row, unit_col);
+    if (WIDTH == 4 && (set == BG_UCFDST || set == BG_CRCFDST) && src == SRC_D) begin
+      printed = printed_b4(set, index);
+      for (int unsigned i = 0; i < WIDTH; i++) begin
+        if (expected[i] !== (printed[i] == "1")) begin
+          error_count <= error_count + 1;
+          $display("TEST FAILED");
+          $error("set %0d index %0d: reference %b against the printed %s", set, index, expected,
+                 printed);
+        end
+      end
+    end
     check_count <= check_count + 1;
     if (data !== expected) begin
       error_count <= error_count + 1;
