@@ -41,21 +41,24 @@ Context states
        descriptors
      - the END record reaches the head of the queue, or abort
    * - DRAIN
-     - no issue; we wait for every op to leave the batch's collars
-     - four cycles after the last op, no collar of the batch busy, and no
-       element fetch outstanding
-   * - RELEASE
-     - ``test_active`` is low, so the batch's ``test_en`` drops
-     - five cycles later and every collar of the batch out of test mode
+     - no issue; ``test_active`` is low, so the batch's ``test_en`` drops,
+       and we wait for every op to leave the batch's collars
+     - four cycles after the last op, five after ``test_active`` fell, no
+       collar of the batch busy or in test mode, and no element fetch
+       outstanding
 
 ``ctx_busy`` rises in the cycle after ``launch``. In the cycle in which the
 context goes back to IDLE, ``ctx_done`` pulses and ``ctx_busy`` is already
 low. The scheduler may launch the context and its collars again from that
 cycle on, because a launch overrides the release of a collar.
 
-The settle counts assume two things of the collar: its ``busy`` is high from
-the cycle after its input register takes an op until that op has completed,
-and its test mode follows ``test_en`` within two cycles.
+``test_active`` falls in the cycle after the last op leaves the context, so
+that op still meets ``test_en`` high at the collar's input. The collar keeps
+its macro in test mode until its own ops have completed, so draining and
+releasing overlap. The settle counts assume two things of the collar: its
+``busy`` is high from the cycle after its input register takes an op until
+that op has completed, and its test mode follows ``test_en`` within two cycles
+once it is not busy.
 
 Walking the program
 -------------------

@@ -59,13 +59,14 @@ in the build:
 Inside a loop the costs go into a second accumulator (the body). When the
 loop-end element has been added, the body is multiplied by the type's own
 iteration count (``cmb_pkg::loop_iterations`` of the loop-begin element) with
-a shift-and-add, one bit per cycle, and added to the total. The next element
-waits for the multiply, which takes at most 10 cycles after one closing
+a shift-and-add, two bits per cycle (the body and twice the body are both
+added to the total in one cycle), and added to the total. The next element
+waits for the multiply, which takes at most 5 cycles after one closing
 cycle. Every sum saturates at 2^40-1.
 
 A 40-bit add does not fit in one cycle, so each accumulator is kept as two
-20-bit halves. The carry out of the low half is registered and goes into the
-high half in the next cycle, and saturation is a sticky overflow bit that
+20-bit halves. The carry out of the low half (up to 2 with three addends) is
+registered and goes into the high half in the next cycle, and saturation is a sticky overflow bit that
 forces the result to 2^40-1. A sum is therefore whole one cycle after its last
 add. The closing cycle after a loop end lets the body settle before the
 multiply shifts it, and the pass waits one more cycle at the end before the
@@ -75,10 +76,13 @@ The result is each type's test cycles T[t]. A worked example is March C- on
 the spad type: 4,096 words times 10 ops gives 40,960 cycles. The same program
 gives 81,920 for cache and 2,560 for rf.
 
-Next, the types are ranked, one type per cycle. A type's rank is the number
-of types with more cycles, or with equal cycles and a lower type number.
-Types absent from the build have 0 cycles and rank last. The whole pass takes
-about 21 cycles for March C- with the store's one-cycle answer.
+Next, the types are ranked. A type's rank is the number of types with more
+cycles, or with equal cycles and a lower type number. Types absent from the
+build have 0 cycles and rank last. Every pair of types is compared in one
+cycle into a registered matrix, and the next cycle counts each row and writes
+the type of every rank. The store grants the scheduler's reads in the request
+cycle, so the pass reads one element per cycle, and the whole pass takes
+about 17 cycles for March C-.
 
 The budget check runs beside the pass. It raises BUDGET_ERR when an enabled
 memory's type weight exceeds BUDGET. Program and budget errors are reported

@@ -5,7 +5,7 @@ module cmb_prog_store_checker
   import cmb_cfg_pkg::*;
 #(
   parameter int unsigned READ_LATENCY = 1,
-  parameter int unsigned NUM_ROM_PROGS = 2
+  parameter int unsigned NUM_ROM_PROGS = 9
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -33,6 +33,17 @@ module cmb_prog_store_checker
   logic [NUM_PORTS-1:0] port_gnt;
   logic [NUM_PORTS-1:0] port_rsp_valid;
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] passed_over;
+  logic sched_gnt_q;
+
+  // The scheduler's grant comes in its decision cycle and a group's one cycle later, so the
+  // scheduler's is delayed here to line the decisions up
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched_gnt_q <= 1'b0;
+    end else begin
+      sched_gnt_q <= sched_gnt;
+    end
+  end
 
   // Port NUM_GROUPS is the scheduler
   assign port_req = {sched_req, group_req};
@@ -42,9 +53,11 @@ module cmb_prog_store_checker
   assign port_rsp_valid = {sched_rsp_valid, group_rsp_valid};
 
   one_grant_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({sched_gnt_q, group_gnt}));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    localparam int unsigned LATENCY = (p == NUM_GROUPS) ? READ_LATENCY + 1 : READ_LATENCY;
+
     request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_req[p] && !port_gnt[p] |=> port_req[p] && $stable(port_index[p]) &&
@@ -53,27 +66,29 @@ module cmb_prog_store_checker
     grant_needs_request :
     assert property (@(posedge clk) disable iff (!rst_n) port_gnt[p] |-> port_req[p]);
 
-    grant_is_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) port_gnt[p] |=> !port_gnt[p]);
+    if (p < NUM_GROUPS) begin : g_pulse
+      grant_is_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n) port_gnt[p] |=> !port_gnt[p]);
+    end
 
     response_after_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-      port_gnt[p] |-> ##READ_LATENCY port_rsp_valid[p] &&
-                                     rsp_tag == $past(port_tag[p], READ_LATENCY));
+      port_gnt[p] |-> ##LATENCY port_rsp_valid[p] &&
+                                     rsp_tag == $past(port_tag[p], LATENCY));
 
     response_needs_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-      port_rsp_valid[p] |-> $past(port_gnt[p], READ_LATENCY));
+      port_rsp_valid[p] |-> $past(port_gnt[p], LATENCY));
 
     ram_end_guard :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_gnt[p] && prog_sel == PROG_RAM && port_index[p] >= ELEM_IDX_W'(PROG_RAM_ELEMS)
-      |-> ##READ_LATENCY rsp_kind == KIND_END);
+      |-> ##LATENCY rsp_kind == KIND_END);
 
     unknown_program :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_gnt[p] && prog_sel > PROG_SEL_W'(NUM_ROM_PROGS)
-      |-> ##READ_LATENCY rsp_kind == KIND_RSVD);
+      |-> ##LATENCY rsp_kind == KIND_RSVD);
   end
 
   // Round robin: a waiting group sees at most NUM_GROUPS - 1 other groups granted

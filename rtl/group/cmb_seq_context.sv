@@ -56,8 +56,7 @@ module cmb_seq_context
   typedef enum logic [1:0] {
     CTX_IDLE,
     CTX_RUN,
-    CTX_DRAIN,
-    CTX_RELEASE
+    CTX_DRAIN
   } ctx_state_e;
 
   typedef enum logic [2:0] {
@@ -631,24 +630,20 @@ module cmb_seq_context
 
         CTX_RUN: begin
           abort_seen <= abort_seen || abort_req;
+          // The last op has already passed the collars' test_en gate when test_active drops,
+          // and each collar keeps its macro until its own ops have completed.
           if (stopping || head_end) begin
             state <= CTX_DRAIN;
-          end
-        end
-
-        CTX_DRAIN: begin
-          if (drained) begin
-            state <= CTX_RELEASE;
             test_active <= 1'b0;
             test_wait <= '0;
           end
         end
 
-        CTX_RELEASE: begin
+        CTX_DRAIN: begin
           if (test_wait != TEST_SETTLE_W'(TEST_SETTLE)) begin
             test_wait <= test_wait + TEST_SETTLE_W'(1);
           end
-          if (released) begin
+          if (drained && released) begin
             state <= CTX_IDLE;
             batch <= '0;
             busy  <= 1'b0;

@@ -1,17 +1,19 @@
 // Program store: the 32-element program RAM (flops, written by the host one
 // word at a time) and the built-in ROM, behind one read port per group plus one
 // for the scheduler. One request is granted per cycle, the scheduler first and
-// the groups in round-robin order, and the element comes back on the cycle
-// after the grant with the requester's tag.
+// the groups in round-robin order. A group sees its grant one cycle after the
+// decision and its element one cycle after that. The scheduler sits beside the
+// store, so it sees its grant in the request cycle and can ask again in the
+// next one, and its element comes two cycles after the grant.
 module cmb_prog_store
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
 (
-  input logic                  clk,
-  input logic                  rst_n,
-        cmb_prog_host_if.store host,
-        cmb_prog_if.store      sched,
-        cmb_prog_if.store      group[NUM_GROUPS]
+    input logic                  clk,
+    input logic                  rst_n,
+          cmb_prog_host_if.store host,
+          cmb_prog_if.store      sched,
+          cmb_prog_if.store      group[NUM_GROUPS]
 );
 
   localparam int unsigned RAM_INDEX_W = $clog2(PROG_RAM_ELEMS);
@@ -34,6 +36,7 @@ module cmb_prog_store
   logic [ELEM_IDX_W-1:0] sched_index;
   logic [CTX_W-1:0] sched_tag;
   logic sched_gnt;
+  logic sched_read;
   logic sched_rsp_valid;
   logic [PROG_SEL_W-1:0] prog_sel;
 
@@ -99,9 +102,10 @@ module cmb_prog_store
   assign host.rdata = host_rdata;
 
   // Arbitration
-  // A port still sees its own grant pulse while its request is high, so it
+  // A group still sees its own grant pulse while its request is high, so it
   // sits out that cycle to avoid a second grant for the same request.
-  assign sched_wins = sched_req && !sched_gnt;
+  assign sched_wins = sched_req;
+  assign sched_gnt = sched_wins;
   assign group_eligible = group_req & ~group_gnt;
 
   always_comb begin
@@ -154,13 +158,13 @@ module cmb_prog_store
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sched_gnt <= 1'b0;
+      sched_read <= 1'b0;
       group_gnt <= '0;
       last_group <= '0;
       last_group[NUM_GROUPS-1] <= 1'b1;
     end else begin
-      sched_gnt <= sched_wins;
-      group_gnt <= group_winner;
+      sched_read <= sched_wins;
+      group_gnt  <= group_winner;
       if (group_winner != '0) begin
         last_group <= group_winner;
       end
@@ -179,9 +183,9 @@ module cmb_prog_store
 
   // Element read
   cmb_prog_rom u_rom (
-    .prog_sel(prog_sel),
-    .index   (read_index),
-    .elem    (rom_elem)
+      .prog_sel(prog_sel),
+      .index   (read_index),
+      .elem    (rom_elem)
   );
 
   always_comb begin
@@ -204,9 +208,9 @@ module cmb_prog_store
       rsp_tag <= '0;
       rsp_elem <= '0;
     end else begin
-      sched_rsp_valid <= sched_gnt;
+      sched_rsp_valid <= sched_read;
       group_rsp_valid <= group_gnt;
-      if (sched_gnt || (group_gnt != '0)) begin
+      if (sched_read || (group_gnt != '0)) begin
         rsp_tag  <= read_tag;
         rsp_elem <= read_elem;
       end

@@ -141,73 +141,70 @@ module cmb_sched_plan
     PLAN_REPORT
   } plan_state_e;
 
-  plan_state_e                               state;
+  plan_state_e                                 state;
 
   // Fetch
-  logic                                      fetch_on;
-  logic                                      stopped;
-  logic                                      end_seen;
-  logic                                      error_seen;
-  logic        [ELEM_IDX_W-1:0]              fetch_index;
-  logic                                      last_requested;
-  logic        [  CREDIT_W-1:0]              outstanding;
-  logic        [  CREDIT_W-1:0]              queued;
-  logic        [  CREDIT_W-1:0]              credits_next;
-  logic                                      req_q;
-  logic                                      want_next;
-  logic                                      pop;
-  logic                                      push;
+  logic                                        fetch_on;
+  logic                                        stopped;
+  logic                                        end_seen;
+  logic                                        error_seen;
+  logic        [ELEM_IDX_W-1:0]                fetch_index;
+  logic                                        last_requested;
+  logic        [  CREDIT_W-1:0]                outstanding;
+  logic        [  CREDIT_W-1:0]                queued;
+  logic        [  CREDIT_W-1:0]                credits_next;
+  logic                                        req_q;
+  logic                                        want_next;
+  logic                                        pop;
+  logic                                        push;
 
   // Queue
-  elem_info_t                                queue          [FETCH_CREDITS];
-  logic        [           1:0]              queue_head;
-  logic        [           1:0]              queue_tail;
-  elem_info_t                                head;
+  elem_info_t                                  queue          [FETCH_CREDITS];
+  logic        [           1:0]                queue_head;
+  logic        [           1:0]                queue_tail;
+  elem_info_t                                  head;
 
   // Element pipeline
-  logic                                      loop_open;
-  logic                                      struct_err;
-  logic                                      a_valid;
-  logic                                      a_loop_begin;
-  logic                                      a_loop_end;
-  logic                                      a_in_loop;
-  logic                                      a_march;
-  logic                                      a_delay;
-  logic        [     OPW_W-1:0]              a_opw;
-  logic        [   CYCLE_W-1:0]              a_delay_cycles;
-  logic        [           7:0]              hammer_repeat;
-  intra_e                                    a_intra;
-  logic                                      a_intra_invert;
-  logic                                      a_has_mask;
-  loop_mode_e                                a_loop_mode;
-  logic        [           7:0]              a_loop_count;
-  logic                                      b_valid;
-  logic                                      b_loop_begin;
-  logic                                      b_loop_end;
-  loop_mode_e                                b_loop_mode;
-  logic        [           7:0]              b_loop_count;
-  logic                                      closing;
-  logic                                      multiplying;
-  logic                                      settling;
-  logic                                      stall;
-  logic                                      pipe_empty;
+  logic                                        loop_open;
+  logic                                        struct_err;
+  logic                                        a_valid;
+  logic                                        a_loop_begin;
+  logic                                        a_loop_end;
+  logic                                        a_in_loop;
+  logic                                        a_march;
+  logic                                        a_delay;
+  logic        [     OPW_W-1:0]                a_opw;
+  logic        [   CYCLE_W-1:0]                a_delay_cycles;
+  logic        [           7:0]                hammer_repeat;
+  intra_e                                      a_intra;
+  logic                                        a_intra_invert;
+  logic                                        a_has_mask;
+  loop_mode_e                                  a_loop_mode;
+  logic        [           7:0]                a_loop_count;
+  logic                                        b_valid;
+  logic                                        b_loop_begin;
+  logic                                        b_loop_end;
+  loop_mode_e                                  b_loop_mode;
+  logic        [           7:0]                b_loop_count;
+  logic                                        closing;
+  logic                                        multiplying;
+  logic                                        settling;
+  logic                                        stall;
+  logic                                        pipe_empty;
 
   // Per-type accumulators
-  logic        [ NUM_TYPES-1:0][CYCLE_W-1:0] total;
-  logic        [ NUM_TYPES-1:0]              type_multiply;
+  logic        [ NUM_TYPES-1:0][  CYCLE_W-1:0] total;
+  logic        [ NUM_TYPES-1:0]                type_multiply;
 
   // Budget check
-  logic        [  NUM_MEMS-1:0]              enable_q;
-  logic        [  BUDGET_W-1:0]              budget_q;
-  logic        [ NUM_TYPES-1:0]              type_over;
-  logic                                      budget_bad;
+  logic        [  NUM_MEMS-1:0]                enable_q;
+  logic        [  BUDGET_W-1:0]                budget_q;
+  logic        [ NUM_TYPES-1:0]                type_over;
+  logic                                        budget_bad;
 
   // Ranking
-  logic        [    RANK_W-1:0]              rank_step;
-  logic                                      rank_valid;
-  logic        [    TYPE_W-1:0]              rank_cur;
-  logic        [   CYCLE_W-1:0]              rank_cycles;
-  logic        [    RANK_W-1:0]              rank_pos;
+  logic        [ NUM_TYPES-1:0][NUM_TYPES-1:0] ahead;
+  logic        [ NUM_TYPES-1:0][   RANK_W-1:0] rank_pos;
 
   // Fetch credits: granted reads not yet taken from the queue
   assign push = prog.rsp_valid && !stopped;
@@ -385,16 +382,18 @@ module cmb_sched_plan
       logic               multiply;
       logic               more_bits;
       logic [CYCLE_W-1:0] total_add;
+      logic [CYCLE_W-1:0] total_add_twice;
+      logic               twice_over;
       logic [  LOW_W-1:0] total_low;
       logic [ HIGH_W-1:0] total_high;
-      logic               total_carry;
+      logic [        1:0] total_carry;
       logic               total_over;
       logic [  LOW_W-1:0] body_low;
       logic [ HIGH_W-1:0] body_high;
       logic               body_carry;
       logic               body_over;
-      logic [    LOW_W:0] total_low_sum;
-      logic [   HIGH_W:0] total_high_sum;
+      logic [  LOW_W+1:0] total_low_sum;
+      logic [ HIGH_W+1:0] total_high_sum;
       logic [    LOW_W:0] body_low_sum;
       logic [   HIGH_W:0] body_high_sum;
       logic [ ITER_W-1:0] iter_q;
@@ -422,14 +421,19 @@ module cmb_sched_plan
         end
       end
 
-      // Stage C: accumulate, or multiply a finished loop body. The sums are
-      // split in halves, the low carry going into the high half a cycle later,
-      // and saturation is a sticky overflow bit. A value is read only after a
-      // cycle without an add has taken its last carry in.
+      // Stage C: accumulate, or multiply a finished loop body two count bits at a time. The
+      // sums are split in halves, the low carry going into the high half a cycle later, and
+      // saturation is a sticky overflow bit. A value is read only after a cycle without an add
+      // has taken its last carry in.
       assign total_add = cost_total | ((multiply && iter_q[0]) ? {body_high, body_low} : '0);
-      assign total_low_sum = {1'b0, total_low} + {1'b0, total_add[LOW_W-1:0]};
-      assign total_high_sum = {1'b0, total_high} + {1'b0, total_add[CYCLE_W-1:LOW_W]} +
-                              (HIGH_W + 1)'(total_carry);
+      assign total_add_twice = (multiply && iter_q[1]) ? {body_high[HIGH_W-2:0], body_low, 1'b0} :
+          '0;
+      assign twice_over = multiply && iter_q[1] && (body_over || body_high[HIGH_W-1]);
+      assign total_low_sum = (LOW_W + 2)'(total_low) + (LOW_W + 2)'(total_add[LOW_W-1:0]) +
+          (LOW_W + 2)'(total_add_twice[LOW_W-1:0]);
+      assign total_high_sum = (HIGH_W + 2)'(total_high) +
+          (HIGH_W + 2)'(total_add[CYCLE_W-1:LOW_W]) +
+          (HIGH_W + 2)'(total_add_twice[CYCLE_W-1:LOW_W]) + (HIGH_W + 2)'(total_carry);
       assign body_low_sum = {1'b0, body_low} + {1'b0, cost_body[LOW_W-1:0]};
       assign body_high_sum = {1'b0, body_high} + {1'b0, cost_body[CYCLE_W-1:LOW_W]} +
                              (HIGH_W + 1)'(body_carry);
@@ -438,21 +442,21 @@ module cmb_sched_plan
         if (!rst_n || (start && (state == PLAN_IDLE))) begin
           total_low   <= '0;
           total_high  <= '0;
-          total_carry <= 1'b0;
+          total_carry <= '0;
           total_over  <= 1'b0;
         end else begin
           total_low <= total_low_sum[LOW_W-1:0];
           total_high <= total_high_sum[HIGH_W-1:0];
-          total_carry <= total_low_sum[LOW_W];
-          total_over <= total_over || total_high_sum[HIGH_W] ||
-              (multiply && iter_q[0] && body_over);
+          total_carry <= total_low_sum[LOW_W+1:LOW_W];
+          total_over <= total_over || (total_high_sum[HIGH_W+1:HIGH_W] != '0) ||
+              (multiply && iter_q[0] && body_over) || twice_over;
         end
       end
 
-      // Each type multiplies for as many cycles as its own count has bits. The
+      // Each type multiplies for as many cycles as its own count has bit pairs. The
       // body starts at zero, so the loop-begin element is added like the rest,
       // and it is cleared in the last multiply cycle for the next loop.
-      assign more_bits = (iter_q > ITER_W'(1));
+      assign more_bits = (iter_q > ITER_W'(3));
 
       always_ff @(posedge clk) begin
         if (!rst_n || (start && (state == PLAN_IDLE))) begin
@@ -464,9 +468,9 @@ module cmb_sched_plan
           iter_q <= '0;
         end else if (multiply) begin
           multiply <= more_bits;
-          {body_high, body_low} <= more_bits ? {body_high[HIGH_W-2:0], body_low, 1'b0} : '0;
-          body_over <= more_bits && (body_over || body_high[HIGH_W-1]);
-          iter_q <= iter_q >> 1;
+          {body_high, body_low} <= more_bits ? {body_high[HIGH_W-3:0], body_low, 2'b00} : '0;
+          body_over <= more_bits && (body_over || (body_high[HIGH_W-1:HIGH_W-2] != '0));
+          iter_q <= iter_q >> 2;
         end else begin
           multiply   <= closing;
           body_low   <= body_low_sum[LOW_W-1:0];
@@ -521,29 +525,43 @@ module cmb_sched_plan
   end
 
   // Rank: position of type t = number of types ahead of it (more cycles, or equal and lower)
-  always_comb begin
-    rank_pos = '0;
-    for (int u = 0; u < NUM_TYPES; u++) begin
-      if (above(total[u], rank_cycles) || ((total[u] == rank_cycles) && (u < int'(rank_cur)))) begin
-        rank_pos = rank_pos + RANK_W'(1);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        for (int u = 0; u < NUM_TYPES; u++) begin
+          ahead[t][u] <= (u != t) &&
+              (above(total[u], total[t]) || ((total[u] == total[t]) && (u < t)));
+        end
       end
     end
   end
 
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      rank_pos[t] = '0;
+      for (int u = 0; u < NUM_TYPES; u++) begin
+        rank_pos[t] = rank_pos[t] + RANK_W'(ahead[t][u]);
+      end
+    end
+  end
+
+  // The matrix reads the totals in the rank cycle, and the ranks are written in the report
+  // cycle. The positions form a permutation, so each rank takes exactly one type.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rank_valid <= 1'b0;
-      rank_cur <= '0;
-      rank_cycles <= '0;
       for (int r = 0; r < NUM_TYPES; r++) begin
         rank_type[r] <= TYPE_W'(r);
       end
-    end else begin
-      rank_valid <= (state == PLAN_RANK) && (rank_step < RANK_W'(NUM_TYPES));
-      rank_cur <= TYPE_W'(rank_step);
-      rank_cycles <= (rank_step < RANK_W'(NUM_TYPES)) ? total[rank_step] : '0;
-      if (rank_valid) begin
-        rank_type[rank_pos] <= rank_cur;
+    end else if (state == PLAN_REPORT) begin
+      for (int r = 0; r < NUM_TYPES; r++) begin
+        rank_type[r] <= '0;
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          if (rank_pos[t] == RANK_W'(r)) begin
+            rank_type[r] <= TYPE_W'(t);
+          end
+        end
       end
     end
   end
@@ -552,7 +570,6 @@ module cmb_sched_plan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= PLAN_IDLE;
-      rank_step <= '0;
       plan_done <= 1'b0;
       prog_err <= 1'b0;
       budget_err <= 1'b0;
@@ -579,17 +596,12 @@ module cmb_sched_plan
               state <= PLAN_REPORT;
             end else begin
               state <= PLAN_RANK;
-              rank_step <= '0;
             end
           end
         end
 
         PLAN_RANK: begin
-          if (rank_step == RANK_W'(NUM_TYPES + 1)) begin
-            state <= PLAN_REPORT;
-          end else begin
-            rank_step <= rank_step + RANK_W'(1);
-          end
+          state <= PLAN_REPORT;
         end
 
         PLAN_REPORT: begin
