@@ -1109,7 +1109,9 @@ Repair register and analysis
 written from two sources: the analysis at the end of a repair pass, and an
 update from the repair chain. Each repairable collar also has one ``cmb_ra``,
 which starts a pass from the repair register, takes one fail vector with its
-physical row per cycle, and gives its solution once the pass has ended.
+physical row per cycle, and gives its solution once the pass has ended. The
+analysis, its timing and the register's merge rule are given in the chapter
+on redundancy analysis (doc/ra.rst).
 
 The launch interface carries REPAIR_MODE and MAX_PASSES to the groups, and in
 the cycle that a context reports done, ``retest`` marks the collars of its

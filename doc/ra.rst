@@ -1,0 +1,402 @@
+Redundancy analysis and repair register
+=======================================
+
+Every repairable collar has one redundancy analyzer (``cmb_ra``) and one
+repair register (``cmb_repair_reg``). The repair register holds the collar's
+spare allocation and drives the macro's repair port in functional and test
+mode. During a test pass the analyzer takes one failing read per cycle, with
+its physical row and fail vector, and at the end of the pass it offers a
+solution: the repair register it started from, with new spares enabled and
+faulty ones retired. The scheduler's repair passes load that solution into
+the repair register (soft repair) and test the memory again.
+
+A type without spares (rf, td) has neither unit. This chapter gives the
+analysis exactly, so that a model fed the same fails in the same cycle order
+and the same starting register predicts the solution bit for bit.
+
+Spares and the macro
+--------------------
+
+The type table in ``cmb_pkg`` gives each type R spare rows and C spare
+columns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - R
+     - C
+     - width
+     - rows
+     - sub-analyzers
+   * - spad
+     - 2
+     - 2
+     - 144
+     - 1,024
+     - 6
+   * - cache
+     - 4
+     - 2
+     - 64
+     - 1,024
+     - 15
+   * - buf, fifo
+     - 2
+     - 1
+     - 128, 72
+     - 384, 512
+     - 3
+   * - ta
+     - 2
+     - 2
+     - 16
+     - 16
+     - 6
+   * - tb
+     - 2
+     - 1
+     - 8
+     - 20
+     - 3
+   * - tc
+     - 1
+     - 1
+     - 12
+     - 16
+     - 2
+
+A spare row replaces one physical row, that is every column select of it. A
+spare column replaces one data bit (IO) in every row, spare rows included, so
+a spare column holds one cell for every main row and one for every spare row,
+and a cell that lies under both a spare row and a spare column is read from
+the spare column. When two enabled spares of one kind name the same row or
+IO, the higher-numbered spare wins. The analyzer never produces such a pair
+among the spares it enables, but it can inherit one from the fuses.
+
+Repair register
+---------------
+
+``repair_t`` holds for every spare row an enable, a retired bit and a
+physical row, and for every spare column an enable, a retired bit and an IO.
+Spares beyond the type's R and C are always 0.
+
+.. list-table:: Spare states
+   :header-rows: 1
+
+   * - enable
+     - retired
+     - state
+     - meaning
+   * - 0
+     - 0
+     - free
+     - can be allocated
+   * - 1
+     - 0
+     - live
+     - in use; the macro applies it
+   * - 0
+     - 1
+     - retired
+     - spent, found faulty; never allocated again, never applied
+   * - 1
+     - 1
+     - (not stored)
+     - the register stores such a spare as retired, enable 0
+
+.. list-table:: ``cmb_repair_reg`` ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and synchronous reset; reset clears every spare to free
+   * - ``soft_load``, ``soft_value``
+     - in
+     - pulse: take ``soft_value`` whole (soft repair from the analyzer)
+   * - ``chain_update``, ``chain_value``
+     - in
+     - pulse: merge ``chain_value``; a spare whose enable or retired bit is
+       set there is loaded, every other spare keeps its value
+   * - ``value``
+     - out
+     - the register, to the repair port and the analyzer
+
+When ``soft_load`` and ``chain_update`` meet in one cycle, the merge is
+applied on top of ``soft_value``. Both writes store a spare with enable and
+retired both set as retired with enable 0, so ``value.rows[i].enable`` and
+``value.cols[j].enable`` can drive the repair port's enables directly. The new
+value is seen on ``value`` in the cycle after the write.
+
+Analyzer ports and timing
+-------------------------
+
+.. list-table:: ``cmb_ra`` ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and synchronous reset
+   * - ``start``
+     - in
+     - pulse: a pass begins; ``live`` is taken in this cycle
+   * - ``live``
+     - in
+     - the repair register at the start of the pass
+   * - ``fail_valid``, ``fail_row``, ``fail_vector``
+     - in
+     - one failing read: its physical row and fail vector (bit i set: IO i
+       failed)
+   * - ``finish``
+     - in
+     - pulse: every fail of the pass has been presented
+   * - ``done``
+     - out
+     - pulse: the outputs below hold the result of the pass
+   * - ``new_alloc``
+     - out
+     - the solution enables or retires a spare that ``live`` did not
+   * - ``unrepairable``
+     - out
+     - no sub-analyzer survived the pass
+   * - ``solution``
+     - out
+     - the repair register to load for the re-test
+
+A pass is everything between ``start`` and ``finish``. A fail presented in the
+cycle of ``start`` belongs to the new pass, and a fail presented in the cycle
+of ``finish`` belongs to the ending pass. Fails presented outside a pass are
+ignored. A second ``start`` before ``finish`` abandons the open pass and
+begins a new one. ``start`` must not be asserted after ``finish`` until
+``done`` has been seen, because ``live`` is held in one register.
+
+``done`` is asserted exactly 2C + 4 cycles after the cycle of ``finish``
+(8 for spad, cache and ta, 6 for buf, fifo, tb and tc). ``solution``,
+``new_alloc`` and ``unrepairable`` change only in the cycle of ``done`` and
+hold until the next ``done``. After reset they are 0.
+
+Fail vector bits at and above the type's width are ignored. The analyzer
+never looks at the address beyond the physical row, so two reads of one word
+are two separate fails of the same row.
+
+Sub-analyzers and their order
+-----------------------------
+
+A sub-analyzer follows one order of spare kinds: a word of R letters ``R``
+and C letters ``C``. There is one sub-analyzer per such word, numbered in
+lexicographic order with ``R`` before ``C``. Sub-analyzer 0 is therefore all
+rows first and the last one all columns first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - R / C
+     - sub-analyzers in order
+   * - 4 / 2
+     - RRRRCC, RRRCRC, RRRCCR, RRCRRC, RRCRCR, RRCCRR, RCRRRC, RCRRCR, RCRCRR,
+       RCCRRR, CRRRRC, CRRRCR, CRRCRR, CRCRRR, CCRRRR
+   * - 2 / 2
+     - RRCC, RCRC, RCCR, CRRC, CRCR, CCRR
+   * - 2 / 1
+     - RRC, RCR, CRR
+   * - 1 / 1
+     - RC, CR
+
+At ``start`` the analyzer counts the free spares of ``live``: F\ :sub:`R`
+free rows and F\ :sub:`C` free columns. Live and retired spares are counted
+as used. Every sub-analyzer begins the pass with no allocation of its own, so
+n\ :sub:`R` = n\ :sub:`C` = 0, and alive. It stays alive (live) for the
+rest of the pass unless it dies in the must-repair step below.
+
+Next kind
+~~~~~~~~~
+
+When a sub-analyzer that has taken n\ :sub:`R` new rows and n\ :sub:`C` new
+columns needs a spare by its order, it takes:
+
+- a row if n\ :sub:`R` < F\ :sub:`R` and either n\ :sub:`C` = F\ :sub:`C` or
+  the (n\ :sub:`R` + 1)-th ``R`` of its word comes before the
+  (n\ :sub:`C` + 1)-th ``C``;
+- a column otherwise.
+
+This is the same as walking the word and skipping every letter whose kind
+has no free spare left. With every spare free it is simply the word read from
+the left. Must-repair rows, below, count as rows taken, so they move the walk
+on as well.
+
+Handling one failing read
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A sub-analyzer covers only with the spares it has taken in this pass. Spares
+live at ``start`` cover nothing, because the pass was run with them applied.
+A fail seen through a live spare shows that the spare itself is faulty there,
+so it is handled as any other new fail. For a read at physical row r with
+failing IOs b\ :sub:`0` < b\ :sub:`1` < ..., a sub-analyzer that is alive
+does the following. A dead sub-analyzer does nothing until the next
+``start``.
+
+1. If one of its new rows is r, the read is covered and nothing changes.
+2. The uncovered bits are the failing IOs that none of its new columns names.
+   If there are none, nothing changes.
+3. Must-repair: if the number of uncovered bits exceeds its free columns
+   (F\ :sub:`C` - n\ :sub:`C`), it must take a row on r. If n\ :sub:`R` =
+   F\ :sub:`R` it cannot, and it dies. Otherwise it takes the row and the read
+   is done.
+4. Otherwise it takes the uncovered bits in ascending IO order. For each it
+   takes the next kind: a row is a new row on r, which covers the rest of the
+   read and ends it; a column is a new column on that IO, and it goes on with
+   the next uncovered bit.
+
+A sub-analyzer can only die in step 3. In step 4 the uncovered bits never
+outnumber the free columns, so a column is always there when the order asks
+for one. The must-repair rule works per read (one word), not per row summed
+over several reads, and no column must-repair rule exists, because some
+order in the list already tries every choice.
+
+End of the pass
+~~~~~~~~~~~~~~~
+
+At ``finish`` (once its last fail has been handled) the first sub-analyzer
+in the order above that is still alive gives the solution. If none is alive,
+``unrepairable`` is 1, ``new_alloc`` is 0 and ``solution`` equals ``live``.
+
+Otherwise ``unrepairable`` is 0 and ``solution`` starts as a copy of ``live``,
+to which the winning sub-analyzer's allocations are applied:
+
+- Its k-th new row (k = 0, 1, ... in the order taken) goes to the k-th free
+  spare row of ``live``, counting free spares from index 0 upwards. That
+  spare gets enable 1, retired 0 and the row. Columns go the same way to the
+  free spare columns.
+- Every spare row live at ``start`` whose row equals one of the new rows is
+  retired: enable 0, retired 1, row kept. Likewise every live spare column
+  whose IO equals one of the new columns.
+- Free spares that were not taken, and spares retired before, are copied
+  unchanged.
+
+``new_alloc`` is 1 when the winner took at least one spare. Every
+retirement comes with a new spare on the same address, so a solution that
+retires anything also has ``new_alloc`` set. A pass without fails ends with
+``new_alloc`` 0 and ``unrepairable`` 0, and only such a pass lets the
+scheduler report the memory repaired.
+
+Because the live spares cover nothing and the solution takes every new row
+and column of a sub-analyzer that kept all fails covered, every fail of a pass
+that ends with ``unrepairable`` 0 lies on a spare enabled in ``solution`` and
+free in ``live``. When such a spare shares its address with a live spare of
+the same kind, the live one is retired, so the new spare is the one the macro
+uses.
+
+Faulty spares
+~~~~~~~~~~~~~
+
+Consider a spad whose two spare rows are live and whose spare row 1 has a
+stuck cell at IO 9. The re-test fails at that row on IO 9. F\ :sub:`R` = 0, so
+every sub-analyzer's next kind is a column, and each takes a spare column on
+IO 9. Spare row 1 stays live and the column covers its bad cell, because a
+spare column covers spare rows too. When a faulty spare row fails in more bits
+than there are free columns, must-repair takes a fresh row on the same
+address and the old one is retired. A fail in a live spare column is handled
+in the same way: a new column on that IO retires it, or a new row on the
+failing row moves the read to a spare-row cell of the same spare column.
+
+Examples
+--------
+
+Both examples use type ta (R = 2, C = 2, 16 bits), whose sub-analyzers are
+0 RRCC, 1 RCRC, 2 RCCR, 3 CRRC, 4 CRCR and 5 CCRR. A fail is written as
+(row: failing IOs), in the order presented.
+
+Fresh memory
+~~~~~~~~~~~~
+
+``live`` is all free (F\ :sub:`R` = F\ :sub:`C` = 2). The fails are
+(3: 5), (9: 5) and (12: 1, 2, 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - sub-analyzer
+     - (3: 5)
+     - (9: 5)
+     - (12: 1, 2, 3)
+     - end
+   * - 0 RRCC
+     - row 3
+     - row 9
+     - 3 uncovered > 2 free columns, no row left
+     - dead
+   * - 1 RCRC
+     - row 3
+     - column 5
+     - 3 uncovered > 1 free column: row 12
+     - alive
+   * - 2 RCCR
+     - row 3
+     - column 5
+     - row 12 by must-repair
+     - alive
+   * - 3 CRRC
+     - column 5
+     - covered
+     - 3 > 1: row 12
+     - alive
+   * - 4 CRCR
+     - column 5
+     - covered
+     - 3 > 1: row 12
+     - alive
+   * - 5 CCRR
+     - column 5
+     - covered
+     - 3 > 1: row 12
+     - alive
+
+Sub-analyzer 1 wins. The solution has spare row 0 on row 3, spare row 1 on
+row 12 and spare column 0 on IO 5, all enabled, spare column 1 free,
+``new_alloc`` 1 and ``unrepairable`` 0. Row 3 is not needed once column 5 is
+in, but the first live sub-analyzer is taken as it stands.
+
+Faulty live spares
+~~~~~~~~~~~~~~~~~~
+
+``live`` has spare row 0 live on row 4, spare row 1 free, spare column 0 live
+on IO 6 and spare column 1 free (F\ :sub:`R` = F\ :sub:`C` = 1). The re-test
+fails at (4: 2, 7, 8), which is spare row 0 failing in three bits, and then at
+(10: 6), which is spare column 0 failing in row 10.
+
+Sub-analyzer 0 meets three uncovered bits with one free column and takes a row
+on 4 by must-repair. At (10: 6) it has no free row left (n\ :sub:`R` =
+F\ :sub:`R` = 1), so its next kind is a column, on IO 6. It is alive and wins.
+The solution is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - spare
+     - enable
+     - retired
+     - address
+   * - row 0
+     - 0
+     - 1
+     - row 4
+   * - row 1
+     - 1
+     - 0
+     - row 4
+   * - column 0
+     - 0
+     - 1
+     - IO 6
+   * - column 1
+     - 1
+     - 0
+     - IO 6
+
+``new_alloc`` is 1. The next re-test runs on spare row 1 and spare column 1.
