@@ -22,6 +22,10 @@ prog/cmb_prog_store.sv
 sched/cmb_sched_plan.sv
 sched/cmb_sched_launch.sv
 sched/cmb_scheduler.sv
+ra/cmb_ra_pick.sv
+ra/cmb_ra_sub.sv
+ra/cmb_ra.sv
+ra/cmb_repair_reg.sv
 collar/cmb_addr_gen.sv
 collar/cmb_bg_gen.sv
 collar/cmb_compare.sv

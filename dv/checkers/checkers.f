@@ -3,5 +3,6 @@ cmb_addr_gen_checker.sv
 cmb_collar_checker.sv
 cmb_group_checker.sv
 cmb_prog_store_checker.sv
+cmb_ra_checker.sv
 cmb_regs_checker.sv
 cmb_sched_checker.sv

@@ -1,0 +1,246 @@
+// Pass, coverage and allocation checks for every cmb_ra instance
+module cmb_ra_checker
+  import cmb_pkg::*;
+#(
+    parameter int unsigned TYPE = 0
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 start,
+    input repair_t              live,
+    input logic                 fail_valid,
+    input logic    [ ROW_W-1:0] fail_row,
+    input logic    [DATA_W-1:0] fail_vector,
+    input logic                 finish,
+    input logic                 done,
+    input logic                 new_alloc,
+    input logic                 unrepairable,
+    input repair_t              solution
+);
+
+  localparam int unsigned WIDTH = MEM_TYPES[TYPE].width;
+  localparam int unsigned SPARE_ROWS = MEM_TYPES[TYPE].spare_rows;
+  localparam int unsigned SPARE_COLS = MEM_TYPES[TYPE].spare_cols;
+  localparam int unsigned LATENCY = 2 * SPARE_COLS + 4;
+
+  // Fails of the open pass, and of the pass waiting for its result
+  logic                 pass_open;
+  logic                 pass_end;
+  repair_t              open_live;
+  logic    [ ROW_W-1:0] open_rows    [$];
+  logic    [DATA_W-1:0] open_vectors [$];
+  repair_t              ended_live;
+  logic    [ ROW_W-1:0] ended_rows   [$];
+  logic    [DATA_W-1:0] ended_vectors[$];
+
+  assign pass_end = finish && (pass_open || start);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_open <= 1'b0;
+      open_rows.delete();
+      open_vectors.delete();
+    end else begin
+      if (start) begin
+        open_live = live;
+        open_rows.delete();
+        open_vectors.delete();
+      end
+      if (fail_valid && (pass_open || start)) begin
+        open_rows.push_back(fail_row);
+        open_vectors.push_back(fail_vector);
+      end
+      if (pass_end) begin
+        ended_live = open_live;
+        ended_rows = open_rows;
+        ended_vectors = open_vectors;
+      end
+      pass_open <= start ? !finish : pass_open && !finish;
+    end
+  end
+
+  function automatic logic row_live(input spare_row_t spare);
+    return spare.enable && !spare.retired;
+  endfunction
+
+  function automatic logic col_live(input spare_col_t spare);
+    return spare.enable && !spare.retired;
+  endfunction
+
+  // A fail is covered only by a spare that the solution enables and that was
+  // free at the start, because the pass ran with the live spares applied
+  logic uncovered_fail;
+  logic any_fail;
+
+  always_comb begin
+    uncovered_fail = 1'b0;
+    any_fail = ended_rows.size() != 0;
+    foreach (ended_rows[f]) begin
+      for (int unsigned b = 0; b < WIDTH; b++) begin
+        if (ended_vectors[f][b]) begin
+          logic covered;
+          covered = 1'b0;
+          for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+            if (row_live(
+                    solution.rows[i]
+                ) && !ended_live.rows[i].enable && solution.rows[i].row == ended_rows[f])
+              covered = 1'b1;
+          end
+          for (int unsigned j = 0; j < SPARE_COLS; j++) begin
+            if (col_live(
+                    solution.cols[j]
+                ) && !ended_live.cols[j].enable && solution.cols[j].io == IO_W'(b))
+              covered = 1'b1;
+          end
+          if (!covered) uncovered_fail = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Spare bookkeeping of the solution against the live register
+  logic spare_reused;
+  logic duplicate_new;
+  logic retire_unreplaced;
+  logic spare_changed;
+  logic beyond_set;
+  logic retired_now;
+
+  always_comb begin
+    spare_reused = 1'b0;
+    duplicate_new = 1'b0;
+    retire_unreplaced = 1'b0;
+    spare_changed = 1'b0;
+    beyond_set = 1'b0;
+    retired_now = 1'b0;
+
+    for (int unsigned i = 0; i < MAX_SPARE_ROWS; i++) begin
+      if (i >= SPARE_ROWS) begin
+        if (solution.rows[i] != '0) beyond_set = 1'b1;
+      end else begin
+        if (solution.rows[i].enable != ended_live.rows[i].enable
+            || solution.rows[i].retired != ended_live.rows[i].retired)
+          spare_changed = 1'b1;
+        // a new spare comes from a free one; a retired one stays as it was
+        if (solution.rows[i].enable && !ended_live.rows[i].enable
+            && (solution.rows[i].retired || ended_live.rows[i].retired))
+          spare_reused = 1'b1;
+        if (ended_live.rows[i].retired && solution.rows[i] != ended_live.rows[i])
+          spare_reused = 1'b1;
+        if (row_live(ended_live.rows[i]) && solution.rows[i].retired) begin
+          logic replaced;
+          retired_now = 1'b1;
+          replaced = 1'b0;
+          for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
+            if (row_live(
+                    solution.rows[k]
+                ) && !ended_live.rows[k].enable && solution.rows[k].row == ended_live.rows[i].row)
+              replaced = 1'b1;
+          end
+          if (!replaced) retire_unreplaced = 1'b1;
+        end
+        for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
+          if (k != i && row_live(
+                  solution.rows[i]
+              ) && row_live(
+                  solution.rows[k]
+              ) && !ended_live.rows[i].enable && solution.rows[i].row == solution.rows[k].row) begin
+            duplicate_new = 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int unsigned j = 0; j < MAX_SPARE_COLS; j++) begin
+      if (j >= SPARE_COLS) begin
+        if (solution.cols[j] != '0) beyond_set = 1'b1;
+      end else begin
+        if (solution.cols[j].enable != ended_live.cols[j].enable
+            || solution.cols[j].retired != ended_live.cols[j].retired)
+          spare_changed = 1'b1;
+        if (solution.cols[j].enable && !ended_live.cols[j].enable
+            && (solution.cols[j].retired || ended_live.cols[j].retired))
+          spare_reused = 1'b1;
+        if (ended_live.cols[j].retired && solution.cols[j] != ended_live.cols[j])
+          spare_reused = 1'b1;
+        if (col_live(ended_live.cols[j]) && solution.cols[j].retired) begin
+          logic replaced;
+          retired_now = 1'b1;
+          replaced = 1'b0;
+          for (int unsigned k = 0; k < SPARE_COLS; k++) begin
+            if (col_live(
+                    solution.cols[k]
+                ) && !ended_live.cols[k].enable && solution.cols[k].io == ended_live.cols[j].io)
+              replaced = 1'b1;
+          end
+          if (!replaced) retire_unreplaced = 1'b1;
+        end
+        for (int unsigned k = 0; k < SPARE_COLS; k++) begin
+          if (k != j && col_live(
+                  solution.cols[j]
+              ) && col_live(
+                  solution.cols[k]
+              ) && !ended_live.cols[j].enable && solution.cols[j].io == solution.cols[k].io) begin
+            duplicate_new = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Timing of the result
+  a_done_after_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> ##LATENCY done);
+  a_done_from_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(pass_end, LATENCY));
+  a_start_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> ##1 !start [* LATENCY]);
+
+  // Coverage of the pass's fails
+  a_repaired_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) done && !unrepairable |-> !uncovered_fail);
+  a_clean_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && !unrepairable && !new_alloc |-> !any_fail);
+
+  // Allocation rules
+  a_new_alloc_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> new_alloc == spare_changed);
+  a_unrepairable_live :
+  assert property (@(posedge clk) disable iff (!rst_n) done && unrepairable |-> !spare_changed);
+  a_spare_reused :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !spare_reused);
+  a_duplicate_new :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !duplicate_new);
+  a_retire_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !retire_unreplaced);
+  a_beyond_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !beyond_set);
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {done, new_alloc, unrepairable}
+  ));
+
+  c_unrepairable :
+  cover property (@(posedge clk) disable iff (!rst_n) done && unrepairable);
+  c_retire :
+  cover property (@(posedge clk) disable iff (!rst_n) done && retired_now);
+
+endmodule
+
+bind cmb_ra cmb_ra_checker #(
+    .TYPE(TYPE)
+) u_ra_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .live        (live),
+    .fail_valid  (fail_valid),
+    .fail_row    (fail_row),
+    .fail_vector (fail_vector),
+    .finish      (finish),
+    .done        (done),
+    .new_alloc   (new_alloc),
+    .unrepairable(unrepairable),
+    .solution    (solution)
+);
