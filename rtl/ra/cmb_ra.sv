@@ -112,6 +112,7 @@ module cmb_ra
   for (genvar k = 0; k < PICKS; k++) begin : g_pick
     logic [WIDTH-1:0] bits_in;
     logic             found;
+    logic             several;
     logic [ IO_W-1:0] io;
     logic [WIDTH-1:0] bits_out;
 
@@ -126,6 +127,7 @@ module cmb_ra
     ) u_pick (
         .bits_in (bits_in),
         .found   (found),
+        .several (several),
         .io      (io),
         .bits_out(bits_out)
     );
@@ -142,7 +144,7 @@ module cmb_ra
         for (int unsigned j = 0; j < PICKS; j++) stage_io[k][j] <= '0;
       end else begin
         stage_bits[k] <= bits_out;
-        stage_more[k] <= |bits_out;
+        stage_more[k] <= several;
         if (k == 0) begin
           stage_valid[k]  <= in_valid;
           stage_start[k]  <= in_start;
