@@ -35,6 +35,7 @@ model-test:
 formal:
 	dv/formal/addr_gen/run.sh
 	dv/formal/sched/run.sh quick
+	dv/formal/ra/run.sh
 
 formal-quick:
 	dv/formal/addr_gen/run.sh quick

@@ -105,14 +105,12 @@ module cmb_ra
   logic             stage_finish[PICKS];
   logic [ROW_W-1:0] stage_row   [PICKS];
   logic [WIDTH-1:0] stage_bits  [PICKS];
-  logic             stage_more  [PICKS];
   logic [ IO_W-1:0] stage_io    [PICKS] [PICKS];
   logic [PICKS-1:0] stage_found [PICKS];
 
   for (genvar k = 0; k < PICKS; k++) begin : g_pick
     logic [WIDTH-1:0] bits_in;
     logic             found;
-    logic             several;
     logic [ IO_W-1:0] io;
     logic [WIDTH-1:0] bits_out;
 
@@ -127,7 +125,6 @@ module cmb_ra
     ) u_pick (
         .bits_in (bits_in),
         .found   (found),
-        .several (several),
         .io      (io),
         .bits_out(bits_out)
     );
@@ -139,12 +136,10 @@ module cmb_ra
         stage_finish[k] <= 1'b0;
         stage_row[k]    <= '0;
         stage_bits[k]   <= '0;
-        stage_more[k]   <= 1'b0;
         stage_found[k]  <= '0;
         for (int unsigned j = 0; j < PICKS; j++) stage_io[k][j] <= '0;
       end else begin
         stage_bits[k] <= bits_out;
-        stage_more[k] <= several;
         if (k == 0) begin
           stage_valid[k]  <= in_valid;
           stage_start[k]  <= in_start;
@@ -205,7 +200,6 @@ module cmb_ra
         .read_row     (stage_row[LAST]),
         .read_io      (stage_io[LAST]),
         .read_io_valid(stage_found[LAST]),
-        .read_more    (stage_more[LAST]),
         .free_rows    (free_rows),
         .free_cols    (free_cols),
         .alive        (sub_alive[s]),

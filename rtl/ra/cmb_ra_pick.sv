@@ -6,7 +6,6 @@ module cmb_ra_pick
 ) (
     input  logic [WIDTH-1:0] bits_in,
     output logic             found,
-    output logic             several,
     output logic [ IO_W-1:0] io,
     output logic [WIDTH-1:0] bits_out
 );
@@ -21,7 +20,6 @@ module cmb_ra_pick
   logic [PADDED_W-1:0] cleared;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CHUNKS-1:0] chunk_any;
-  logic [CHUNKS-1:0] chunk_several;
   logic [LOCAL_W-1:0] chunk_low[CHUNKS];
   logic [IO_W-1:0] chunk_index;
   logic [LOCAL_W-1:0] low_in_chunk;
@@ -32,7 +30,6 @@ module cmb_ra_pick
   always_comb begin
     for (int c = 0; c < CHUNKS; c++) begin
       chunk_any[c] = |padded[c*CHUNK_W+:CHUNK_W];
-      chunk_several[c] = |(padded[c*CHUNK_W+:CHUNK_W] & (padded[c*CHUNK_W+:CHUNK_W] - CHUNK_W'(1)));
       chunk_low[c] = '0;
       for (int b = CHUNK_W - 1; b >= 0; b--) begin
         if (padded[c*CHUNK_W+b]) chunk_low[c] = LOCAL_W'(b);
@@ -62,8 +59,6 @@ module cmb_ra_pick
 
   assign found = |chunk_any;
 
-  // Two or more failing bits, without waiting for the chunk choice
-  assign several = |chunk_several || |(chunk_any & (chunk_any - CHUNKS'(1)));
   assign io = (chunk_index << LOCAL_W) | IO_W'(low_in_chunk);
   assign bits_out = cleared[WIDTH-1:0];
 

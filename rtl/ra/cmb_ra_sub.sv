@@ -19,7 +19,6 @@ module cmb_ra_sub
     input  logic [    ROW_W-1:0] read_row,
     input  logic [     IO_W-1:0] read_io      [     PICKS],
     input  logic [    PICKS-1:0] read_io_valid,
-    input  logic                 read_more,
     input  logic [ROW_CNT_W-1:0] free_rows,
     input  logic [COL_CNT_W-1:0] free_cols,
     output logic                 alive,
@@ -166,7 +165,10 @@ module cmb_ra_sub
   end
 
   assign cols_free_left = free_cols - cols_now;
-  assign must_row = read_more || (uncovered_count > 3'(cols_free_left));
+
+  // Reads with more failing bits than the 2C picked always force a row here,
+  // because at most C of the picked bits can be covered
+  assign must_row = uncovered_count > 3'(cols_free_left);
   assign first_row = next_is_row(rows_now, cols_now, free_rows, free_cols);
   assign second_row = next_is_row(rows_now, cols_now + COL_CNT_W'(1), free_rows, free_cols);
 

@@ -1,0 +1,31 @@
+# Redundancy analysis proofs at small types
+[tasks]
+bmc_ta ta bmc
+bmc_tb tb bmc
+bmc_tc tc bmc
+prove_tc tc prove
+
+[options]
+bmc: mode bmc
+bmc_ta: depth 12
+bmc_tb: depth 16
+bmc_tc: depth 24
+prove: mode prove
+prove: timeout 1800
+
+[engines]
+~prove: abc bmc3
+prove: abc pdr
+
+[script]
+ta: read_slang -G TYPE=5 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
+tb: read_slang -G TYPE=6 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
+tc: read_slang -G TYPE=7 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
+prep -top cmb_ra_formal
+
+[files]
+../../../rtl/pkg/cmb_pkg.sv
+../../../rtl/ra/cmb_ra_pick.sv
+../../../rtl/ra/cmb_ra_sub.sv
+../../../rtl/ra/cmb_ra.sv
+cmb_ra_formal.sv
