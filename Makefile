@@ -39,6 +39,7 @@ formal:
 
 formal-quick:
 	dv/formal/addr_gen/run.sh quick
+	dv/formal/ra/run.sh quick
 
 test: model-test formal-quick
 	dv/bin/run_tests

@@ -64,13 +64,15 @@ is in the specification and its test is planned.
      - serious
      - A fail under a live spare is a new fail, covered by each sub-analyzer's
        next kind.
-     - not built (redundancy analysis)
+     - ``ra_smoke`` (a live spare row failing at one IO is covered by a spare
+       column); the top-level test waits for the repair passes
    * - R8
      - Must-repair counting covered bits kills every sub-analyzer on a
        repairable map.
      - serious
      - Row must-repair counts uncovered bits only; no column rule.
-     - not built (redundancy analysis)
+     - ``ra_smoke`` (the cache map of this finding, repaired by four rows and
+       columns 10 and 20)
    * - R9
      - Global repair passes make one repaired memory wait for the longest
        pass.
@@ -126,7 +128,8 @@ is in the specification and its test is planned.
      - A retired spare looks unused to the next pass and to the fuse image.
      - serious
      - A retired bit per spare in the repair register and chain.
-     - not built (repair); rule in the specification
+     - ``ra_smoke`` (a retired spare is never allocated again); chain and fuse
+       not built
    * - S5
      - Back-to-back JTAG scans read a pending access as not done and lose the
        popped data.

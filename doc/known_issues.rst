@@ -11,9 +11,17 @@ reason.
      - reason
    * - Diagnosis log, fail FIFOs and CONTINUE
      - not built in this release; DIAG_MODE is stored but only go/no-go runs
-   * - Redundancy analysis, repair registers, repair chain, fuse controller
-     - not built; the repair-port outputs are driven 0, the eFuse port is
-       idle and ``repair_ready`` rises two cycles after reset; BURN is refused
+   * - Redundancy analysis and repair registers in the collars, repair
+       passes, repair chain, fuse controller
+     - ``cmb_ra`` and ``cmb_repair_reg`` are built and tested alone but not
+       yet placed in the collars; the repair-port outputs are driven 0, the
+       eFuse port is idle and ``repair_ready`` rises two cycles after reset;
+       BURN is refused
+   * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
+       cycles
+     - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
+       bounded checks on ta grow past a minute a step beyond 13 cycles, so a
+       pass of ta is checked with at most about two fails
    * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
        that use them (March LR and the conversions)
      - not built; background sets 8 and 9 read as all zero

@@ -176,8 +176,9 @@ ignored. A second ``start`` before ``finish`` abandons the open pass and
 begins a new one. ``start`` must not be asserted after ``finish`` until
 ``done`` has been seen, because ``live`` is held in one register.
 
-``done`` is asserted exactly 2C + 4 cycles after the cycle of ``finish``
-(8 for spad, cache and ta, 6 for buf, fifo, tb and tc). ``solution``,
+``done`` is asserted exactly 2C + 4 cycles after the cycle of a ``finish``
+that ends a pass (8 for spad, cache and ta, 6 for buf, fifo, tb and tc). A
+``finish`` outside a pass is ignored and gives no ``done``. ``solution``,
 ``new_alloc`` and ``unrepairable`` change only in the cycle of ``done`` and
 hold until the next ``done``. After reset they are 0.
 

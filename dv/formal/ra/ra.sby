@@ -1,21 +1,17 @@
-# Redundancy analysis proofs at small types
+# Redundancy analysis checks at small types, bounded at 12 (ta), 16 (tb) and 24 (tc) cycles
 [tasks]
 bmc_ta ta bmc
 bmc_tb tb bmc
 bmc_tc tc bmc
-prove_tc tc prove
 
 [options]
 bmc: mode bmc
 bmc_ta: depth 12
 bmc_tb: depth 16
 bmc_tc: depth 24
-prove: mode prove
-prove: timeout 1800
 
 [engines]
-~prove: abc bmc3
-prove: abc pdr
+bmc: abc bmc3
 
 [script]
 ta: read_slang -G TYPE=5 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
