@@ -1,5 +1,5 @@
 // Directed passes: the chapter's two examples, a faulty spare row, must-repair
-// on uncovered bits and retired spares
+// on uncovered bits, retired spares and the repair register's writes
 module tb_ra_smoke;
   import cmb_pkg::*;
 
@@ -26,6 +26,35 @@ module tb_ra_smoke;
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  // Repair register of a spad
+  logic    soft_load;
+  repair_t soft_value;
+  logic    chain_update;
+  repair_t chain_value;
+  repair_t value;
+  int      reg_errors;
+
+  cmb_repair_reg #(
+      .TYPE(TYPE_SPAD)
+  ) u_repair_reg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_load   (soft_load),
+      .soft_value  (soft_value),
+      .chain_update(chain_update),
+      .chain_value (chain_value),
+      .value       (value)
+  );
+
+  task automatic check_value(input string name, input repair_t expected_value);
+    if (value !== expected_value) begin
+      $error("%s: repair register %h, expected %h", name, value, expected_value);
+      reg_errors++;
+    end else begin
+      $display("%s: passed", name);
+    end
+  endtask
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -55,6 +84,11 @@ module tb_ra_smoke;
 
   initial begin
     rst_n = 1'b0;
+    soft_load = 1'b0;
+    soft_value = '0;
+    chain_update = 1'b0;
+    chain_value = '0;
+    reg_errors = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -127,7 +161,49 @@ module tb_ra_smoke;
     end
     u_cache.end_pass("must_repair_uncovered", 1, 0, expected);
 
-    if (u_ta.errors + u_spad.errors + u_cache.errors == 0) $display("TEST PASSED");
+    // Repair register: reset, soft load, merge, both in one cycle
+    check_value("repair_reg_reset", '0);
+    soft_value = '0;
+    soft_value.rows[0] = row_spare(1, 0, 33);
+    soft_value.rows[1] = row_spare(1, 1, 44);
+    soft_value.rows[2] = row_spare(1, 0, 55);
+    soft_value.cols[1] = col_spare(1, 0, 7);
+    soft_load = 1'b1;
+    @(negedge clk);
+    soft_load = 1'b0;
+    expected = '0;
+    expected.rows[0] = row_spare(1, 0, 33);
+    expected.rows[1] = row_spare(0, 1, 44);
+    expected.cols[1] = col_spare(1, 0, 7);
+    check_value("repair_reg_soft_load", expected);
+
+    chain_value = '0;
+    chain_value.rows[0] = row_spare(0, 0, 99);
+    chain_value.rows[1] = row_spare(1, 0, 60);
+    chain_value.cols[0] = col_spare(0, 1, 3);
+    chain_update = 1'b1;
+    @(negedge clk);
+    chain_update = 1'b0;
+    expected.rows[1] = row_spare(1, 0, 60);
+    expected.cols[0] = col_spare(0, 1, 3);
+    check_value("repair_reg_merge", expected);
+
+    soft_value = '0;
+    soft_value.rows[0] = row_spare(1, 0, 1);
+    soft_value.cols[1] = col_spare(1, 0, 2);
+    chain_value = '0;
+    chain_value.cols[1] = col_spare(1, 0, 8);
+    soft_load = 1'b1;
+    chain_update = 1'b1;
+    @(negedge clk);
+    soft_load = 1'b0;
+    chain_update = 1'b0;
+    expected = '0;
+    expected.rows[0] = row_spare(1, 0, 1);
+    expected.cols[1] = col_spare(1, 0, 8);
+    check_value("repair_reg_soft_and_merge", expected);
+
+    if (u_ta.errors + u_spad.errors + u_cache.errors + reg_errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
   end
