@@ -56,6 +56,7 @@ task automatic test_registers();
   for (int w = 1; w < 8; w++) reg_expect(REG_MEM_EN + 12'(4 * w), 32'h0, '1, "MEM_EN");
   reg_expect(REG_RESULT_SEL, 32'h0, '1, "RESULT_SEL");
   reg_expect(REG_RESULT_STATUS, 32'h0, '1, "RESULT_STATUS");
+  for (int w = 0; w < 3; w++) reg_expect(12'h088 + 12'(4 * w), 32'h0, '1, "RESULT_REPAIR");
   for (int w = 0; w < 8; w++) reg_expect(REG_RESULT_COLFAIL + 12'(4 * w), 32'h0, '1, "COLFAIL");
   for (int e = 0; e < PROG_RAM_ELEMS; e += 7) begin
     for (int w = 0; w < 4; w++) reg_expect(REG_PROG_RAM + 12'(16 * e + 4 * w), 32'h0, '1, "PROG_RAM");
@@ -81,7 +82,7 @@ task automatic test_registers();
   reg_write(REG_RESULT_STATUS, 32'h1, 1'b1);
   reg_read(12'h034, data, 1'b1);
   reg_read(12'h03C, data, 1'b1);
-  reg_read(12'h090, data, 1'b1);
+  reg_read(12'h094, data, 1'b1);
   reg_read(12'h3FC, data, 1'b1);
   reg_read(12'h600, data, 1'b1);
   reg_write(12'h034, 32'h1, 1'b1);
