@@ -121,7 +121,7 @@ bind cmb_prog_store cmb_prog_store_checker u_checker (
   .sched_req      (sched_req),
   .sched_index    (sched_index),
   .sched_tag      (sched_tag),
-  .sched_gnt      (sched_gnt),
+  .sched_gnt      (sched_wins),
   .sched_rsp_valid(sched_rsp_valid),
   .group_req      (group_req),
   .group_index    (group_index),

@@ -36,7 +36,6 @@ module cmb_prog_store
   logic [ELEM_IDX_W-1:0] sched_index;
   logic [CTX_W-1:0] sched_tag;
   logic sched_gnt;
-  logic sched_read;
   logic sched_rsp_valid;
   logic [PROG_SEL_W-1:0] prog_sel;
 
@@ -72,7 +71,7 @@ module cmb_prog_store
   assign sched_req = sched.req;
   assign sched_index = sched.index;
   assign sched_tag = sched.tag;
-  assign sched.gnt = sched_gnt;
+  assign sched.gnt = sched_wins;
   assign sched.rsp_valid = sched_rsp_valid;
   assign sched.rsp_tag = rsp_tag;
   assign sched.rsp_elem = rsp_elem;
@@ -105,7 +104,6 @@ module cmb_prog_store
   // A group still sees its own grant pulse while its request is high, so it
   // sits out that cycle to avoid a second grant for the same request.
   assign sched_wins = sched_req;
-  assign sched_gnt = sched_wins;
   assign group_eligible = group_req & ~group_gnt;
 
   always_comb begin
@@ -158,12 +156,12 @@ module cmb_prog_store
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sched_read <= 1'b0;
+      sched_gnt <= 1'b0;
       group_gnt <= '0;
       last_group <= '0;
       last_group[NUM_GROUPS-1] <= 1'b1;
     end else begin
-      sched_read <= sched_wins;
+      sched_gnt <= sched_wins;
       group_gnt  <= group_winner;
       if (group_winner != '0) begin
         last_group <= group_winner;
@@ -208,9 +206,9 @@ module cmb_prog_store
       rsp_tag <= '0;
       rsp_elem <= '0;
     end else begin
-      sched_rsp_valid <= sched_read;
+      sched_rsp_valid <= sched_gnt;
       group_rsp_valid <= group_gnt;
-      if (sched_read || (group_gnt != '0)) begin
+      if (sched_gnt || (group_gnt != '0)) begin
         rsp_tag  <= read_tag;
         rsp_elem <= read_elem;
       end
