@@ -260,14 +260,19 @@ then knows at elaboration which decoded lines set it:
      - lines 2 and 3 for i mod 3 = 0, none for 1, lines 1 and 3 for 2
    * - cCFst
      - line i+1
-   * - uCFdst, crCFdst
-     - 0 (reserved in this release)
+   * - uCFdst levels
+     - the uCFst value of the same bit
+   * - crCFdst
+     - none for i mod 3 = 0, lines 2 and 3 for 1, lines 1 and 3 for 2
 
 A decoded line beyond a set's range is never used by that set, so an index
 out of range gives the all-zero word. The set is also decoded one-hot and
 selects one of ten per-bit values, and the inverting sources flip the result.
-Sets above 9 give 0. The word-oriented sequences will go into the two
-reserved entries of the per-bit vector.
+Sets above 9 give 0. The uCFdst levels are the uCFst patterns, so that entry
+of the per-bit vector is a copy of the uCFst one and costs no gate. The
+crCFdst patterns are the crCFst ones with a different assignment of the mod-3
+classes to the three lines, so at B = 4 the lines 1, 2 and 3 give 0010, 0100
+and 0110 (bit 0 first), the document's order.
 
 The column parity of bit i is fixed per bit. Bit i sits in physical column
 ``i*M + c``, or ``i*M + M-1-c`` for odd i with odd mirror. For M = 1 that is
@@ -299,7 +304,9 @@ previous pass (down to the two-cycle minimum), and one reset in mid-pass
 followed by ops in the first cycles after it. The background testbench
 ``tb_bg_gen`` checks widths 4, 8, 12, 16, 72, 144 and 256 with M = 1, 2, 4
 and 8 and odd mirror on and off against the specification's table, over
-every index up to 260 for every set and source, and random words besides.
+every index up to 260 for every set and source, and random words besides. At
+B = 4 it also compares its own reference for sets 8 and 9 with the patterns
+printed in the specification.
 The tests are listed in ``dv/unit/addr_gen/tests.list``.
 
 Proofs

@@ -152,7 +152,8 @@ The collar decides once per pass, from the pending descriptor and its own
 type, whether it takes part. It sits out a pass when any of these hold:
 
 - ``intra_runs`` says its organization does not run the element's intra-word
-  class;
+  class, taking the class invert bit into account (with it set, the element
+  runs only where the class alone would skip it);
 - the descriptor has a masked op and the type has no write mask;
 - the pass is in a loop and its iteration is not below the type's own count,
   ``loop_iterations`` of the loop count mode and count.

@@ -73,6 +73,15 @@ them. That is the "current and next element" of the plan, with room to spare.
 A march pass in which no collar of the batch takes part and a delay of zero
 cycles are dropped by the walker and never reach the queue.
 
+Each dropped pass still costs the walker one fetch, about five cycles. On chip
+depths this never shows at the pins. The shortest pass there is 256 cycles (rf
+under a one-op element), a ROM program has at most nine elements, and a loop
+stops after its first empty iteration, so the walker has queued the next pass
+that runs long before the head pass ends. For example, a fifo batch under
+select 4 sits out elements 5 to 7, and element 8 is queued while element 4
+(10,240 cycles) still issues. The small test types can still see a gap after
+a short pass followed by a run of dropped ones.
+
 The four contexts share the group's program port. A context asks with its
 element index; the arbiter picks one request per grant in round-robin order
 and holds ``req``, ``index`` and ``tag`` (the context number) in a register
@@ -112,8 +121,8 @@ which types the batch contains. For a pass, a type takes part when all of
 these hold:
 
 - the type is in the batch;
-- ``cmb_pkg::intra_runs`` allows the element's intra-word class on the type's
-  organization;
+- ``cmb_pkg::intra_runs`` allows the element's intra-word class and class
+  invert bit on the type's organization;
 - the element has no op with the byte-mask flag, or the type has a write mask;
 - outside a loop, or the iteration is below the type's own count.
 

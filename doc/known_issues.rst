@@ -22,9 +22,6 @@ reason.
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
        pass of ta is checked with at most about two fails
-   * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
-       that use them (March LR and the conversions)
-     - not built; background sets 8 and 9 read as all zero
    * - Coverage, mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
@@ -46,9 +43,17 @@ reason.
        budgets 16 (1.192) and 8 (1.273)
      - as for rand_c
    * - Passes that no collar takes part in cost about 5 cycles each in the
-       element fetch, so a run of them after a short pass leaves a gap
-     - only seen with the small test types (3 cycles after a 32-cycle pass
-       followed by 6 skipped elements); chip depths are 256 words or more
+       element fetch, so a run of them after a short pass of a small test
+       type leaves a gap
+     - only with the small test types and user programs (3 cycles after a
+       32-cycle pass followed by 6 skipped elements); on chip depths no ROM
+       program leaves a gap (doc/group.rst)
+   * - Issue efficiency on spad and cache under the word-oriented programs is
+       not measured at the top level
+     - these types are only in the chip build, which is too large to simulate
+       for millions of cycles; the fill is made of the plan, launch and drain
+       cycles, which do not depend on the type except for the read latency
+       (cache has latency 3, one more than buf)
    * - ``top_mix_schedule_tight``: scheduling target missed on the tb_mix
        build at budgets 6 (1.259) and 8 (1.566)
      - the weights cannot fill these budgets; the best schedules possible
