@@ -526,20 +526,22 @@ busy" means refused while STATUS.BUSY is set.
      - LOG_DATA0, LOG_DATA1, LOG_DATA2
      - RO
      - 0
-     - words 0 to 2 of the record at the head of the diagnosis log, 0 when
-       the log is empty; reading has no side effect
+     - words 0 to 2 of the record at the head of the diagnosis log (see
+       "Diagnosis records"), all 0 when the log is empty; reading has no side
+       effect
    * - 0x06C
      - LOG_STATUS
      - RO
-     - 0
-     - [5:0] records in the log, [8] DRAINED (the log and every collar
-       and group queue are empty), [9] LOG_FULL
+     - 0x0000_0100
+     - [5:0] COUNT, records in the log (0 to 32); [8] DRAINED; [9] LOG_FULL,
+       the same bit as STATUS.LOG_FULL
    * - 0x070
      - LOG_POP
      - WO
      - 0
-     - writing 1 in bit 0 removes the head record; no effect when the log is
-       empty
+     - a write with bit 0 set removes the head record, and has no effect when
+       the log is empty; a write with bit 0 clear does nothing; other bits
+       are ignored; accepted while busy
    * - 0x080
      - RESULT_SEL
      - RW
@@ -626,7 +628,11 @@ value is refused and sets ERROR.CMD_ERR.
        stopped, and PAUSED clears. Otherwise no effect.
    * - 4
      - CONTINUE
-     - Diagnose-and-continue (log not built in this release): no effect.
+     - While LOG_FULL is set and LOG_STATUS.DRAINED is set in the cycle the
+       command takes effect: LOG_FULL clears and the contexts held by it go
+       on from their next op. Otherwise no effect (the engine stays held, and
+       the host writes CONTINUE again once DRAINED is set). See "Log full and
+       CONTINUE".
    * - 5
      - BURN
      - Refused with ERROR.NOT_READY before repair-ready. Fuse programming is
@@ -981,8 +987,32 @@ memory's op stream is the same whatever the schedule.
 Diagnosis records
 -----------------
 
-The diagnosis log is not built in this release. Its records will be 96 bits,
-read as three words:
+MODE.DIAG_MODE decides which failing reads make a record. A failing read is a
+read whose B data bits differ from the expected data (see "Operations at the
+pins"). Every hammer repeat of a read op is a read of its own.
+
+.. list-table:: Diagnosis modes
+   :header-rows: 1
+
+   * - DIAG_MODE
+     - records
+   * - 0 go/no-go
+     - none; only the results, STATUS.FAIL and GROUP_FAIL show fails
+   * - 1 first fail
+     - the first failing read of each memory in each session
+   * - 2 full log
+     - every failing read
+   * - 3 reserved
+     - none, as in go/no-go
+
+A session is one launch of a batch (its number is RESULT_STATUS.SESSION), so a
+memory that is launched again for a repair re-test can log a first fail again
+in its new session. The mode is taken at launch and cannot change during a
+test, because MODE is refused while busy. Nothing is lost or duplicated: every
+failing read that the mode selects gives exactly one record, however many
+fails a session has.
+
+A record is 96 bits, read as three words:
 
 .. list-table:: Record format
    :header-rows: 1
@@ -992,22 +1022,25 @@ read as three words:
      - field
    * - 0
      - 9:0
-     - session
+     - session of the launch that issued the read
    * - 0
      - 17:10
      - memory number
    * - 0
      - 30:18
-     - logical address
+     - logical address at the pins
+   * - 0
+     - 31
+     - VALID, 1 in every record (a read of an empty log gives 0)
    * - 1
      - 5:0
-     - element index
+     - element index in the program
    * - 1
      - 15:6
-     - loop iteration
+     - loop iteration (0 outside a loop)
    * - 1
      - 18:16
-     - op index
+     - op index within the element (0 to 7), the same for every hammer repeat
    * - 2
      - 7:0
      - lowest failing bit
@@ -1018,8 +1051,94 @@ read as three words:
      - 19:16
      - failing bit count, saturating at 15
 
-The session is stored with each fail when it is captured in the collar, so a
-record left in a collar queue keeps the session of the pass that saw it.
+Bits not listed read 0. The session is captured with the read when it is
+issued, so a record still queued when its memory is launched again keeps the
+session of the pass that saw it.
+
+Order
+~~~~~
+
+The records of one memory leave the log in the order of that memory's reads.
+Records of different memories interleave in any order, also within one group
+and one batch. A test therefore compares the exported log with the model per
+memory, record by record.
+
+Reading the log
+~~~~~~~~~~~~~~~
+
+The log holds 32 records. LOG_DATA0 to LOG_DATA2 show the head record and
+LOG_STATUS.COUNT the number of records. The head changes only by LOG_POP, or
+when a record arrives in an empty log. So a host reads LOG_DATA0 (VALID set),
+LOG_DATA1 and LOG_DATA2, then writes LOG_POP, and gets one whole record. A
+pop has taken effect before the next access is decoded. APB and JTAG read
+the same log. Only one host should drain it at a time, since a pop by the
+other master between two reads of one record tears it. The JTAG access
+protocol runs every access exactly once (see "JTAG access"), so back-to-back
+scans at full TCK rate neither lose nor repeat a record.
+
+LOG_STATUS.DRAINED is set when the log is empty, no record is queued anywhere
+between the collars and the log, and no group has an op in flight or a
+context that is running and not held. While a test runs unheld DRAINED is
+therefore low.
+
+Log full and CONTINUE
+~~~~~~~~~~~~~~~~~~~~~
+
+When the log's count reaches 32, STATUS.LOG_FULL sets in the next cycle, and
+IRQ_STATUS.LOG_FULL rises with it. LOG_FULL holds every running context of
+every group at its next op boundary, as PAUSE does. If LOG_FULL sets in
+cycle F, no macro op of a held context reaches the pins after cycle F+4. No op
+is dropped, split or repeated, and the ops already issued complete. Their fails, and all fails
+still queued, wait in the collars' queues. The log keeps taking records
+whenever the host pops one, so draining the log also drains the queues.
+
+The host reads and pops records until LOG_STATUS.DRAINED is set, then writes
+CONTINUE. LOG_FULL clears and the held contexts issue their next op, with the
+memory contents as the held ops left them. A CONTINUE while DRAINED is low, or
+while LOG_FULL is clear, has no effect: the engine stays held and the host
+writes CONTINUE again later. LOG_FULL sets again (with a new IRQ_STATUS.LOG_FULL
+event) each time the log fills after a CONTINUE. An accepted START empties the
+log and every queue and clears LOG_FULL (IRQ_STATUS is left as it is).
+
+The scheduler keeps launching batches while LOG_FULL is set. A batch launched
+then holds before its first op. Every memory's op stream is the same as in a
+run without holds, so the fails, and the records, are too.
+
+Log full with other events
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+   * - PAUSE while LOG_FULL, or LOG_FULL while paused
+     - The two holds are independent. PAUSED sets as usual once every group
+       is held. RESUME drops only the pause (PAUSED clears, launches go on)
+       and CONTINUE drops only LOG_FULL. Issue goes on when neither is left.
+   * - ABORT while LOG_FULL
+     - ABORT stops every context as usual, the hold does not delay it, and
+       DONE and ABORTED set. LOG_FULL and the queued records stay until the
+       host drains them and writes CONTINUE, or until the next START.
+   * - LOG_FULL during a retention delay
+     - The delay keeps counting and its context holds at the first op after
+       it, until CONTINUE. The cells therefore keep their data for the delay
+       plus the rest of the hold, as under PAUSE.
+   * - LOG_FULL during a repair pass or at its re-test launch
+     - The re-test batch launches and holds before its first op. Records of
+       the earlier session still queued keep their session and leave before
+       the new session's records of that memory.
+   * - LOG_FULL when the last batch ends
+     - DONE sets as usual. LOG_FULL and the records stay until drained and
+       CONTINUE, or until the next START.
+   * - system reset alone
+     - The log, every queue and LOG_FULL clear, and IRQ_STATUS resets, like
+       every other register. Records not yet read are lost.
+   * - JTAG reset alone
+     - No effect on the log, LOG_FULL or the hold. A LOG_POP already handed to
+       the system side completes there once, and its answer is discarded, so
+       the host reads LOG_STATUS again before going on. A test held by
+       LOG_FULL stays held until CONTINUE from either master.
 
 Repair registers and fuses
 --------------------------
@@ -1089,16 +1208,21 @@ collars that take part. A pass in which no collar takes part costs no cycle.
 Fail queue, collector and log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each collar keeps a short queue of ``fail_entry_t`` (session, logical
-address, element, iteration, op index, syndrome) and offers its head on
-``cmb_fail_if`` (``valid``, ``entry``; the collector answers with ``pop``).
-The collar raises ``threshold`` while its queue holds fewer free entries than
-fails that can still arrive after its context holds, and the group holds that
-context at its next op boundary. The group's collector adds the memory number
-and passes ``log_record_t`` to the central log on ``cmb_log_if`` (``valid``,
-``record``, ``ready``). The log drives ``hold`` to every group while it is
-full or waiting for CONTINUE, and each group reports ``pending`` while any of
-its queues holds an entry.
+Each collar keeps a queue of ``fail_entry_t`` (session, logical address,
+element, iteration, op index, syndrome) and offers its head on
+``cmb_fail_if``: ``valid`` (at least one entry), ``more`` (at least two) and
+``entry``. The collector answers with ``pop``, a register that takes the head
+at the end of the cycle and is only high with ``valid``. ``threshold`` is a
+register that is high while the queue holds more than two entries. The group
+ORs the thresholds of its collars into the hold of all four contexts.
+
+The group's collector adds the memory number and offers ``log_record_t`` to
+the central log on ``cmb_log_if`` with ``valid``, ``more`` and ``record``. The
+log answers with ``ready``, a register with the same meaning as ``pop``. The
+log drives ``hold`` (STATUS.LOG_FULL) to every group, and each group reports
+``pending`` while a record is queued in it, an op is in flight or a context is
+running unheld. The queue depth and the latencies are derived in the
+diagnosis chapter (doc/diag.rst).
 
 Repair register and analysis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

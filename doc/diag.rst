@@ -1,0 +1,222 @@
+Diagnosis log
+=============
+
+Every collar puts its logged fails into a short queue of its own. Each group
+has a collector that takes one entry per cycle from its collars' queues in
+round-robin order and adds the memory number, and the central log
+(``cmb_diag_log``) takes one record per cycle from the groups, also in
+round-robin order, into a 32-entry FIFO that the host reads through the
+register block. Nothing is ever dropped. When a queue runs short of room its
+group's contexts hold, and when the log is full every context holds until the
+host has drained everything and written CONTINUE. The rules seen at the
+registers are in doc/interface.rst ("Diagnosis records").
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - where
+     - contents
+   * - ``cmb_fail_fifo``
+     - one per collar
+     - mode filter, fail queue, threshold flag
+   * - ``cmb_fail_collect``
+     - one per group
+     - round-robin grant over the collars, four-entry output queue, group
+       pending flag
+   * - ``cmb_diag_log``
+     - central
+     - round-robin grant over the groups, 32-entry log, head register,
+       LOG_FULL, CONTINUE, drained flag
+
+The log talks to the register block through ``cmb_diag_if`` (mode, pop,
+CONTINUE and START out; head record, count, drained and full back).
+
+Fail queue
+----------
+
+The queue sits at stage 6 of the collar, where the comparator's result comes
+out with its log tag (see doc/collar.rst). A result is pushed when it fails
+and the mode asks for it:
+
+- full log: every failing result;
+- first fail: the first failing result since the collar's ``test_en`` rose or
+  since ``clear``, after which a ``logged`` flag blocks the rest of the
+  session;
+- go/no-go and the reserved mode: nothing.
+
+The entry is built from the tag that travelled with the read, so its session
+is the one captured at issue. The queue is a flop array with registered read
+and write pointers and a count. ``valid`` and ``more`` are decoded from the
+count. ``clear`` (START) empties it and rearms the first-fail flag.
+
+Queue depth
+~~~~~~~~~~~
+
+The queue must take every fail that can still arrive once its threshold flag
+is up, with the log stalled. The flag is a register, high in the cycle after
+the count exceeds the slack S = 2. Its way to the contexts, and the way of the
+last op back to the queue, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - Y
+     - ``threshold`` low at the collar output (count at most S); the group
+       ORs the thresholds into ``ctx_hold``
+   * - Y+1
+     - the sequencer's ``hold_q`` register still low, so a context may issue
+   * - Y+2
+     - ``hold_q`` high if the flag rose in Y+1, no issue from here on; the op
+       issued in Y+1 is in the context's output register, which is the
+       collar's cycle 0
+   * - Y+2+5+L
+     - that op's result is at stage 6 and is pushed at the end of the cycle
+
+So after any cycle Y with the flag low, at most the results of cycles Y to
+Y+7+L arrive before the flag drops again, which is 8+L pushes on top of at
+most S entries. The depth is therefore S+8+L:
+
+.. list-table::
+   :header-rows: 1
+
+   * - read latency L
+     - types
+     - threshold (entries)
+     - depth
+     - entry bits
+   * - 1
+     - fifo, rf, ta, td
+     - 3
+     - 11
+     - 62
+   * - 2
+     - spad, buf, tc
+     - 3
+     - 12
+     - 62
+   * - 3
+     - cache, tb
+     - 3
+     - 13
+     - 62
+
+The slack of 2 lets a single collar that fails on every read keep its
+queue below the threshold, since the collector takes an entry two cycles after
+it is pushed. Note that the stages counted are the collar's six stages
+(doc/collar.rst), the context's output register and the sequencer's hold input
+register. A stage added on any of these paths needs a deeper queue, and the
+overflow assertion in ``cmb_fail_fifo_checker`` will catch it. The design
+review's case R11 (every read failing at latency 3 while the log is full) is
+exactly this bound.
+
+An rf collar adds 11 x 62 = 682 flops, and the chip's 192 queues about
+130,000, which is more than the plan's estimate of 500 per collar.
+
+Fail collector
+--------------
+
+The collector grants one collar per cycle in round-robin order, starting after
+the last winner. The grant is a register (``pop``), so the collar's queue pops
+in the cycle after the choice and the collector muxes the head entries by the
+one-hot grant into its output queue. Because the queue sees ``pop`` one cycle
+late, a collar granted in cycle t may be granted again for t+1 only if its
+``more`` flag shows a second entry. This keeps one collar at full rate without
+granting an empty queue.
+
+The output queue has four entries. A grant is made only when the entries
+held, plus the one already granted, leave room for it, so the output queue
+never overflows and the collector stalls (and the queues behind it fill)
+when the log stops taking records. The memory number is
+``GROUP x NUM_COLLARS + collar``, a constant per input.
+
+The group's ``pending`` flag, registered, is the OR of: a collar queue not
+empty, a grant or an entry in the output queue, and the sequencer's ``held``
+being low. ``held`` covers every op between a context and the fail result,
+and it is low for two cycles after the last collar went idle, so a fail
+leaving stage 6 is counted by ``held`` until it is in its queue.
+
+Central log
+-----------
+
+The log grants one group per cycle in the same way (``ready`` is the
+registered grant, ``more`` allows back-to-back grants of one group), and
+writes the record into a 32 x 70 bit flop array. A grant is made only while
+the count plus the grant in flight is below 32, so the count stops at exactly
+32. The head record is kept in a register that is reloaded whenever the
+head changes, which keeps the 32:1 read mux off the register block's read
+path.
+
+``full`` (STATUS.LOG_FULL) sets in the cycle after the count reaches 32 and
+is the log's ``hold`` to every group. It clears on CONTINUE when ``drained``
+is set, or on START. ``full_event`` is high in the cycle it sets, for
+IRQ_STATUS.LOG_FULL. ``drained`` is the count at 0 with no grant in flight and
+no group ``pending``. Each group's ``pending`` lags its state by a cycle, but a
+record always shows up in the next place in the same cycle that it leaves the
+last, so ``drained`` never has a gap.
+
+Holds
+~~~~~
+
+A context holds when any of its hold sources is high: the scheduler's
+PAUSE or ABORT hold, the log's ``hold`` and the OR of the group's queue
+thresholds. The log's hold is registered once in the group and again in the
+sequencer, so a context issues nothing from the second cycle after ``hold``
+rises at the log (cycle F+2), its last op reaches the collar in F+2 and the
+pins in F+4. The threshold hold takes one register less, because it is
+already a register in the collar.
+
+START and reset
+~~~~~~~~~~~~~~~
+
+START clears the collars' queues and the collectors through the group's
+``clear`` (two cycles after the CTRL pulse: the scheduler's ``test_start``
+register, then the group's). The log delays its own copy of START by the same
+two registers, so every part empties in the same cycle and no record can move
+between a cleared and an uncleared part. A system reset clears everything in
+the same way. The log has no TCK-side state.
+
+Timing
+------
+
+Every path crossing the group's floorplan or the chip starts and ends at a
+register: the collars' ``valid``, ``more``, ``entry`` (read by a registered
+pointer) and ``threshold``, the collector's ``pop``, the group's ``valid``,
+``more``, ``record`` and ``pending``, and the log's ``ready`` and ``hold``. The
+longest logic in one cycle is a round-robin pick over 24 requesters (two
+find-first-one of 24 bits) into the grant register, and the 24:1 AND-OR mux
+of 62-bit entries into the collector's output queue.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - rule
+   * - ``cmb_fail_fifo_checker``
+     - no push into a full queue (the depth bound), no pop of an empty queue,
+       the count matches pushes minus pops, at most one push per session in
+       first-fail mode, nothing pushed in go/no-go
+   * - ``cmb_fail_collect_checker``
+     - a pop only with ``valid``, a pop of a one-entry queue is not followed
+       by a second pop at once, the output queue never overflows, ``ready``
+       only with ``valid``, a threshold stops every context's op from the
+       second cycle on, the log's hold from the third
+   * - ``cmb_diag_log_checker``
+     - at most one grant per cycle and only with ``valid``, the count never
+       exceeds 32, ``full`` only after the count reached 32, ``full`` clears
+       only with ``drained``, a pop never changes the head without the count
+       falling
+
+Verification
+------------
+
+The top-level test ``top_one_log_path`` (dv/tb/tests/cmb_tb_tests_log_path.svh)
+runs a full-log and a first-fail test on the tb_one build with injected
+faults, reads the records back through APB and compares each memory's records
+with the model's fail prediction. The complete set of diagnosis tests is
+listed in doc/verification.rst.
