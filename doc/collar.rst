@@ -289,11 +289,12 @@ The context must not read ``busy`` in the cycle of its own last op, and drops
 Towards the log and the RA
 --------------------------
 
-Stage 6 is the output point for the diagnosis log: ``result_valid`` with
-``result_fail``, ``result_syndrome`` and ``result_log`` (address, physical row,
-op index, element, iteration and session). Stage 5 gives the RA the fail vector
-with the same tag a cycle earlier. Neither unit is built yet, so these signals
-end inside the collar.
+Stage 6 feeds the collar's fail queue (``cmb_fail_fifo``, doc/diag.rst):
+``result_valid`` with ``result_fail``, ``result_syndrome`` and ``result_log``
+(address, op index, element, iteration and session). The queue's port is the
+collar's ``fail`` (``cmb_fail_if.collar``). Stage 5 gives the RA the fail
+vector with the same tag a cycle earlier. The RA is not built yet, so that
+signal ends inside the collar.
 
 Assertions
 ----------

@@ -242,9 +242,10 @@ the context. The op counters do not
 move while the context holds, so no op is split, dropped or repeated, and the
 hammer repeats of an op resume where they stopped. A retention delay keeps
 counting under hold, and the context holds at the first op after it.
-Descriptors may still go out during a hold. The host pause is the only hold
-source today; ``cmb_group`` builds a per-context hold vector from it, and the
-log pause and the fail-FIFO threshold will be ORed into that vector.
+Descriptors may still go out during a hold. ``cmb_group`` holds all four
+contexts on the OR of three sources: the scheduler's hold (PAUSE and ABORT),
+the diagnosis log's hold (LOG_FULL, registered once in the group) and the
+threshold flags of the group's fail queues (see doc/diag.rst).
 
 A context counts as held when it is idle, or when hold is high and four
 cycles have passed since its last op. ``held`` is the registered AND of this

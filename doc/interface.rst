@@ -541,7 +541,7 @@ busy" means refused while STATUS.BUSY is set.
      - 0
      - a write with bit 0 set removes the head record, and has no effect when
        the log is empty; a write with bit 0 clear does nothing; other bits
-       are ignored; accepted while busy
+       are ignored; accepted while busy; reads return 0
    * - 0x080
      - RESULT_SEL
      - RW

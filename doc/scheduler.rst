@@ -187,7 +187,8 @@ Commands and timing
    * - ``resume``
      - Drops ``hold`` and PAUSED; launching goes on.
    * - ``cont``
-     - No effect in this release.
+     - No effect here. CONTINUE is handled by the diagnosis log
+       (doc/diag.rst).
 
 A launch never leaves in a cycle in which PAUSE or ABORT arrives. The status
 outputs behave as follows:

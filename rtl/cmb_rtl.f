@@ -9,6 +9,7 @@ if/cmb_mem_if.sv
 if/cmb_fail_if.sv
 if/cmb_log_if.sv
 if/cmb_chain_if.sv
+if/cmb_diag_if.sv
 lib/cmb_sync.sv
 lib/cmb_reset_sync.sv
 access/cmb_tap.sv
@@ -25,8 +26,11 @@ sched/cmb_scheduler.sv
 collar/cmb_addr_gen.sv
 collar/cmb_bg_gen.sv
 collar/cmb_compare.sv
+diag/cmb_fail_fifo.sv
 collar/cmb_collar.sv
+diag/cmb_fail_collect.sv
 group/cmb_seq_context.sv
 group/cmb_group_seq.sv
 group/cmb_group.sv
+diag/cmb_diag_log.sv
 top/cmb_top.sv

@@ -15,7 +15,8 @@ module cmb_regs
          cmb_reg_if.slave      jtag,
          cmb_ctrl_if.regs      ctrl,
          cmb_prog_host_if.regs prog,
-         cmb_rb_if.regs        readback    [NUM_GROUPS]
+         cmb_rb_if.regs        readback    [NUM_GROUPS],
+         cmb_diag_if.regs      diag
 );
 
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_0100;
@@ -43,6 +44,11 @@ module cmb_regs
   localparam logic [WORD_W-1:0] OFFSET_CYCLES_HI = WORD_W'('h028 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_SESSIONS = WORD_W'('h02C >> 2);
   localparam logic [WORD_W-1:0] OFFSET_GROUP_FAIL = WORD_W'('h030 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_LOG_DATA0 = WORD_W'('h060 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_LOG_DATA1 = WORD_W'('h064 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_LOG_DATA2 = WORD_W'('h068 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_LOG_STATUS = WORD_W'('h06C >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_LOG_POP = WORD_W'('h070 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_SEL = WORD_W'('h080 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_STATUS = WORD_W'('h084 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW01 = WORD_W'('h088 >> 2);
@@ -95,6 +101,11 @@ module cmb_regs
     REG_SESSIONS,
     REG_GROUP_FAIL,
     REG_MEM_EN,
+    REG_LOG_DATA0,
+    REG_LOG_DATA1,
+    REG_LOG_DATA2,
+    REG_LOG_STATUS,
+    REG_LOG_POP,
     REG_RESULT_SEL,
     REG_RESULT_STATUS,
     REG_RESULT_COLFAIL,
@@ -168,6 +179,7 @@ module cmb_regs
   logic [NUM_CMDS-1:0] command_pulse;
   logic prog_wr;
   logic prog_rd;
+  logic log_pop;
 
   // Results window
   logic fetch;
@@ -233,6 +245,11 @@ module cmb_regs
         OFFSET_CYCLES_HI: target = REG_CYCLES_HI;
         OFFSET_SESSIONS: target = REG_SESSIONS;
         OFFSET_GROUP_FAIL: target = REG_GROUP_FAIL;
+        OFFSET_LOG_DATA0: target = REG_LOG_DATA0;
+        OFFSET_LOG_DATA1: target = REG_LOG_DATA1;
+        OFFSET_LOG_DATA2: target = REG_LOG_DATA2;
+        OFFSET_LOG_STATUS: target = REG_LOG_STATUS;
+        OFFSET_LOG_POP: target = REG_LOG_POP;
         OFFSET_RESULT_SEL: target = REG_RESULT_SEL;
         OFFSET_RESULT_STATUS: target = REG_RESULT_STATUS;
         OFFSET_RESULT_ROW01: target = REG_RESULT_ROW01;
@@ -246,6 +263,7 @@ module cmb_regs
   always_comb begin
     case (target)
       REG_ID, REG_STATUS, REG_CYCLES_LO, REG_CYCLES_HI, REG_SESSIONS, REG_GROUP_FAIL,
+      REG_LOG_DATA0, REG_LOG_DATA1, REG_LOG_DATA2, REG_LOG_STATUS,
       REG_RESULT_STATUS, REG_RESULT_COLFAIL, REG_RESULT_ROW01, REG_RESULT_ROW23, REG_RESULT_COL:
       read_only = 1'b1;
       default: read_only = 1'b0;
@@ -314,7 +332,7 @@ module cmb_regs
         read_value[3] = ctrl.aborted;
         read_value[4] = ctrl.done && !ctrl.aborted && !ctrl.any_fail;
         read_value[5] = ctrl.any_fail;
-        read_value[6] = 1'b0;
+        read_value[6] = diag.full;
         read_value[7] = repair_ready;
         read_value[8] = 1'b0;
         read_value[9] = error_view != '0;
@@ -334,6 +352,27 @@ module cmb_regs
       REG_SESSIONS: read_value[SESSION_W-1:0] = ctrl.sessions;
       REG_GROUP_FAIL: read_value[NUM_GROUPS-1:0] = ctrl.group_fail;
       REG_MEM_EN: read_value = mem_enable_padded[bank_word];
+      REG_LOG_DATA0: begin
+        read_value[0+:SESSION_W] = diag.head.entry.session;
+        read_value[10+:MEM_NUM_W] = diag.head.mem;
+        read_value[18+:ADDR_W] = diag.head.entry.addr;
+        read_value[31] = diag.count != '0;
+      end
+      REG_LOG_DATA1: begin
+        read_value[0+:ELEM_IDX_W] = diag.head.entry.elem;
+        read_value[6+:ITER_W] = diag.head.entry.iteration;
+        read_value[18:16] = diag.head.entry.op_index;
+      end
+      REG_LOG_DATA2: begin
+        read_value[0+:IO_W] = diag.head.entry.syndrome.low_bit;
+        read_value[8+:IO_W] = diag.head.entry.syndrome.high_bit;
+        read_value[16+:SYND_COUNT_W] = diag.head.entry.syndrome.count;
+      end
+      REG_LOG_STATUS: begin
+        read_value[5:0] = diag.count;
+        read_value[8] = diag.drained;
+        read_value[9] = diag.full;
+      end
       REG_RESULT_SEL: read_value[RESULT_SEL_W-1:0] = result_sel;
       REG_RESULT_STATUS: begin
         read_value[0] = result.tested;
@@ -464,8 +503,10 @@ module cmb_regs
     if (!rst_n) begin
       command_pulse <= '0;
       start_pending <= 1'b0;
+      log_pop <= 1'b0;
     end else begin
       command_pulse <= access_start ? command_accept : '0;
+      log_pop <= write_ok && target == REG_LOG_POP && access_wdata[0];
       if (access_start && command_accept[CMD_START]) begin
         start_pending <= 1'b1;
       end else if (ctrl.busy || ctrl.prog_err || ctrl.budget_err || ctrl.done_pulse) begin
@@ -486,6 +527,12 @@ module cmb_regs
   assign ctrl.repair_mode = repair_mode;
   assign ctrl.max_passes = max_passes;
 
+  // Diagnosis log
+  assign diag.diag_mode = diag_mode_e'(diag_mode);
+  assign diag.start = command_pulse[CMD_START];
+  assign diag.cont = command_pulse[CMD_CONTINUE];
+  assign diag.pop = log_pop;
+
   // Error and interrupt status
   // A new event wins over a write-one-to-clear in the same cycle, so that no
   // event is lost.
@@ -495,7 +542,7 @@ module cmb_regs
     error_set[ERR_BUDGET] |= ctrl.budget_err;
     irq_set = '0;
     irq_set[IRQ_DONE] = ctrl.done_pulse;
-    irq_set[IRQ_LOG_FULL] = 1'b0;
+    irq_set[IRQ_LOG_FULL] = diag.full_event;
     irq_set[IRQ_ERROR] = error_set != '0;
   end
 

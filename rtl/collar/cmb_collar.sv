@@ -13,6 +13,7 @@ module cmb_collar
   cmb_op_if.collar         op,
   cmb_mem_if.slave         func,
   cmb_mem_if.master        mem,
+  cmb_fail_if.collar       fail,
   output logic             test_mode
 );
 
@@ -101,19 +102,19 @@ module cmb_collar
   logic [WIDTH-1:0]      capture_expect;
   log_tag_t              capture_log;
 
-  // Compare outputs. The fail vector is where the RA attaches and the read
-  // result is where the diagnosis log attaches. Neither is built yet, so lint
-  // sees them unused.
+  // Compare outputs. The fail vector is where the RA attaches; it is not
+  // built yet, so lint sees it unused. The log takes no physical row.
   logic                  vector_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0]      vector;
   logic [LOG_TAG_W-1:0]  vector_tag;
+  log_tag_t              result_log;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  result_valid;
   logic                  result_fail;
   syndrome_t             result_syndrome;
-  log_tag_t              result_log;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LOG_TAG_W-1:0]  result_tag;
+  fail_entry_t           fail_entry;
   logic                  fail_sticky;
   logic [WIDTH-1:0]      col_fail;
 
@@ -385,6 +386,31 @@ module cmb_collar
   // Fail output point. The diagnosis log takes result_valid && result_fail with
   // result_syndrome and result_log; the RA takes the vector with its row.
   assign result_log = log_tag_t'(result_tag);
+
+  // ---------------------------------------------------------------------------
+  // Fail queue towards the diagnosis log
+
+  assign fail_entry = '{
+      session: result_log.session,
+      addr: result_log.addr,
+      elem: result_log.elem,
+      iteration: result_log.iteration,
+      op_index: result_log.op_index,
+      syndrome: result_syndrome
+  };
+
+  cmb_fail_fifo #(
+    .LATENCY(LATENCY)
+  ) u_fail_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (op.clear),
+    .arm         (op.test_en && !test_en_q),
+    .result_valid(result_valid),
+    .result_fail (result_fail),
+    .result_entry(fail_entry),
+    .fail        (fail)
+  );
 
   // ---------------------------------------------------------------------------
   // Busy, mode and results

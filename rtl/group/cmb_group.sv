@@ -14,6 +14,7 @@ module cmb_group
     cmb_launch_if.group launch,
     cmb_prog_if.requester prog,
     cmb_rb_if.group readback,
+    cmb_log_if.group log,
 
     input  logic [NUM_COLLARS-1:0]                                func_rd_en,
     input  logic [NUM_COLLARS-1:0][        ADDR_W-1:0]            func_rd_addr,
@@ -65,8 +66,27 @@ module cmb_group
   logic rb_rsp_valid;
   result_t rb_rsp;
 
-  // Hold sources; the log pause and the fail-FIFO threshold join this OR when they land
-  assign ctx_hold = {NUM_CONTEXTS{launch.hold}};
+  // Diagnosis log: fail collector, log hold and queue thresholds
+  cmb_fail_if fail_bus[NC] ();
+  logic seq_held;
+  logic log_hold;
+  logic fail_threshold;
+
+  cmb_fail_collect #(
+      .GROUP(GROUP)
+  ) u_collect (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .held     (seq_held),
+      .fail     (fail_bus),
+      .log      (log),
+      .threshold(fail_threshold),
+      .log_hold (log_hold)
+  );
+
+  // Hold sources
+  assign ctx_hold = {NUM_CONTEXTS{launch.hold || log_hold || fail_threshold}};
 
   cmb_group_seq #(
       .GROUP(GROUP)
@@ -87,8 +107,10 @@ module cmb_group
       .ctx_test      (ctx_test),
       .ctx_busy      (launch.ctx_busy),
       .ctx_done      (ctx_done),
-      .held          (launch.held)
+      .held          (seq_held)
   );
+
+  assign launch.held = seq_held;
 
   assign launch.ctx_done = ctx_done;
 
@@ -163,6 +185,7 @@ module cmb_group
         .op       (op_bus[c].collar),
         .func     (func_bus[c].slave),
         .mem      (mem_bus[c].master),
+        .fail     (fail_bus[c].collar),
         .test_mode(mem_test[c])
     );
   end

@@ -4,23 +4,26 @@ interface cmb_fail_if;
 
   diag_mode_e  diag_mode;
   logic        valid;
+  logic        more;
   fail_entry_t entry;
   logic        pop;
   logic        threshold;
 
   modport collar(
-    input  diag_mode,
-    output valid,
-    output entry,
-    input  pop,
-    output threshold
+      input diag_mode,
+      output valid,
+      output more,
+      output entry,
+      input pop,
+      output threshold
   );
 
   modport collect(
-    output diag_mode,
-    input  valid,
-    input  entry,
-    output pop,
-    input  threshold
+      output diag_mode,
+      input valid,
+      input more,
+      input entry,
+      output pop,
+      input threshold
   );
 endinterface

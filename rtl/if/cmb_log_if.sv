@@ -5,25 +5,28 @@ interface cmb_log_if;
   diag_mode_e  diag_mode;
   logic        hold;
   logic        valid;
+  logic        more;
   log_record_t record;
   logic        ready;
   logic        pending;
 
   modport log(
-    output diag_mode,
-    output hold,
-    input  valid,
-    input  record,
-    output ready,
-    input  pending
+      output diag_mode,
+      output hold,
+      input valid,
+      input more,
+      input record,
+      output ready,
+      input pending
   );
 
   modport group(
-    input  diag_mode,
-    input  hold,
-    output valid,
-    output record,
-    input  ready,
-    output pending
+      input diag_mode,
+      input hold,
+      output valid,
+      output more,
+      output record,
+      input ready,
+      output pending
   );
 endinterface

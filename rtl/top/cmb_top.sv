@@ -83,6 +83,8 @@ module cmb_top
   cmb_prog_if      group_prog [NUM_GROUPS] ();
   cmb_launch_if    launch [NUM_GROUPS] ();
   cmb_rb_if        readback [NUM_GROUPS] ();
+  cmb_diag_if      diag ();
+  cmb_log_if       log_bus [NUM_GROUPS] ();
 
   // System reset
   cmb_reset_sync u_reset_sync (
@@ -165,7 +167,16 @@ module cmb_top
     .jtag        (jtag_bus.slave),
     .ctrl        (ctrl.regs),
     .prog        (prog_host.regs),
-    .readback    (readback)
+    .readback    (readback),
+    .diag        (diag.regs)
+  );
+
+  // Diagnosis log
+  cmb_diag_log u_diag_log (
+    .clk  (clk),
+    .rst_n(sys_rst_n),
+    .host (diag.log),
+    .group(log_bus)
   );
 
   // Program store and scheduler
@@ -195,6 +206,7 @@ module cmb_top
       .launch        (launch[g]),
       .prog          (group_prog[g]),
       .readback      (readback[g]),
+      .log           (log_bus[g]),
       .func_rd_en    (func_rd_en[g*NC+:NC]),
       .func_rd_addr  (func_rd_addr[g*NC+:NC]),
       .func_wr_en    (func_wr_en[g*NC+:NC]),

@@ -1,0 +1,215 @@
+// Diagnosis log assertions: queue bounds, grant handshakes, hold latency, log full
+
+// Collar fail queue
+module cmb_fail_fifo_checker
+  import cmb_pkg::*;
+#(
+    parameter int unsigned DEPTH   = 11,
+    parameter int unsigned COUNT_W = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     clear,
+    input diag_mode_e               mode,
+    input logic                     push,
+    input logic                     pop,
+    input logic       [COUNT_W-1:0] count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_no_overflow :
+  assert property (push && !pop && !clear |-> count < COUNT_W'(DEPTH))
+  else $error("fail queue: push into a full queue of %0d", DEPTH);
+
+  a_no_underflow :
+  assert property (pop |-> count != '0)
+  else $error("fail queue: pop of an empty queue");
+
+  a_gonogo_silent :
+  assert property (!(mode inside {DIAG_FIRST_FAIL, DIAG_FULL_LOG}) |-> !push)
+  else $error("fail queue: push outside the logging modes");
+
+endmodule
+
+bind cmb_fail_fifo cmb_fail_fifo_checker #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .mode (mode),
+    .push (push),
+    .pop  (pop),
+    .count(count)
+);
+
+// Group fail collector
+module cmb_fail_collect_checker
+  import cmb_cfg_pkg::*;
+#(
+    parameter int unsigned OUT_DEPTH   = 4,
+    parameter int unsigned OUT_COUNT_W = 3
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   clear,
+    input logic [NUM_COLLARS-1:0] valid,
+    input logic [NUM_COLLARS-1:0] more,
+    input logic [NUM_COLLARS-1:0] pop_q,
+    input logic                   push,
+    input logic                   out_pop,
+    input logic [OUT_COUNT_W-1:0] out_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_one_grant :
+  assert property ($onehot0(pop_q))
+  else $error("collector: more than one collar popped");
+
+  a_pop_valid :
+  assert property ((pop_q & ~valid) == '0)
+  else $error("collector: pop of an empty collar queue");
+
+  // A one-entry queue popped now is empty next cycle and must not be popped again
+  a_pop_last :
+  assert property (!clear && (pop_q & ~more) != '0 |=> (pop_q & $past(pop_q & ~more)) == '0)
+  else $error("collector: second pop of a one-entry queue");
+
+  a_out_no_overflow :
+  assert property (push && !out_pop && !clear |-> out_count < OUT_COUNT_W'(OUT_DEPTH))
+  else $error("collector: output queue overflow");
+
+  a_ready_valid :
+  assert property (out_pop |-> out_count != '0)
+  else $error("collector: log took a record from an empty group");
+
+endmodule
+
+bind cmb_fail_collect cmb_fail_collect_checker #(
+    .OUT_DEPTH  (OUT_DEPTH),
+    .OUT_COUNT_W(OUT_COUNT_W)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .valid    (valid),
+    .more     (more),
+    .pop_q    (pop_q),
+    .push     (push),
+    .out_pop  (out_pop),
+    .out_count(out_count)
+);
+
+// Hold latency from the thresholds and the log to the contexts' op output
+module cmb_diag_hold_checker
+  import cmb_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        fail_threshold,
+    input logic                        log_hold,
+    input op_word_t [NUM_CONTEXTS-1:0] ctx_op
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  for (genvar k = 0; k < NUM_CONTEXTS; k++) begin : g_ctx
+    a_threshold_hold :
+    assert property (fail_threshold |-> ##2 !ctx_op[k].valid)
+    else $error("context %0d issued two cycles after a queue threshold", k);
+
+    a_log_hold :
+    assert property (log_hold |-> ##2 !ctx_op[k].valid)
+    else $error("context %0d issued three cycles after the log hold", k);
+  end
+
+endmodule
+
+bind cmb_group cmb_diag_hold_checker u_diag_hold_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fail_threshold(fail_threshold),
+    .log_hold      (log_hold),
+    .ctx_op        (ctx_op)
+);
+
+// Central log
+module cmb_diag_log_checker
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+#(
+    parameter int unsigned COUNT_W = 6
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         clear,
+    input logic        [NUM_GROUPS-1:0] valid,
+    input logic        [NUM_GROUPS-1:0] ready_q,
+    input logic                         push,
+    input logic                         pop,
+    input logic                         cont,
+    input logic                         drained,
+    input logic        [   COUNT_W-1:0] count,
+    input log_record_t                  head,
+    input logic                         full
+);
+
+  localparam int unsigned LOG_DEPTH = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_one_grant :
+  assert property ($onehot0(ready_q))
+  else $error("log: more than one group granted");
+
+  a_grant_valid :
+  assert property ((ready_q & ~valid) == '0)
+  else $error("log: grant of a group with no record");
+
+  a_no_overflow :
+  assert property (push && !pop && !clear |-> count < COUNT_W'(LOG_DEPTH))
+  else $error("log: write into a full log");
+
+  a_full_set :
+  assert property (!clear && !full ##1 full |-> $past(count == COUNT_W'(LOG_DEPTH)))
+  else $error("log: LOG_FULL set below 32 records");
+
+  a_full_clear :
+  assert property (full ##1 !full |-> $past(clear || (cont && drained)))
+  else $error("log: LOG_FULL cleared without CONTINUE on a drained log");
+
+  a_full_holds_count :
+  assert property (!full && count == COUNT_W'(LOG_DEPTH) && !clear |=> full)
+  else $error("log: 32 records without LOG_FULL");
+
+  a_head_stable :
+  assert property (count != '0 && !pop && !clear |=> $stable(head))
+  else $error("log: head changed without a pop");
+
+  a_head_empty :
+  assert property (count == '0 |-> head == '0)
+  else $error("log: head not 0 in an empty log");
+
+endmodule
+
+bind cmb_diag_log cmb_diag_log_checker #(
+    .COUNT_W(COUNT_W)
+) u_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .clear  (clear),
+    .valid  (valid),
+    .ready_q(ready_q),
+    .push   (push),
+    .pop    (pop),
+    .cont   (host.cont),
+    .drained(drained),
+    .count  (count),
+    .head   (head),
+    .full   (full)
+);

@@ -1,0 +1,209 @@
+// Diagnosis log path: records read back against the model's fail prediction
+
+localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA0  = 12'h060;
+localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA1  = 12'h064;
+localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA2  = 12'h068;
+localparam logic [REG_ADDR_W-1:0] REG_LOG_STATUS = 12'h06C;
+localparam logic [REG_ADDR_W-1:0] REG_LOG_POP    = 12'h070;
+
+typedef struct packed {
+  logic [31:0] word2;
+  logic [31:0] word1;
+  logic [31:0] word0;
+} log_words_t;
+
+log_words_t log_seen[NUM_MEMS][$];
+int         log_full_count;
+int         log_continues;
+
+// One record from the head of the log, popped; returns 0 when the log is empty
+task automatic log_take(output bit got);
+  log_words_t record;
+  int         mem;
+  reg_read(REG_LOG_DATA0, record.word0);
+  got = record.word0[31];
+  if (!got) begin
+    if (record.word0 !== '0) fail($sformatf("LOG_DATA0 %h without VALID", record.word0));
+    return;
+  end
+  reg_read(REG_LOG_DATA1, record.word1);
+  reg_read(REG_LOG_DATA2, record.word2);
+  reg_write(REG_LOG_POP, 32'h1);
+  mem = int'(record.word0[17:10]);
+  if (mem >= NUM_MEMS) begin
+    fail($sformatf("record of memory %0d beyond the table: %h", mem, record));
+    return;
+  end
+  log_seen[mem].push_back(record);
+endtask
+
+// Drains the log while the test runs, answering LOG_FULL with CONTINUE once
+// everything is drained, until DONE with an empty log
+task automatic log_drain_until_done(input longint limit, input string what);
+  logic [31:0] log_status;
+  logic [31:0] status;
+  logic [31:0] irq_status;
+  longint      start;
+  bit          got;
+  start = cycle;
+  forever begin
+    reg_read(REG_LOG_STATUS, log_status);
+    if (log_status[5:0] > 6'd32) fail($sformatf("%s: LOG_STATUS count %0d", what, log_status[5:0]));
+    if (log_status[5:0] != 0) begin
+      repeat (int'(log_status[5:0])) log_take(got);
+    end else if (log_status[9]) begin
+      log_full_count++;
+      reg_read(REG_IRQ_STATUS, irq_status);
+      if (irq_status[1] !== 1'b1) fail($sformatf("%s: LOG_FULL without IRQ_STATUS.LOG_FULL", what));
+      reg_write(REG_IRQ_STATUS, 32'h2);
+      if (log_status[8]) begin
+        reg_write(REG_CTRL, CMD_CONTINUE);
+        log_continues++;
+      end
+    end else begin
+      reg_read(REG_STATUS, status);
+      if (status[ST_DONE] && log_status[8]) begin
+        reg_read(REG_LOG_STATUS, log_status);
+        if (log_status[5:0] == 0) break;
+      end
+    end
+    if (cycle - start > limit) begin
+      fail($sformatf("%s: log not drained after %0d cycles (LOG_STATUS %h)", what, limit,
+                     log_status));
+      break;
+    end
+  end
+endtask
+
+// Element and op index of op number i of March C- on a memory of depth n
+function automatic void march_cm_position(input int i, input int n, output int elem,
+                                          output int op);
+  if (i < n) begin
+    elem = 0;
+    op   = 0;
+  end else if (i < 9 * n) begin
+    elem = 1 + (i - n) / (2 * n);
+    op   = (i - n) % 2;
+  end else begin
+    elem = 5;
+    op   = 0;
+  end
+endfunction
+
+// Records of each memory against the model: count, then the kept fails field by field
+task automatic log_check(input logic [NUM_MEMS-1:0] enables, input int mode,
+                         input int prog_sel, input string what);
+  logic [31:0]       result;
+  logic [DATA_W-1:0] col_fail;
+  bit   [DATA_W-1:0] expected;
+  bit   [DATA_W-1:0] actual;
+  bit   [DATA_W-1:0] diff;
+  int                width;
+  int                depth;
+  int                wanted;
+  int                op_number;
+  int                addr;
+  int                low;
+  int                high;
+  int                bits;
+  int                elem;
+  int                op;
+  log_words_t        record;
+
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    width  = int'(MEM_TYPES[type_of(m)].width);
+    depth  = int'(MEM_TYPES[type_of(m)].depth);
+    wanted = (enables[m] && mode inside {1, 2}) ? cmb_model_fail_read_count(m) : 0;
+    if (mode == 1 && wanted > 1) wanted = 1;
+    if (log_seen[m].size() != wanted) begin
+      fail($sformatf("%s: mem %0d logged %0d records, model %0d", what, m, log_seen[m].size(),
+                     wanted));
+    end
+    read_result(m, result, col_fail);
+    for (int r = 0; r < log_seen[m].size() && r < wanted && r < 16; r++) begin
+      record = log_seen[m][r];
+      cmb_model_get_fail_read(m, r, op_number, addr, expected, actual);
+      diff = (expected ^ actual) & ((256'd1 << width) - 1);
+      low  = -1;
+      high = -1;
+      bits = 0;
+      for (int b = 0; b < width; b++) begin
+        if (diff[b]) begin
+          if (low < 0) low = b;
+          high = b;
+          bits++;
+        end
+      end
+      if (bits > 15) bits = 15;
+      if (record.word0[9:0] !== result[25:16] || int'(record.word0[30:18]) != addr) begin
+        fail($sformatf("%s: mem %0d record %0d session %0d addr %0d, expected %0d %0d", what, m, r,
+                       record.word0[9:0], record.word0[30:18], result[25:16], addr));
+      end
+      if (int'(record.word2[7:0]) != low || int'(record.word2[15:8]) != high
+          || int'(record.word2[19:16]) != bits || record.word2[31:20] !== '0) begin
+        fail($sformatf("%s: mem %0d record %0d syndrome %h, expected low %0d high %0d count %0d",
+                       what, m, r, record.word2, low, high, bits));
+      end
+      if (prog_sel == 2) begin
+        march_cm_position(op_number, depth, elem, op);
+        if (int'(record.word1[5:0]) != elem || record.word1[15:6] !== '0
+            || int'(record.word1[18:16]) != op || record.word1[31:19] !== '0) begin
+          fail($sformatf("%s: mem %0d record %0d word 1 %h, expected element %0d op %0d", what,
+                         m, r, record.word1, elem, op));
+        end
+      end
+    end
+  end
+endtask
+
+task automatic log_run(input int prog_sel, input int mode, input string what);
+  logic [31:0] status;
+  int          total;
+  for (int m = 0; m < NUM_MEMS; m++) log_seen[m].delete();
+  log_full_count = 0;
+  log_continues  = 0;
+  predict_and_arm(ALL_MEMS, 1'b1);
+  host_setup(prog_sel, ALL_MEMS);
+  reg_write(REG_MODE, 32'h300 | 32'(mode));
+  clear_irq();
+  budget_peak = 0;
+  reg_write(REG_CTRL, CMD_START);
+  log_drain_until_done(40 * model_total_ops(ALL_MEMS) + 200000, what);
+  reg_read(REG_STATUS, status);
+  if (status[ST_LOG_FULL] !== 1'b0) fail($sformatf("%s: LOG_FULL left set at the end", what));
+  check_results(ALL_MEMS, 1'b0, what);
+  log_check(ALL_MEMS, mode, prog_sel, what);
+  total = 0;
+  for (int m = 0; m < NUM_MEMS; m++) total += log_seen[m].size();
+  $display("%s: %0d records, log full %0d times, %0d CONTINUE", what, total, log_full_count,
+           log_continues);
+  clear_irq();
+endtask
+
+task automatic test_log_path(input int seed);
+  int total;
+  power_up();
+  apb.idle_max = 1;
+  reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after reset");
+  reg_expect(REG_LOG_DATA0, 32'h0, '1, "LOG_DATA0 of an empty log");
+  reg_write(REG_LOG_POP, 32'h1);
+  reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after a pop of an empty log");
+
+  // Full log with enough stuck cells to fill the log several times
+  model_setup(2);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    cmb_model_random_faults(m, FAULT_STUCK_AT, 12, seed * 37 + m);
+  end
+  log_run(2, 2, "full log");
+  total = 0;
+  for (int m = 0; m < NUM_MEMS; m++) total += cmb_model_fail_read_count(m);
+  if (total <= 40 || log_full_count == 0) fail($sformatf("full log: %0d fails, log full %0d times", total, log_full_count));
+
+  // First fail of the same faults, read through JTAG
+  use_jtag = 1'b1;
+  log_run(2, 1, "first fail");
+  use_jtag = 1'b0;
+
+  // Go/no-go logs nothing
+  log_run(2, 0, "go/no-go");
+endtask
