@@ -89,13 +89,16 @@ is in the specification and its test is planned.
      - A fail FIFO of about ten entries loses two records with every read
        failing at latency 3 while the log is full.
      - minor
-     - Depth derived from the stage list; an assertion checks for overflow.
-     - not built (diagnosis log)
+     - Depth derived from the stage list (doc/diag.rst); an assertion checks
+       for overflow.
+     - assertion ``a_no_overflow`` in every top-level test; the test with every
+       read failing at latency 3 while the log is full is not written yet
    * - R12
      - A 64-bit record is too narrow for its fields.
      - minor
      - 96-bit records, read as three words.
-     - not built (diagnosis log); format in the specification
+     - ``top_one_log_path``, ``top_mix_log_path`` (record fields against the
+       model)
    * - R13
      - The flop estimate of 350,000 is short of the real count.
      - minor

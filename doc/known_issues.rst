@@ -9,8 +9,27 @@ reason.
 
    * - item
      - reason
-   * - Diagnosis log, fail FIFOs and CONTINUE
-     - not built in this release; DIAG_MODE is stored but only go/no-go runs
+   * - Diagnosis tests of the specification's cases (10,000 fails per session,
+       JTAG export at full TCK rate, a fail on an element's last read as the
+       log fills, latency-1 and latency-3 fails in one cycle, log full with
+       PAUSE, ABORT, retention delays, repair passes and each reset, R11, R12)
+     - not written yet; only ``top_*_log_path`` runs the log (about 110 to 170
+       fails, full log, first fail and go/no-go on March C-)
+   * - ``top_*_log_path`` checks the fields of the first 16 records of each
+       memory only, and the count of the rest
+     - the model's fail prediction keeps the first 16 failing reads per
+       memory; element and op index are checked for March C- only
+   * - Fail queues take about 130,000 flops on the chip table (11 to 13
+       entries of 62 bits per collar)
+     - the depth follows from the hold loop (doc/diag.rst); the plan's
+       estimate was about 500 flops per collar
+   * - A queue threshold holds all four contexts of its group, not only the
+       context of the collar that raised it
+     - simpler hold path; it costs test time only in full-log runs with many
+       fails
+   * - Two hosts draining the log at once can tear a record
+     - a pop by one master between another master's reads of LOG_DATA0 to
+       LOG_DATA2; the specification asks for one draining host at a time
    * - Redundancy analysis, repair registers, repair chain, fuse controller
      - not built; the repair-port outputs are driven 0, the eFuse port is
        idle and ``repair_ready`` rises two cycles after reset; BURN is refused

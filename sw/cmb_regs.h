@@ -98,6 +98,36 @@
 #define CMB_CYCLES_HI_MASK          0xFFu
 #define CMB_SESSIONS_MASK           0x3FFu
 
+/* Diagnosis record: LOG_DATA0 to LOG_DATA2 hold words 0 to 2 of the head record */
+#define CMB_LOG_WORDS               3u
+#define CMB_LOG0_SESSION_SHIFT      0u
+#define CMB_LOG0_SESSION_MASK       (0x3FFu << CMB_LOG0_SESSION_SHIFT)
+#define CMB_LOG0_MEM_SHIFT          10u
+#define CMB_LOG0_MEM_MASK           (0xFFu << CMB_LOG0_MEM_SHIFT)
+#define CMB_LOG0_ADDR_SHIFT         18u
+#define CMB_LOG0_ADDR_MASK          (0x1FFFu << CMB_LOG0_ADDR_SHIFT)
+#define CMB_LOG0_VALID              (1u << 31)
+#define CMB_LOG1_ELEM_SHIFT         0u
+#define CMB_LOG1_ELEM_MASK          (0x3Fu << CMB_LOG1_ELEM_SHIFT)
+#define CMB_LOG1_ITER_SHIFT         6u
+#define CMB_LOG1_ITER_MASK          (0x3FFu << CMB_LOG1_ITER_SHIFT)
+#define CMB_LOG1_OP_SHIFT           16u
+#define CMB_LOG1_OP_MASK            (0x7u << CMB_LOG1_OP_SHIFT)
+#define CMB_LOG2_LOW_BIT_SHIFT      0u
+#define CMB_LOG2_LOW_BIT_MASK       (0xFFu << CMB_LOG2_LOW_BIT_SHIFT)
+#define CMB_LOG2_HIGH_BIT_SHIFT     8u
+#define CMB_LOG2_HIGH_BIT_MASK      (0xFFu << CMB_LOG2_HIGH_BIT_SHIFT)
+#define CMB_LOG2_COUNT_SHIFT        16u
+#define CMB_LOG2_COUNT_MASK         (0xFu << CMB_LOG2_COUNT_SHIFT)
+
+/* LOG_STATUS, LOG_POP */
+#define CMB_LOG_STATUS_COUNT_MASK   0x3Fu
+#define CMB_LOG_STATUS_DRAINED      (1u << 8)
+#define CMB_LOG_STATUS_LOG_FULL     (1u << 9)
+#define CMB_LOG_STATUS_RESET        0x00000100u
+#define CMB_LOG_POP_ONE             (1u << 0)
+#define CMB_LOG_DEPTH               32u
+
 /* RESULT_SEL, RESULT_STATUS */
 #define CMB_RESULT_SEL_MASK         0xFFu
 #define CMB_RESULT_TESTED           (1u << 0)

@@ -18,7 +18,9 @@ module cmb_fail_fifo_checker
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_no_overflow :
+  default disable iff (!rst_n);
+
+  a_no_overflow :
   assert property (push && !pop && !clear |-> count < COUNT_W'(DEPTH))
   else $error("fail queue: push into a full queue of %0d", DEPTH);
 
@@ -65,7 +67,9 @@ module cmb_fail_collect_checker
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_one_grant :
+  default disable iff (!rst_n);
+
+  a_one_grant :
   assert property ($onehot0(pop_q))
   else $error("collector: more than one collar popped");
 
@@ -163,7 +167,9 @@ module cmb_diag_log_checker
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_one_grant :
+  default disable iff (!rst_n);
+
+  a_one_grant :
   assert property ($onehot0(ready_q))
   else $error("log: more than one group granted");
 
@@ -212,4 +218,66 @@ bind cmb_diag_log cmb_diag_log_checker #(
     .count  (count),
     .head   (head),
     .full   (full)
+);
+
+// Round-robin bound: an eligible requester is passed over at most N-1 times
+module cmb_diag_rr_checker #(
+    parameter int unsigned N = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         clear,
+    input logic         room,
+    input logic [N-1:0] eligible,
+    input logic [N-1:0] pick
+);
+
+  logic [N-1:0][7:0] passed_over;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      passed_over <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!eligible[i] || (room && pick[i])) begin
+          passed_over[i] <= '0;
+        end else if (room && pick != '0 && passed_over[i] != '1) begin
+          passed_over[i] <= passed_over[i] + 8'd1;
+        end
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  for (genvar i = 0; i < N; i++) begin : g_requester
+    a_round_robin :
+    assert property (passed_over[i] < 8'(N))
+    else $error("round robin: requester %0d passed over %0d times", i, passed_over[i]);
+  end
+
+endmodule
+
+bind cmb_fail_collect cmb_diag_rr_checker #(
+    .N(NC)
+) u_rr_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .clear   (clear),
+    .room    (room),
+    .eligible(eligible),
+    .pick    (pick)
+);
+
+bind cmb_diag_log cmb_diag_rr_checker #(
+    .N(NG)
+) u_rr_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .clear   (clear),
+    .room    (room),
+    .eligible(eligible),
+    .pick    (pick)
 );

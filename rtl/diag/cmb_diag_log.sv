@@ -20,7 +20,7 @@ module cmb_diag_log
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(LOG_DEPTH);
 
   diag_mode_e                mode;
-  logic                      start_q;
+  logic        [        1:0] start_delay;
   logic                      clear;
 
   logic        [     NG-1:0] valid;
@@ -68,15 +68,15 @@ module cmb_diag_log
   // cycle and no record can move between a cleared and an uncleared part.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode    <= DIAG_GONOGO;
-      start_q <= 1'b0;
-      clear   <= 1'b0;
+      mode        <= DIAG_GONOGO;
+      start_delay <= '0;
     end else begin
-      mode    <= host.diag_mode;
-      start_q <= host.start;
-      clear   <= start_q;
+      mode        <= host.diag_mode;
+      start_delay <= {start_delay[0], host.start};
     end
   end
+
+  assign clear      = start_delay[1];
 
   // Round-robin grant over the groups, as in the collectors
   assign eligible   = valid & ~(ready_q & ~more);
@@ -99,7 +99,7 @@ module cmb_diag_log
 
   always_comb begin
     record_in = '0;
-    for (int unsigned g = 0; g < NG; g++) begin
+    foreach (ready_q[g]) begin
       if (ready_q[g]) begin
         record_in |= record[g];
       end

@@ -60,7 +60,7 @@ module cmb_fail_collect
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode     <= DIAG_GONOGO;
-      log_hold <= 1'b0;
+      log_hold <= '0;
     end else begin
       mode     <= log.diag_mode;
       log_hold <= log.hold;
@@ -95,7 +95,7 @@ module cmb_fail_collect
   // Granted head plus memory number
   always_comb begin
     record_in = '0;
-    for (int unsigned c = 0; c < NC; c++) begin
+    foreach (pop_q[c]) begin
       if (pop_q[c]) begin
         record_in.mem |= MEM_NUM_W'(GROUP * NC + c);
         record_in.entry |= entry[c];
@@ -136,7 +136,7 @@ module cmb_fail_collect
   // Pending while a record is anywhere in the group or a fail may still come
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= 1'b0;
+      pending <= '0;
     end else begin
       pending <= (valid != '0) || push || (out_count != '0) || !held;
     end

@@ -58,9 +58,9 @@ module cmb_fail_fifo
   // First fail of the session; a launch or START rearms it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      logged <= 1'b0;
+      logged <= '0;
     end else if (clear || arm) begin
-      logged <= 1'b0;
+      logged <= '0;
     end else if (push) begin
       logged <= 1'b1;
     end
@@ -75,7 +75,7 @@ module cmb_fail_fifo
       wr_ptr    <= '0;
       rd_ptr    <= '0;
       count     <= '0;
-      threshold <= 1'b0;
+      threshold <= '0;
     end else begin
       if (push) begin
         wr_ptr <= (wr_ptr == LAST_SLOT) ? '0 : wr_ptr + PTR_W'(1);

@@ -186,6 +186,8 @@ task automatic test_log_path(input int seed);
   apb.idle_max = 1;
   reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after reset");
   reg_expect(REG_LOG_DATA0, 32'h0, '1, "LOG_DATA0 of an empty log");
+  reg_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after reset");
+  reg_expect(REG_STATUS, 32'h0, 32'h40, "STATUS.LOG_FULL after reset");
   reg_write(REG_LOG_POP, 32'h1);
   reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after a pop of an empty log");
 
