@@ -29,7 +29,7 @@ SYN_KEEP = cmb_tap cmb_jtag_bridge cmb_apb_slave cmb_regs cmb_prog_store \
            cmb_reg_arbiter cmb_results_window cmb_prog_rom cmb_scheduler \
            cmb_sched_plan cmb_sched_launch cmb_group cmb_group_seq cmb_seq_context \
            cmb_collar cmb_addr_gen cmb_bg_gen cmb_compare cmb_ra \
-           cmb_fail_collect cmb_diag_log cmb_repair_reg cmb_fuse_ctrl
+           cmb_fail_fifo cmb_fail_collect cmb_diag_log cmb_repair_reg cmb_fuse_ctrl
 
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
