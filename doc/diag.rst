@@ -192,31 +192,81 @@ of 62-bit entries into the collector's output queue.
 Assertions
 ----------
 
+The checkers are in ``dv/checkers/cmb_diag_checker.sv``.
+
 .. list-table::
    :header-rows: 1
 
    * - checker
+     - bound to
      - rule
    * - ``cmb_fail_fifo_checker``
+     - ``cmb_fail_fifo``
      - no push into a full queue (the depth bound), no pop of an empty queue,
-       the count matches pushes minus pops, at most one push per session in
-       first-fail mode, nothing pushed in go/no-go
+       no push outside the logging modes
    * - ``cmb_fail_collect_checker``
-     - a pop only with ``valid``, a pop of a one-entry queue is not followed
-       by a second pop at once, the output queue never overflows, ``ready``
-       only with ``valid``, a threshold stops every context's op from the
-       second cycle on, the log's hold from the third
+     - ``cmb_fail_collect``
+     - at most one pop per cycle and only with ``valid``, no second pop of a
+       one-entry queue, the output queue never overflows, ``ready`` only
+       with a record
+   * - ``cmb_diag_hold_checker``
+     - ``cmb_group``
+     - no op leaves a context two cycles after a threshold is seen in the
+       group, or two cycles after the group's registered log hold
    * - ``cmb_diag_log_checker``
-     - at most one grant per cycle and only with ``valid``, the count never
-       exceeds 32, ``full`` only after the count reached 32, ``full`` clears
-       only with ``drained``, a pop never changes the head without the count
-       falling
+     - ``cmb_diag_log``
+     - at most one grant per cycle and only with ``valid``, no write into a
+       full log, LOG_FULL sets only after 32 records and always then, clears
+       only on START or CONTINUE with ``drained``, the head is stable without
+       a pop and 0 in an empty log
+   * - ``cmb_diag_rr_checker``
+     - ``cmb_fail_collect``, ``cmb_diag_log``
+     - a requester that stays eligible is passed over at most N-1 times
+
+Synthesis
+---------
+
+Units alone at the slow corner, from ``make synth-unit SYN_LIST=rtl/chip.f
+UNIT=... PARAMS=...``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells
+     - flops
+     - worst setup slack
+   * - ``cmb_diag_log``
+     - chip (8 groups)
+     - 8,708
+     - 2,347
+     - 423.5 ps
+   * - ``cmb_fail_collect``
+     - ``GROUP=4`` (24 collars)
+     - 2,024
+     - 330
+     - 386.0 ps
+   * - ``cmb_collar`` with its queue
+     - ``TYPE=1`` (cache, 13 entries)
+     - 7,776
+     - 1,711
+     - 684.5 ps
+   * - ``cmb_collar`` with its queue
+     - ``TYPE=4`` (rf, 11 entries)
+     - 12,178
+     - 2,351
+     - 395.9 ps
+
+The whole chip build has not been synthesized with the log in place.
 
 Verification
 ------------
 
-The top-level test ``top_one_log_path`` (dv/tb/tests/cmb_tb_tests_log_path.svh)
-runs a full-log and a first-fail test on the tb_one build with injected
-faults, reads the records back through APB and compares each memory's records
-with the model's fail prediction. The complete set of diagnosis tests is
-listed in doc/verification.rst.
+The top-level tests ``top_one_log_path``, ``top_one_log_path_vl`` and
+``top_mix_log_path`` (dv/tb/tests/cmb_tb_tests_log_path.svh) run March C- with
+random stuck cells in full-log mode through APB (the log fills and is
+continued), in first-fail mode through JTAG and in go/no-go mode. They compare
+each memory's record count with the model's fail prediction, and the session,
+address, syndrome, element and op index of the first 16 records of each
+memory. The mutants M60 to M65 run against ``top_mix_log_path``.
