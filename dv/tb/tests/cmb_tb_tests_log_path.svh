@@ -156,23 +156,24 @@ task automatic log_check(input logic [NUM_MEMS-1:0] enables, input int mode,
   end
 endtask
 
-task automatic log_run(input int prog_sel, input int mode, input string what);
+task automatic log_run(input int prog_sel, input int mode, input string what,
+                       input logic [NUM_MEMS-1:0] enables = ALL_MEMS);
   logic [31:0] status;
   int          total;
   for (int m = 0; m < NUM_MEMS; m++) log_seen[m].delete();
   log_full_count = 0;
   log_continues  = 0;
-  predict_and_arm(ALL_MEMS, 1'b1);
-  host_setup(prog_sel, ALL_MEMS);
+  predict_and_arm(enables, 1'b1);
+  host_setup(prog_sel, enables);
   reg_write(REG_MODE, 32'h300 | 32'(mode));
   clear_irq();
   budget_peak = 0;
   reg_write(REG_CTRL, CMD_START);
-  log_drain_until_done(40 * model_total_ops(ALL_MEMS) + 200000, what);
+  log_drain_until_done(40 * model_total_ops(enables) + 200000, what);
   reg_read(REG_STATUS, status);
   if (status[ST_LOG_FULL] !== 1'b0) fail($sformatf("%s: LOG_FULL left set at the end", what));
-  check_results(ALL_MEMS, 1'b0, what);
-  log_check(ALL_MEMS, mode, prog_sel, what);
+  check_results(enables, 1'b0, what);
+  log_check(enables, mode, prog_sel, what);
   total = 0;
   for (int m = 0; m < NUM_MEMS; m++) total += log_seen[m].size();
   $display("%s: %0d records, log full %0d times, %0d CONTINUE", what, total, log_full_count,
@@ -181,7 +182,8 @@ task automatic log_run(input int prog_sel, input int mode, input string what);
 endtask
 
 task automatic test_log_path(input int seed);
-  int total;
+  int                  total;
+  logic [NUM_MEMS-1:0] dense;
   power_up();
   apb.idle_max = 1;
   reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after reset");
@@ -208,4 +210,17 @@ task automatic test_log_path(input int seed);
 
   // Go/no-go logs nothing
   log_run(2, 0, "go/no-go");
+
+  // Every read of the last group's memories fails, so all its queues back up
+  // behind a full log and the collector's round robin is under load
+  model_setup(1);
+  dense = '0;
+  for (int m = (NUM_GROUPS - 1) * NUM_COLLARS; m < NUM_MEMS; m++) begin
+    dense[m] = 1'b1;
+    for (int a = 0; a < int'(MEM_TYPES[type_of(m)].depth); a++) begin
+      void'(cmb_model_add_fault(m, FAULT_STUCK_AT, a, 0, 0, 0, 1, 0));
+      void'(cmb_model_add_fault(m, FAULT_STUCK_AT, a, 1, 0, 0, 0, 0));
+    end
+  end
+  log_run(1, 2, "dense full log", dense);
 endtask
