@@ -266,7 +266,9 @@ Verification
 The top-level tests ``top_one_log_path``, ``top_one_log_path_vl`` and
 ``top_mix_log_path`` (dv/tb/tests/cmb_tb_tests_log_path.svh) run March C- with
 random stuck cells in full-log mode through APB (the log fills and is
-continued), in first-fail mode through JTAG and in go/no-go mode. They compare
+continued), in first-fail mode through JTAG and in go/no-go mode, then MATS+
+with every read of the last group failing (4,256 records and 106 CONTINUE
+cycles on tb_mix). They compare
 each memory's record count with the model's fail prediction, and the session,
 address, syndrome, element and op index of the first 16 records of each
 memory. The mutants M60 to M65 run against ``top_mix_log_path``.

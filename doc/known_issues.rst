@@ -13,8 +13,9 @@ reason.
        JTAG export at full TCK rate, a fail on an element's last read as the
        log fills, latency-1 and latency-3 fails in one cycle, log full with
        PAUSE, ABORT, retention delays, repair passes and each reset, R11, R12)
-     - not written yet; only ``top_*_log_path`` runs the log (about 110 to 170
-       fails, full log, first fail and go/no-go on March C-)
+     - not written yet; only ``top_*_log_path`` runs the log (full log, first
+       fail and go/no-go on March C-, and a dense full-log run of 304 records
+       on tb_one and 4,256 on tb_mix)
    * - ``top_*_log_path`` checks the fields of the first 16 records of each
        memory only, and the count of the rest
      - the model's fail prediction keeps the first 16 failing reads per
