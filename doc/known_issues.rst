@@ -28,6 +28,11 @@ reason.
        context of the collar that raised it
      - simpler hold path; it costs test time only in full-log runs with many
        fails
+   * - Mutant M65 (collector round-robin pointer skips a requester) survives
+       ``top_mix_log_path``
+     - the round-robin bound assertion (``cmb_diag_rr_checker``) did not fire
+       in the dense run, and why is not yet known; the diag unit stays out of
+       MUTANT_UNITS until M65 is killed
    * - Two hosts draining the log at once can tear a record
      - a pop by one master between another master's reads of LOG_DATA0 to
        LOG_DATA2; the specification asks for one draining host at a time
