@@ -393,7 +393,10 @@ The repair port outputs hold the repair register of each repairable collar in
 both modes. A spare row replaces one physical row (every column select in it).
 A spare column replaces one IO in every row, spare rows included, so a cell
 under both lies in the spare column. Where two enabled spares of one kind name
-the same row or IO, the higher-numbered one wins.
+the same row or IO, the higher-numbered one wins. A spare drives its enable
+pin (``rep_row_en`` or ``rep_col_en``) high when its enable bit is set and its
+retired bit is clear, so a retired spare is off at the macro. Collars of types
+without spares drive the repair port 0.
 
 Clocks and resets
 -----------------
@@ -408,7 +411,10 @@ System reset alone (``rst_n`` low)
    Every register returns to its reset value, every test stops and every
    memory returns to functional mode at the first rising edge of ``clk`` with
    reset asserted. A macro op already at the pins completes at that edge. ``pready``
-   is low while reset is asserted, so no APB transfer completes. A JTAG access
+   is low while reset is asserted, so no APB transfer completes. Every repair
+   register returns to all spares off, so soft repairs and the pass counts of
+   a repair run are lost, and the power-up repair load then restores the fused
+   spares. A JTAG access
    open at the time, or started during reset, is reported as not done
    (``JST_NONE``) and is never executed later. After reset ends, the system
    side of the bridge ignores a request that is already high until it has
@@ -420,7 +426,7 @@ System reset alone (``rst_n`` low)
 
 JTAG reset alone (``trst_n`` low, or Test-Logic-Reset)
    Only the TAP and its registers reset. A running test, including one in a
-   retention delay, continues and finishes normally. An access already handed
+   retention delay or in its repair passes, continues and finishes normally. An access already handed
    to the system side completes there once, and its answer is discarded.
    Until the TCK side has seen the acknowledge low after the reset, a scan
    captures ``JST_PENDING`` and its Update-DR starts nothing. The controller
@@ -475,7 +481,8 @@ busy" means refused while STATUS.BUSY is set.
      - RW, refused while busy
      - 0x0000_0300
      - [1:0] DIAG_MODE (0 go/no-go, 1 first fail, 2 full log), [4]
-       REPAIR_MODE, [11:8] MAX_PASSES
+       REPAIR_MODE (soft repair and re-test), [11:8] MAX_PASSES (passes per
+       memory in repair mode, counting the first; 0 acts as 1)
    * - 0x014
      - BUDGET
      - RW, refused while busy
@@ -510,12 +517,13 @@ busy" means refused while STATUS.BUSY is set.
      - SESSIONS
      - RO
      - 0
-     - [9:0] batches launched by the last START
+     - [9:0] batches launched by the last START, re-test batches included
    * - 0x030
      - GROUP_FAIL
      - RO
      - 0
-     - bit g: a memory of group g failed in the last test
+     - bit g: a memory of group g failed in the last test and was not
+       repaired (see "Repair passes")
    * - 0x040 + 4w, w = 0 to 7
      - MEM_EN[w]
      - RW, refused while busy
@@ -606,20 +614,23 @@ value is refused and sets ERROR.CMD_ERR.
        clear, BUSY sets, and the program is checked. A program error or a
        budget error sets the matching ERROR bit, raises IRQ_STATUS.ERROR,
        clears BUSY and runs nothing. Otherwise batches launch until every
-       enabled memory has run once; then BUSY clears, DONE sets and
-       IRQ_STATUS.DONE rises. With no memory enabled DONE follows at once.
+       enabled memory has run once, and in repair mode until every re-test
+       has run; then BUSY clears, DONE sets and IRQ_STATUS.DONE rises. With
+       no memory enabled DONE follows at once.
    * - 1
      - ABORT
      - While busy: every context stops at its next op boundary, ops in flight
        complete, memories return to functional mode, no further batch
-       launches, then BUSY clears and ABORTED and DONE set (IRQ_STATUS.DONE
-       rises). While idle: no effect.
+       launches (pending re-tests included), then BUSY clears and ABORTED and
+       DONE set (IRQ_STATUS.DONE rises). Repair passes cut short are dropped,
+       see "Repair passes". While idle: no effect.
    * - 2
      - PAUSE
      - While busy: every context holds at its next op boundary; a context in a
        retention delay keeps counting and holds at the first op after the
        delay; no batch launches. PAUSED sets once every running context is
-       held with nothing in flight. While idle or paused: no effect.
+       held with nothing in flight and no repair analysis is still finishing.
+       While idle or paused: no effect.
    * - 3
      - RESUME
      - While paused or pausing: issue and launches go on from where they
@@ -639,7 +650,9 @@ results window (RESULT_STATUS, RESULT_COLFAIL) holds the results of the last
 RESULT_SEL fetch and reads 0 after an accepted START until the next fetch.
 
 STATUS.PASS is set with DONE when no memory failed and the test was not
-aborted. STATUS.FAIL is set as soon as any memory fails. STATUS.ERROR is the OR
+aborted. STATUS.FAIL is set as soon as any memory fails. In repair mode a
+memory that REPAIRED marks does not count as failed for STATUS.PASS,
+STATUS.FAIL and GROUP_FAIL, as "Repair passes" explains. STATUS.ERROR is the OR
 of the ERROR register. The test cycle count runs from the cycle after START is
 accepted to the cycle in which DONE sets, and holds its value until the next
 START.
@@ -964,17 +977,114 @@ Results
 ~~~~~~~
 
 Each memory keeps, from START on: TESTED (it was launched), FAIL (a read
-failed), SESSION (the session number of its batch) and the column-fail vector
-(bit i set when data bit i failed on any read). The session number counts
-launches from 0 at START. STATUS.FAIL and GROUP_FAIL are the OR of the
-memories' FAIL flags.
+failed in any of its passes), SESSION (the session number of its last batch),
+PASSES (the number of times it was launched, saturating at 15), the
+column-fail vector (bit i set when data bit i failed on any read), and, in
+repair mode, REPAIRED and UNREPAIRABLE. The session number counts launches
+from 0 at START. RESULT_REPAIR_ROW and RESULT_REPAIR_COL show the memory's
+repair register as it stands (all 0 for a type without spares). STATUS.FAIL
+and GROUP_FAIL are the OR over the memories of FAIL with REPAIRED clear.
+
+Repair passes
+~~~~~~~~~~~~~
+
+Every memory of a type with spares has a repair register and a redundancy
+analysis (the RA). Whenever the memory is launched, its RA starts from the
+repair register, counting every spare that is enabled or retired as used, and
+takes each failing read of the run with its physical row. Once the last read
+of the run has been compared, the RA gives its solution: the repair register
+merged with new allocations and retirements. A run of the whole program on
+one memory is that memory's repair pass, numbered from 1.
+
+With REPAIR_MODE set, the end of pass p of a memory is handled as follows,
+with m = max(MAX_PASSES, 1):
+
+.. list-table:: End of a repair pass
+   :header-rows: 1
+
+   * - pass result
+     - repair register
+     - outcome
+   * - no failing read
+     - unchanged
+     - done; REPAIRED sets when p > 1
+   * - fails, RA reports unrepairable (no free spare covers them)
+     - unchanged
+     - done; UNREPAIRABLE sets
+   * - fails, new allocations, p < m
+     - takes the solution (soft repair)
+     - the memory goes back on its group's pending list for pass p+1
+   * - fails, new allocations, p = m
+     - unchanged
+     - done; UNREPAIRABLE sets
+   * - fails, but the solution adds nothing to the register
+     - unchanged
+     - done; UNREPAIRABLE sets
+
+So a memory is reported REPAIRED only after a re-test in which no read
+failed, and it never takes more than m passes. The repair register holds
+only spares that a re-test has checked or is about to check. A fail under a
+live spare is a new fail, and the RA covers it by retiring that spare or by a
+spare of the other kind (doc/ra.rst gives the allocation rules).
+
+Each re-test is a fresh launch under the scheduler's usual rule. It runs in a
+batch with a new session number, whenever its group has a free context and
+the budget allows, independently of every other memory. So a memory that
+needs repair does not wait for the other memories of the first round to end.
+SESSIONS counts the re-test batches with the first ones. A memory's SESSION
+and TESTED refer to its last launch, and its PASSES count goes up by one at
+every launch. FAIL and the column-fail vector accumulate over all passes, so
+they keep showing what the first pass found.
+
+A memory whose FAIL is set counts as failing for STATUS.FAIL and GROUP_FAIL
+until its REPAIRED sets. During a repair run STATUS.FAIL can therefore rise
+after a first pass with fails and fall again after a clean re-test. At DONE,
+STATUS.PASS is set when every memory either had no failing read or is
+REPAIRED, and the test was not aborted. A memory marked UNREPAIRABLE, or one
+whose re-test was cut short, keeps STATUS.PASS clear.
+
+With REPAIR_MODE clear every memory runs once, the RA runs but nothing is
+written into the repair register, REPAIRED and UNREPAIRABLE stay clear, and
+PASSES reads 1 for a tested memory.
+
+The repair register keeps its value from one START to the next, so a second
+START in repair mode begins from the soft repairs of the first, and its
+pass 1 on a memory already soft-repaired serves as that memory's re-test.
+REPAIRED is only set for p > 1 of the same START, so such a memory reads
+FAIL clear and REPAIRED clear when its pass 1 is clean.
+
+Commands and resets during repair passes:
+
+ABORT
+   A pass that has not ended when ABORT is accepted is dropped. Its
+   analysis writes nothing, its memory gets neither REPAIRED nor
+   UNREPAIRABLE, and it is not put back on the pending list. Soft repairs of
+   earlier passes stay in the repair register. Memories waiting on the
+   pending list for a re-test are not launched, keep the flags of their last
+   pass (neither REPAIRED nor UNREPAIRABLE), and keep their soft repair. For
+   a pass whose last op was issued within a few cycles of the ABORT, either
+   outcome may be seen: dropped, or analysed and soft-repaired with the
+   re-test not run.
+PAUSE
+   Running passes hold at their next op boundary, and the RA keeps its state,
+   so a pass after RESUME is analysed as if it had not stopped. A pass that
+   ends while the scheduler is pausing is analysed and its memory goes on the
+   pending list, but no re-test launches before RESUME. An ABORT while paused
+   acts as above.
+System reset
+   The run stops. The RA state, every pass count and every repair register
+   are cleared, then the power-up repair load restores the fused spares.
+   Soft repairs are lost.
+TRST
+   No effect on a repair run, which continues to DONE.
 
 Scheduling
 ~~~~~~~~~~
 
-The scheduler runs each enabled memory once, in batches of memories of one
-group and one type, each batch on a free context of its group, so that the sum
-of the weights of the running batches never exceeds BUDGET. The rule that
+The scheduler runs each enabled memory once, and in repair mode again for
+each re-test, in batches of memories of one group and one type, each batch on
+a free context of its group, so that the sum of the weights of the running
+batches never exceeds BUDGET. The rule that
 picks batches is given in the scheduler chapter (doc/scheduler.rst). Every
 memory's op stream is the same whatever the schedule.
 
@@ -1024,9 +1134,9 @@ record left in a collar queue keeps the session of the pass that saw it.
 Repair registers and fuses
 --------------------------
 
-Repair analysis, the repair chain and the fuse controller are not built in
-this release. These rules are fixed now because they shape the ports and the
-tests that will come with them.
+The repair chain and the fuse controller are not built in this release. These
+rules are fixed now because they shape the ports and the tests that will come
+with them.
 
 - Every spare has three fields in the repair register and in its chain
   segment: enable, address and retired. A retired spare is spent. The analysis
@@ -1113,7 +1223,14 @@ physical row per cycle, and gives its solution once the pass has ended.
 
 The launch interface carries REPAIR_MODE and MAX_PASSES to the groups, and in
 the cycle that a context reports done, ``retest`` marks the collars of its
-batch that go back on the pending list for another pass.
+batch that go back on the pending list for another pass. The group passes
+REPAIR_MODE, MAX_PASSES and ABORT on to its collars through ``cmb_op_if``
+(``repair_mode``, ``max_passes``, ``abort``, registered in the group), and each
+collar answers with ``retest``, which is valid from the time its ``busy``
+drops after a pass until its next launch. A collar keeps ``busy`` high from the
+cycle in which ``test_en`` falls until its analysis has ended and any soft
+repair is in the repair register, so the context's ``ctx_done`` always comes
+after the soft repair.
 
 The repair chain (``cmb_chain_if``) runs through the repairable collars of
 each group in table order, and from group to group in group order.

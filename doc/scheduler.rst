@@ -7,8 +7,9 @@ selected program once from the program store, checks it, and works out how
 many cycles each memory type of the build needs for that program. It then
 launches batches of memories, each of one group and one type, on free group
 contexts, while keeping the sum of the running batches' weights within
-BUDGET. When every enabled memory has run once and every batch has come
-back, it sets DONE.
+BUDGET. In repair mode a memory whose batch ends with a soft repair comes
+back for a re-test. When every enabled memory has run, every re-test has run
+and every batch has come back, it sets DONE.
 
 The unit has three modules:
 
@@ -108,10 +109,9 @@ launcher is ready (at most one launch every six cycles), is:
 
 The expected end of a batch is its launch cycle plus T of its type. Backfill
 is not used during the six cycles after a launch, while the earliest-end
-pipeline catches up. The same rule covers the later repair passes: a memory
-that comes back for a re-test joins its group's pending set (the ``retest``
-input of ``cmb_sched_launch``, tied off in this release) and is picked up by
-the same choice.
+pipeline catches up. The same rule covers the repair passes: a memory that
+comes back for a re-test joins its group's pending set and is picked up by
+the same choice (see "Repair passes" below).
 
 The launcher takes six cycles per launch, one per state:
 
@@ -207,10 +207,42 @@ outputs behave as follows:
    * - ``cycles``
      - the number of cycles in which BUSY was high
    * - ``sessions``
-     - batches launched since START; each launch carries the count before it
-       as ``launch_session``
+     - batches launched since START, re-test batches included; each launch
+       carries the count before it as ``launch_session``
    * - ``group_fail``, ``any_fail``
-     - ``any_fail`` of each group, taken from the first launch on, and their OR
+     - ``any_fail`` of each group, taken from the first launch on, and their
+       OR; a group's ``any_fail`` leaves out memories that a re-test has
+       repaired
+
+Repair passes
+-------------
+
+Passes are counted per memory, not per round. In repair mode the collar
+decides at the end of each of its passes whether the memory needs a re-test
+(a soft repair was loaded and fewer than MAX_PASSES passes have run), and
+keeps the answer on its ``retest`` output. In the cycle in which a context
+pulses ``ctx_done``, the group forwards ``retest`` for the collars of that
+batch, and ``cmb_sched_launch`` ORs it into the pending set in the next
+cycle. From then on the memory is an ordinary candidate: it forms a batch with
+whatever pending memories of its group and type fit, under a new session
+number, on any free context. Its power was given back with its batch, and its
+re-test takes power again at its own launch, so the budget invariant needs
+nothing new.
+
+With budget for everything, a spad that needs repair is re-tested as soon as
+its own batch has ended and a context of its group is free, so on the chip
+table under March C- its re-test ends near 2 x 40,960 cycles, inside the
+81,920 cycles of the cache batches, rather than after them.
+
+The scheduler itself keeps no pass counts. Its checker counts the launches of
+each memory and asserts that no memory is launched more than
+max(MAX_PASSES, 1) times in one START, and none more than once outside repair
+mode. ``finished`` needs the pending set empty, and a re-test lands in the
+pending set in the same cycle in which its context leaves the running set,
+so DONE can never come between the end of a pass and its re-test. Under
+ABORT the re-tests still join the pending set but nothing launches, and the
+next START clears it. PAUSE stops launches, so re-tests wait on the pending
+set until RESUME.
 
 Scheduling results
 ------------------
