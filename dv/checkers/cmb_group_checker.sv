@@ -206,6 +206,10 @@ module cmb_group_checker
 
     assert property (held |-> !ctx_op[k].valid)
     else $error("context %0d issued an op while held", k);
+
+    // A collar's soft repair is over before its context reports done
+    assert property (ctx_done[k] |-> (collar_busy & batch[k]) == '0)
+    else $error("context %0d done while a collar of its batch is busy", k);
   end
 
 endmodule

@@ -15,6 +15,10 @@ module cmb_sched_checker
     input logic [NUM_COLLARS-1:0]                   launch_collars,
     input logic [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_busy,
     input logic [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_done,
+    input logic [   NUM_MEMS-1:0]                   retest,
+    input logic                                     repair_mode,
+    input logic [     PASS_W-1:0]                   max_passes,
+    input logic                                     aborted,
     input logic                                     busy,
     input logic                                     done,
     input logic                                     done_pulse,
@@ -27,6 +31,7 @@ module cmb_sched_checker
 );
 
   localparam int unsigned NC = NUM_COLLARS;
+  localparam int unsigned FORM_LAG = 5;
 
   logic        [  BUDGET_W-1:0]                   budget_q;
   logic        [  NUM_MEMS-1:0]                   enable_q;
@@ -38,6 +43,17 @@ module cmb_sched_checker
   logic                                           launch_one_type;
   logic                                           launch_in_order;
   logic        [   GROUP_W-1:0]                   launch_group;
+
+  // Repair passes: re-tests owed, their age, and launches per memory
+  logic                                           repair_q;
+  int unsigned                                    pass_limit;
+  logic        [  NUM_MEMS-1:0]                   owed;
+  logic        [  NUM_MEMS-1:0]                   owed_settled;
+  int unsigned                                    owed_age        [NUM_MEMS];
+  int unsigned                                    passes          [NUM_MEMS];
+  logic                                           passes_ok;
+  logic        [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0][NC-1:0] ctx_batch;
+  logic                                           retest_from_done;
 
   function automatic int unsigned first_collar(input logic [NC-1:0] collars);
     for (int c = 0; c < NC; c++) begin
@@ -85,7 +101,8 @@ module cmb_sched_checker
     launch_in_order = 1'b1;
     skipped = 1'b0;
     for (int c = 0; c < NC; c++) begin
-      waiting = enable_q[launch_group*NC+c] && !launched[launch_group*NC+c] &&
+      waiting = enable_q[launch_group*NC+c] &&
+          (!launched[launch_group*NC+c] || owed_settled[launch_group*NC+c]) &&
           (mem_type(int'(launch_group), c) == batch_type);
       if (waiting && !launch_collars[c]) begin
         skipped = 1'b1;
@@ -125,7 +142,69 @@ module cmb_sched_checker
           launched[g*NC+:NC] <= launched[g*NC+:NC] | launch_collars;
           running[g][launch_ctx] <= 1'b1;
           ctx_weight[g][launch_ctx] <= launch_weight;
+          ctx_batch[g][launch_ctx] <= launch_collars;
         end
+      end
+    end
+  end
+
+  // A re-test reaches the batch forming FORM_LAG cycles before its launch can show it
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      repair_q <= 1'b0;
+      pass_limit <= 1;
+      owed <= '0;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        owed_age[m] <= 0;
+        passes[m] <= 0;
+      end
+      if (start) begin
+        repair_q <= repair_mode;
+        pass_limit <= (repair_mode && max_passes > 1) ? int'(max_passes) : 1;
+      end
+    end else begin
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (retest[m]) begin
+          owed[m] <= 1'b1;
+          owed_age[m] <= 0;
+        end else if (owed[m] && owed_age[m] < FORM_LAG) begin
+          owed_age[m] <= owed_age[m] + 1;
+        end
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (launch[g]) begin
+          for (int c = 0; c < NC; c++) begin
+            if (launch_collars[c]) begin
+              owed[g*NC+c] <= 1'b0;
+              passes[g*NC+c] <= passes[g*NC+c] + 1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A re-test names only memories of a batch whose context is done in that cycle
+  always_comb begin
+    logic [NC-1:0] ending;
+    retest_from_done = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ending = '0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (ctx_done[g][c]) ending = ending | ctx_batch[g][c];
+      end
+      if ((retest[g*NC+:NC] & ~ending) != '0) retest_from_done = 1'b0;
+    end
+  end
+
+  always_comb begin
+    passes_ok = 1'b1;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      owed_settled[m] = owed[m] && (owed_age[m] >= FORM_LAG - 1);
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (launch_collars[c] && (passes[launch_group*NC+c] >= pass_limit)) begin
+        passes_ok = 1'b0;
       end
     end
   end
@@ -147,7 +226,24 @@ module cmb_sched_checker
 
   a_launch_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (launch != '0) |-> ((launched[launch_group*NC+:NC] & launch_collars) == '0));
+    (launch != '0) |-> ((launched[launch_group*NC+:NC] & ~owed[launch_group*NC+:NC] &
+                         launch_collars) == '0));
+
+  a_max_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) (launch != '0) |-> passes_ok);
+
+  a_retest_repair_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) (retest != '0) |-> repair_q);
+
+  a_retest_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) retest_from_done);
+
+  a_retest_after_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) (retest & ~(launched & ~owed)) == '0);
+
+  a_done_no_retest_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_pulse && !aborted |-> (owed == '0) && ((enable_q & ~launched) == '0));
 
   a_launch_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -207,6 +303,10 @@ bind cmb_scheduler cmb_sched_checker u_sched_checker (
     .launch_collars(launch_collars),
     .ctx_busy      (ctx_busy),
     .ctx_done      (ctx_done),
+    .retest        (retest),
+    .repair_mode   (ctrl.repair_mode),
+    .max_passes    (ctrl.max_passes),
+    .aborted       (aborted),
     .busy          (busy),
     .done          (done),
     .done_pulse    (done_pulse),

@@ -431,6 +431,7 @@ module cmb_collar
   assign op.result.fail     = fail_sticky;
   assign op.result.session  = session;
   assign op.result.col_fail = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
+  assign op.retest              = 1'b0;
   assign op.result.repaired     = 1'b0;
   assign op.result.unrepairable = 1'b0;
   assign op.result.passes       = '0;

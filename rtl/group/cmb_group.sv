@@ -54,9 +54,14 @@ module cmb_group
   logic [NC-1:0][SESSION_W-1:0] session;
   logic [NC-1:0] test_en;
   logic clear;
+  logic aborting;
+  logic repair_mode;
+  logic [PASS_W-1:0] max_passes;
 
   logic [NC-1:0] collar_busy;
   logic [NC-1:0] collar_fail;
+  logic [NC-1:0] collar_retest;
+  logic [NC-1:0] retest;
   result_t [NC-1:0] collar_result;
   logic any_fail;
 
@@ -100,8 +105,14 @@ module cmb_group
       session <= '0;
       test_en <= '0;
       clear   <= 1'b0;
+      aborting <= 1'b0;
+      repair_mode <= 1'b0;
+      max_passes <= '0;
     end else begin
       clear <= launch.test_start;
+      aborting <= launch.abort;
+      repair_mode <= launch.repair_mode;
+      max_passes <= launch.max_passes;
       for (int unsigned c = 0; c < NC; c++) begin
         test_en[c] <= member[c] && ctx_test[select[c]];
         if (member[c] && ctx_done[select[c]]) begin
@@ -124,9 +135,13 @@ module cmb_group
     assign op_bus[c].test_en = test_en[c];
     assign op_bus[c].session = session[c];
     assign op_bus[c].clear = clear;
+    assign op_bus[c].aborting = aborting;
+    assign op_bus[c].repair_mode = repair_mode;
+    assign op_bus[c].max_passes = max_passes;
 
     assign collar_busy[c] = op_bus[c].busy;
     assign collar_fail[c] = op_bus[c].fail;
+    assign collar_retest[c] = op_bus[c].retest;
     assign collar_result[c] = op_bus[c].result;
 
     // Functional side
@@ -178,8 +193,14 @@ module cmb_group
 
   assign launch.any_fail = any_fail;
 
-  // Repair passes are not built yet, so no memory asks for a re-test
-  assign launch.retest = '0;
+  // Re-tests of the batch whose context is done this cycle
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      retest[c] = member[c] && ctx_done[select[c]] && collar_retest[c];
+    end
+  end
+
+  assign launch.retest = retest;
 
   // Readback: request register, then the collar mux register
   always_ff @(posedge clk) begin

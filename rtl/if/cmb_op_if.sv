@@ -8,9 +8,13 @@ interface cmb_op_if;
   logic                 test_en;
   logic [SESSION_W-1:0] session;
   logic                 clear;
+  logic                 aborting;
+  logic                 repair_mode;
+  logic [PASS_W-1:0]    max_passes;
 
   logic                 busy;
   logic                 fail;
+  logic                 retest;
   result_t              result;
 
   modport group(
@@ -20,8 +24,12 @@ interface cmb_op_if;
     output test_en,
     output session,
     output clear,
+    output aborting,
+    output repair_mode,
+    output max_passes,
     input  busy,
     input  fail,
+    input  retest,
     input  result
   );
 
@@ -32,8 +40,12 @@ interface cmb_op_if;
     input  test_en,
     input  session,
     input  clear,
+    input  aborting,
+    input  repair_mode,
+    input  max_passes,
     output busy,
     output fail,
+    output retest,
     output result
   );
 endinterface

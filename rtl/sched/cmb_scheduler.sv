@@ -62,6 +62,7 @@ module cmb_scheduler
   logic         [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_done;
   logic         [ NUM_GROUPS-1:0]                   group_held;
   logic         [ NUM_GROUPS-1:0]                   group_any_fail;
+  logic         [ NUM_GROUPS-1:0][NUM_COLLARS-1:0]  group_retest;
 
   // Group ports
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_port
@@ -78,6 +79,7 @@ module cmb_scheduler
     assign ctx_done[g] = launch[g].ctx_done;
     assign group_held[g] = launch[g].held;
     assign group_any_fail[g] = launch[g].any_fail;
+    assign group_retest[g] = launch[g].retest;
   end
 
   assign start_accept = ctrl.start && (state == SCHED_IDLE);
@@ -87,8 +89,12 @@ module cmb_scheduler
   // Outside a test nothing launches, so memories left pending by an ABORT stay put.
   assign launch_block = !busy || hold || ctrl.pause || ctrl.abort;
 
-  // Re-test after soft repair will return memories to the pending list here
-  assign retest = '0;
+  // Memories back from a soft repair, in memory-number order
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      retest[g*NUM_COLLARS+:NUM_COLLARS] = group_retest[g];
+    end
+  end
 
   // Program check and cycle pass
   cmb_sched_plan u_plan (

@@ -118,6 +118,7 @@ module cmb_sched_formal
     assign launch_port[g].ctx_done = ctx_done[g];
     assign launch_port[g].held = held[g];
     assign launch_port[g].any_fail = any_fail[g];
+    assign launch_port[g].retest = '0;
 
     for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx
       always_ff @(posedge clk) begin

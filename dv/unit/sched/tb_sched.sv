@@ -28,6 +28,8 @@ module tb_sched;
   int unsigned store_latency;
   int unsigned max_extra;
   int unsigned fail_percent;
+  int unsigned retest_percent;
+  int          retest_mem;
   string       test_name;
   string       budget_list;
   int unsigned prog_select;
@@ -44,6 +46,8 @@ module tb_sched;
   // Per-test scoreboard
   logic [NUM_MEMS-1:0]                     sb_enable;
   logic [NUM_MEMS-1:0]                     sb_launched;
+  int unsigned                             sb_passes    [NUM_MEMS];
+  bit                                      sb_owed      [NUM_MEMS];
   int unsigned                             sb_budget;
   int unsigned                             sb_launches;
   int unsigned                             sb_busy_cycles;
@@ -59,10 +63,12 @@ module tb_sched;
   // Group model state
   logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mon_busy;
   logic [NUM_GROUPS-1:0]                   mon_outputs;
+  logic [NUM_GROUPS-1:0][NC-1:0]           mon_retest;
   bit          ctx_run      [NUM_GROUPS][NUM_CONTEXTS];
   longint      ctx_left     [NUM_GROUPS][NUM_CONTEXTS];
   int unsigned ctx_weight   [NUM_GROUPS][NUM_CONTEXTS];
   int unsigned abort_left   [NUM_GROUPS][NUM_CONTEXTS];
+  logic [NC-1:0] ctx_collars [NUM_GROUPS][NUM_CONTEXTS];
   int unsigned hold_lag     [NUM_GROUPS];
   int unsigned hold_seen    [NUM_GROUPS];
 
@@ -259,8 +265,11 @@ module tb_sched;
     logic [NUM_CONTEXTS-1:0] done;
     logic                    held;
     logic                    any_fail;
+    logic [NC-1:0]           retest;
 
     assign lif[g].ctx_busy = busy;
+    assign lif[g].retest = retest;
+    assign mon_retest[g] = retest;
     assign lif[g].ctx_done = done;
     assign lif[g].held = held;
     assign lif[g].any_fail = any_fail;
@@ -271,6 +280,7 @@ module tb_sched;
       if (!rst_n) begin
         busy <= '0;
         done <= '0;
+        retest <= '0;
         held <= 1'b1;
         any_fail <= 1'b0;
         hold_seen[g] <= 0;
@@ -280,6 +290,7 @@ module tb_sched;
         end
       end else begin
         done <= '0;
+        retest <= '0;
         if (lif[g].test_start) begin
           any_fail <= 1'b0;
         end
@@ -308,6 +319,7 @@ module tb_sched;
                 ctx_run[g][c] <= 0;
                 busy[c] <= 1'b0;
                 done[c] <= 1'b1;
+                retest <= retest | retest_pick(g, ctx_collars[g][c]);
                 if ($urandom_range(0, 99) < fail_percent) begin
                   any_fail <= 1'b1;
                 end
@@ -324,9 +336,43 @@ module tb_sched;
           check_launch(g, c, lif[g].launch_collars, lif[g].launch_session, lif[g].hold, lif[g].abort, busy[c]);
           ctx_run[g][c] <= 1;
           busy[c] <= 1'b1;
+          ctx_collars[g][c] <= lif[g].launch_collars;
           // A batch is of one type (checked above), so it runs that type's cycles
           ctx_left[g][c] <= expect_cycles[batch_type(g, lif[g].launch_collars)] + $urandom_range(0, max_extra) + 1;
           abort_left[g][c] <= $urandom_range(0, 5);
+        end
+      end
+    end
+  end
+
+  // Re-tests: in repair mode, collars of a batch that ends normally come back at
+  // random, or memory retest_mem after its first pass, within MAX_PASSES
+  function automatic logic [NC-1:0] retest_pick(int unsigned group, logic [NC-1:0] collars);
+    logic [NC-1:0] pick;
+    int unsigned   limit;
+    pick = '0;
+    limit = (ctrl.max_passes == 0) ? 1 : ctrl.max_passes;
+    if (!ctrl.repair_mode) return pick;
+    for (int k = 0; k < NC; k++) begin
+      int unsigned m;
+      m = group * NC + k;
+      if (collars[k] && sb_passes[m] < limit) begin
+        if ($urandom_range(0, 99) < retest_percent) pick[k] = 1'b1;
+        if (retest_mem == m && sb_passes[m] == 1) pick[k] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // A re-test is owed from the ctx_done that asks for it until the memory's next launch
+  always @(posedge clk) begin
+    if (rst_n && sb_in_test) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int k = 0; k < NC; k++) begin
+          if (mon_retest[g][k]) begin
+            if (!ctrl.repair_mode) fail($sformatf("re-test of memory %0d outside repair mode", g * NC + k));
+            sb_owed[g*NC+k] = 1;
+          end
         end
       end
     end
@@ -379,8 +425,10 @@ module tb_sched;
         if (first_type == NUM_TYPES) first_type = mem_type(g, k);
         if (mem_type(g, k) != first_type) fail($sformatf("batch of group %0d mixes types", g));
         if (!sb_enable[m]) fail($sformatf("memory %0d launched but not enabled", m));
-        if (sb_launched[m]) fail($sformatf("memory %0d launched twice", m));
+        if (sb_launched[m] && !sb_owed[m]) fail($sformatf("memory %0d launched twice", m));
         sb_launched[m] = 1'b1;
+        sb_owed[m] = 0;
+        sb_passes[m]++;
       end
     end
     weight = weight_of(g, collars);
@@ -439,9 +487,17 @@ module tb_sched;
     ctrl.prog_sel = PROG_SEL_W'(prog_select);
     sb_budget = budget;
     sb_enable = enable;
+    clear_scoreboard();
+  endtask
+
+  task automatic clear_scoreboard();
     sb_launched = '0;
     sb_launches = 0;
     sb_busy_cycles = 0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      sb_passes[m] = 0;
+      sb_owed[m] = 0;
+    end
     sb_in_test = 1;
   endtask
 
@@ -487,6 +543,9 @@ module tb_sched;
     if (sb_launched != sb_enable) begin
       fail($sformatf("%s: launched %h, enabled %h", label, sb_launched, sb_enable));
     end
+    for (int m = 0; m < mem_limit; m++) begin
+      if (sb_owed[m]) fail($sformatf("%s: re-test of memory %0d never launched", label, m));
+    end
     if (ctrl.sessions != SESSION_W'(sb_launches)) begin
       fail($sformatf("%s: SESSIONS %0d, launches %0d", label, ctrl.sessions, sb_launches));
     end
@@ -507,8 +566,8 @@ module tb_sched;
       if (sb_enable[m]) begin
         int unsigned t;
         t = mem_type(m / NC, m % NC);
-        if (expect_cycles[t] > longest) longest = expect_cycles[t];
-        area += real'(MEM_TYPES[t].weight) * real'(expect_cycles[t]);
+        if (sb_passes[m] * expect_cycles[t] > longest) longest = sb_passes[m] * expect_cycles[t];
+        area += real'(MEM_TYPES[t].weight) * real'(expect_cycles[t]) * real'(sb_passes[m]);
       end
     end
     bound = area / real'(sb_budget);
@@ -802,10 +861,7 @@ module tb_sched;
         compute_expect();
       sb_budget = max_weight(all_present()) + r;
       sb_enable = all_present();
-      sb_launched = '0;
-      sb_launches = 0;
-      sb_busy_cycles = 0;
-      sb_in_test = 1;
+      clear_scoreboard();
       command(CMD_START);
       for (int p = 0; p < 3; p++) begin
         idle_cycles($urandom_range(1, 300));
@@ -882,6 +938,7 @@ module tb_sched;
 
   initial begin
     string steps[$];
+    int unsigned max_passes_arg;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "sweep";
@@ -890,6 +947,8 @@ module tb_sched;
     if (!$value$plusargs("store_latency=%d", store_latency)) store_latency = 1;
     if (!$value$plusargs("extra=%d", max_extra)) max_extra = 0;
     if (!$value$plusargs("fail_percent=%d", fail_percent)) fail_percent = 10;
+    if (!$value$plusargs("retest=%d", retest_percent)) retest_percent = 0;
+    if (!$value$plusargs("retest_mem=%d", retest_mem)) retest_mem = -1;
     enforce_target = $test$plusargs("enforce_target");
     errors = 0;
     target_misses = 0;
@@ -902,8 +961,9 @@ module tb_sched;
     ctrl.mem_enable = '0;
     ctrl.prog_sel = '0;
     ctrl.diag_mode = DIAG_GONOGO;
-    ctrl.repair_mode = 1'b0;
-    ctrl.max_passes = 4'd3;
+    ctrl.repair_mode = (retest_percent != 0) || (retest_mem >= 0);
+    if (!$value$plusargs("max_passes=%d", max_passes_arg)) max_passes_arg = 3;
+    ctrl.max_passes = PASS_W'(max_passes_arg);
     do_reset();
 
     // Each scenario has one call site, which keeps the Verilator model small
