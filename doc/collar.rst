@@ -28,8 +28,9 @@ Ports
      - system clock and synchronous reset
    * - ``op``
      - ``cmb_op_if.collar``
-     - op word, descriptor, ``test_en``, session and clear from the group;
-       ``busy``, ``fail`` and ``result`` back
+     - op word, descriptor, ``test_en``, session, clear, ``aborting``,
+       ``repair_mode`` and ``max_passes`` from the group; ``busy``, ``fail``,
+       ``retest`` and ``result`` back
    * - ``func``
      - ``cmb_mem_if.slave``
      - the chip's functional bus to this memory
@@ -62,8 +63,9 @@ uninitialized flops hold, which is harmless because the memory contents are
 undefined at that point anyway.
 
 The repair port (``rep_row_en``, ``rep_row``, ``rep_col_en``, ``rep_col_io``) is
-driven 0 in this release. The repair register will drive it in both modes from
-the same place in the collar.
+driven from the repair register in both modes, with each enable cleared for a
+retired spare and every spare beyond the type's own count at 0. A type without
+spares drives the port 0.
 
 Pipeline
 --------
@@ -281,19 +283,57 @@ Results
 ``test_en`` in one cycle, the rise wins for ``tested`` and ``session``.
 
 ``busy`` is the OR of the valid bits of stages 1 to 5, including the reads
-waiting out the macro latency. It rises in the cycle after an accepted op is at
-the collar input and falls in the cycle in which the last result is visible.
-The context must not read ``busy`` in the cycle of its own last op, and drops
-``test_en`` only after it has seen ``busy`` low.
+waiting out the macro latency, and of the repair analysis after a pass. It
+rises in the cycle after an accepted op is at the collar input and falls in
+the cycle in which the last result is visible. The context must not read
+``busy`` in the cycle of its own last op, and drops ``test_en`` only after it
+has seen ``busy`` low. ``busy`` rises again in the cycle in which ``test_en``
+falls and stays high until the analysis has ended (2C + 5 cycles for C spare
+columns, one cycle without spares), so ``test_mode`` and the context's
+``ctx_done`` follow any soft repair.
 
 Towards the log and the RA
 --------------------------
 
 Stage 6 is the output point for the diagnosis log: ``result_valid`` with
 ``result_fail``, ``result_syndrome`` and ``result_log`` (address, physical row,
-op index, element, iteration and session). Stage 5 gives the RA the fail vector
-with the same tag a cycle earlier. Neither unit is built yet, so these signals
-end inside the collar.
+op index, element, iteration and session). The log is not built yet, so these
+signals end inside the collar.
+
+Repair passes
+-------------
+
+A collar whose type has spares holds a ``cmb_ra`` and a ``cmb_repair_reg``
+(doc/ra.rst). The collar runs them as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - what the collar does
+   * - ``test_en`` rises (launch)
+     - pulses the RA's ``start`` with the repair register as ``live``, counts
+       the pass, clears the pass's fail and abort flags and ``retest``
+   * - stage 5 with a nonzero fail vector
+     - gives the RA the vector and the physical row of its tag, and sets the
+       pass's fail flag
+   * - ``aborting`` while ``test_en`` is high
+     - marks the pass as aborted
+   * - ``test_en`` falls
+     - pulses the RA's ``finish``; every read of the pass has been compared
+       by then, because the context dropped ``test_en`` only after ``busy``
+   * - RA ``done``
+     - in repair mode and for a pass not aborted, applies the table of
+       "Repair passes" in doc/interface.rst: soft load, ``retest``, REPAIRED
+       or UNREPAIRABLE
+   * - ``clear`` (START)
+     - clears the pass count, the flags and ``retest``; the repair register
+       keeps its value
+
+The chain inputs of the repair register are tied off until the repair chain
+is connected. ``fail`` towards the group is the sticky fail flag with REPAIRED
+clear, so a repaired memory drops out of the group's fail flag, while
+``result.fail`` keeps the sticky flag.
 
 Assertions
 ----------

@@ -45,13 +45,20 @@ Context states
      - four cycles after the last op, no collar of the batch busy, and no
        element fetch outstanding
    * - RELEASE
-     - ``test_active`` is low, so the batch's ``test_en`` drops
+     - ``test_active`` is low, so the batch's ``test_en`` drops and the
+       collars run their repair analysis; the context does not report held
      - five cycles later and every collar of the batch out of test mode
 
 ``ctx_busy`` rises in the cycle after ``launch``. In the cycle in which the
 context goes back to IDLE, ``ctx_done`` pulses and ``ctx_busy`` is already
 low. The scheduler may launch the context and its collars again from that
 cycle on, because a launch overrides the release of a collar.
+
+In the cycle in which ``ctx_done`` pulses, ``retest`` on the launch interface
+marks the collars of that batch whose own ``retest`` is set, that is the
+memories that took a soft repair and go back on the pending list. The group
+registers ABORT, REPAIR_MODE and MAX_PASSES once and passes them to every
+collar.
 
 The settle counts assume two things of the collar: its ``busy`` is high from
 the cycle after its input register takes an op until that op has completed,

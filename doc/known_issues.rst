@@ -11,9 +11,18 @@ reason.
      - reason
    * - Diagnosis log, fail FIFOs and CONTINUE
      - not built in this release; DIAG_MODE is stored but only go/no-go runs
-   * - Redundancy analysis, repair registers, repair chain, fuse controller
-     - not built; the repair-port outputs are driven 0, the eFuse port is
-       idle and ``repair_ready`` rises two cycles after reset; BURN is refused
+   * - Repair chain and fuse controller
+     - not built; the repair registers' chain inputs are tied off, the eFuse
+       port is idle and ``repair_ready`` rises two cycles after reset; BURN
+       is refused
+   * - The testbench's macro model does not apply the repair port yet
+     - a re-test sees the same fails as the pass before, so
+       ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
+       memory that soft repair would fix; the test accepts both outcomes the
+       repair rules allow
+   * - Repair passes are not in the scheduler's formal proofs
+     - the proof harness ties ``retest`` to 0; the re-test rules are checked
+       by the scheduler checker's assertions in simulation only
    * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
        that use them (March LR and the conversions)
      - not built; background sets 8 and 9 read as all zero

@@ -13,6 +13,7 @@ module cmb_tb_op_monitor
   input  logic              arm,
   input  logic              enabled,
   input  logic              faulty,
+  input  logic              repeats,
   input  logic              quiet,
 
   input  logic              func_rd_en,
@@ -85,6 +86,8 @@ module cmb_tb_op_monitor
     bit [31:0]       model_mask;
     pending_read_t   entry;
 
+    // A re-test runs the same stream again
+    if (repeats && expected > 0 && seen == expected) seen = 0;
     if (seen >= expected) begin
       report($sformatf("%s at %0h beyond the %0d predicted ops", write ? "write" : "read", addr,
                        expected));

@@ -188,6 +188,7 @@ module tb_top;
   logic                     monitor_arm = 1'b0;
   logic [NUM_MEMS-1:0]      monitor_enabled = '0;
   logic                     monitor_faulty = 1'b0;
+  logic                     monitor_repeats = 1'b0;
   logic                     monitor_quiet = 1'b0;
   bit                       func_random = 1'b0;
   int                       op_seen [NUM_MEMS];
@@ -264,6 +265,7 @@ module tb_top;
       .arm         (monitor_arm),
       .enabled     (monitor_enabled[m]),
       .faulty      (monitor_faulty),
+      .repeats     (monitor_repeats),
       .quiet       (monitor_quiet),
       .func_rd_en  (func_rd_en[m]),
       .func_rd_addr(func_rd_addr[m]),

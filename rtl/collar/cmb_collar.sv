@@ -24,6 +24,8 @@ module cmb_collar
   localparam int unsigned LATENCY = MT.latency;
   localparam int unsigned MASK_BYTES = MT.mask_bytes;
   localparam int unsigned BYTE_BITS = MT.byte_bits;
+  localparam bit REPAIRABLE = (MT.spare_rows != 0) || (MT.spare_cols != 0);
+  localparam logic [PASS_W-1:0] PASSES_MAX = '1;
   localparam int unsigned PATTERN_W = 4;
   localparam logic [ITER_W-1:0] ONE_ITERATION = 1;
 
@@ -101,13 +103,14 @@ module cmb_collar
   logic [WIDTH-1:0]      capture_expect;
   log_tag_t              capture_log;
 
-  // Compare outputs. The fail vector is where the RA attaches and the read
-  // result is where the diagnosis log attaches. Neither is built yet, so lint
-  // sees them unused.
+  // Compare outputs. The read result is where the diagnosis log attaches; it is
+  // not built yet, so lint sees it unused. Only the row of the vector's tag
+  // goes to the RA.
   logic                  vector_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0]      vector;
   logic [LOG_TAG_W-1:0]  vector_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  log_tag_t              vector_log;
   logic                  result_valid;
   logic                  result_fail;
   syndrome_t             result_syndrome;
@@ -123,6 +126,24 @@ module cmb_collar
   logic                  test_en_q;
   logic                  tested;
   logic [SESSION_W-1:0]  session;
+
+  // Repair passes
+  logic                  pass_begin;
+  logic                  pass_end;
+  logic                  vector_fail;
+  logic                  pass_fail;
+  logic                  pass_aborted;
+  logic                  analysing;
+  logic                  ra_done;
+  logic                  ra_new_alloc;
+  logic                  ra_unrepairable;
+  repair_t               repair_value;
+  logic                  soft_allowed;
+  logic [PASS_W-1:0]     pass_limit;
+  logic [PASS_W-1:0]     passes;
+  logic                  retest;
+  logic                  repaired;
+  logic                  unrepairable;
 
   // ---------------------------------------------------------------------------
   // Stage 1: descriptor double buffer and op register
@@ -387,9 +408,118 @@ module cmb_collar
   assign result_log = log_tag_t'(result_tag);
 
   // ---------------------------------------------------------------------------
+  // Redundancy analysis and repair register
+
+  assign pass_begin  = op.test_en && !test_en_q;
+  assign pass_end    = !op.test_en && test_en_q;
+  assign vector_fail = vector_valid && (vector != '0);
+  assign vector_log  = log_tag_t'(vector_tag);
+
+  if (REPAIRABLE) begin : g_repair
+    logic [DATA_W-1:0] fail_vector;
+    repair_t           ra_solution;
+    logic              soft_load;
+
+    assign fail_vector = {{(DATA_W - WIDTH) {1'b0}}, vector};
+
+    cmb_ra #(
+      .TYPE(TYPE)
+    ) u_ra (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (pass_begin),
+      .live        (repair_value),
+      .fail_valid  (vector_fail),
+      .fail_row    (vector_log.row),
+      .fail_vector (fail_vector),
+      .finish      (pass_end),
+      .done        (ra_done),
+      .new_alloc   (ra_new_alloc),
+      .unrepairable(ra_unrepairable),
+      .solution    (ra_solution)
+    );
+
+    assign soft_load = ra_done && soft_allowed;
+
+    // The chain inputs stay idle until the repair chain is connected
+    cmb_repair_reg #(
+      .TYPE(TYPE)
+    ) u_repair_reg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_load   (soft_load),
+      .soft_value  (ra_solution),
+      .chain_update(1'b0),
+      .chain_value ('0),
+      .value       (repair_value)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        analysing <= 1'b0;
+      end else if (pass_end) begin
+        analysing <= 1'b1;
+      end else if (ra_done) begin
+        analysing <= 1'b0;
+      end
+    end
+  end else begin : g_no_repair
+    // Without spares a failing pass has nothing to allocate, so it ends unrepairable
+    assign ra_done         = pass_end;
+    assign ra_new_alloc    = 1'b0;
+    assign ra_unrepairable = 1'b0;
+    assign repair_value    = '0;
+    assign analysing       = 1'b0;
+  end
+
+  // A pass cut short by ABORT is dropped, and a re-test needs a pass left
+  assign pass_limit   = (op.max_passes == '0) ? PASS_W'(1) : op.max_passes;
+  assign soft_allowed = op.repair_mode && !pass_aborted && pass_fail && ra_new_alloc &&
+                        !ra_unrepairable && (passes < pass_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_fail    <= 1'b0;
+      pass_aborted <= 1'b0;
+      passes       <= '0;
+      retest       <= 1'b0;
+      repaired     <= 1'b0;
+      unrepairable <= 1'b0;
+    end else if (op.clear) begin
+      pass_fail    <= 1'b0;
+      pass_aborted <= 1'b0;
+      passes       <= '0;
+      retest       <= 1'b0;
+      repaired     <= 1'b0;
+      unrepairable <= 1'b0;
+    end else if (pass_begin) begin
+      pass_fail    <= 1'b0;
+      pass_aborted <= op.aborting;
+      retest       <= 1'b0;
+      if (passes != PASSES_MAX) begin
+        passes <= passes + PASS_W'(1);
+      end
+    end else begin
+      if (vector_fail) begin
+        pass_fail <= 1'b1;
+      end
+      if (op.aborting && op.test_en) begin
+        pass_aborted <= 1'b1;
+      end
+      if (ra_done && op.repair_mode && !pass_aborted) begin
+        retest       <= soft_allowed;
+        repaired     <= !pass_fail && (passes > PASS_W'(1));
+        unrepairable <= pass_fail && !soft_allowed;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Busy, mode and results
 
-  assign busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
+  // The analysis after a pass counts as busy, so the context's done follows any soft repair
+  assign busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid |
+                pass_end | analysing;
 
   // Take the macro at once, but give it back only with nothing in flight
   always_ff @(posedge clk) begin
@@ -425,17 +555,17 @@ module cmb_collar
     end
   end
 
-  assign op.busy            = busy;
-  assign op.fail            = fail_sticky;
-  assign op.result.tested   = tested;
-  assign op.result.fail     = fail_sticky;
-  assign op.result.session  = session;
-  assign op.result.col_fail = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
-  assign op.retest              = 1'b0;
-  assign op.result.repaired     = 1'b0;
-  assign op.result.unrepairable = 1'b0;
-  assign op.result.passes       = '0;
-  assign op.result.repair       = '0;
+  assign op.busy                = busy;
+  assign op.fail                = fail_sticky && !repaired;
+  assign op.retest              = retest;
+  assign op.result.tested       = tested;
+  assign op.result.fail         = fail_sticky;
+  assign op.result.session      = session;
+  assign op.result.col_fail     = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
+  assign op.result.repaired     = repaired;
+  assign op.result.unrepairable = unrepairable;
+  assign op.result.passes       = passes;
+  assign op.result.repair       = repair_value;
 
   // ---------------------------------------------------------------------------
   // Macro pins
@@ -449,10 +579,25 @@ module cmb_collar
 
   assign func.rd_data = mem.rd_data;
 
-  // Repair port, driven by the repair register once it is in place
-  assign mem.rep_row_en = '0;
-  assign mem.rep_row    = '0;
-  assign mem.rep_col_en = '0;
-  assign mem.rep_col_io = '0;
+  // Repair port from the repair register in both modes; a retired spare is off
+  for (genvar i = 0; i < MAX_SPARE_ROWS; i++) begin : g_rep_row
+    if (i < MT.spare_rows) begin : g_used
+      assign mem.rep_row_en[i] = repair_value.rows[i].enable && !repair_value.rows[i].retired;
+      assign mem.rep_row[i]    = repair_value.rows[i].row;
+    end else begin : g_unused
+      assign mem.rep_row_en[i] = 1'b0;
+      assign mem.rep_row[i]    = '0;
+    end
+  end
+
+  for (genvar j = 0; j < MAX_SPARE_COLS; j++) begin : g_rep_col
+    if (j < MT.spare_cols) begin : g_used
+      assign mem.rep_col_en[j] = repair_value.cols[j].enable && !repair_value.cols[j].retired;
+      assign mem.rep_col_io[j] = repair_value.cols[j].io;
+    end else begin : g_unused
+      assign mem.rep_col_en[j] = 1'b0;
+      assign mem.rep_col_io[j] = '0;
+    end
+  end
 
 endmodule

@@ -660,7 +660,8 @@ module cmb_seq_context
     end
   end
 
-  // Held: stopped by hold (or in a delay, or finishing) with the last op settled
-  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)));
+  // Held: stopped by hold (or in a delay, or finishing) with the last op settled.
+  // Not while releasing, because the collars' repair analysis starts as test_en drops.
+  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && (state != CTX_RELEASE));
 
 endmodule

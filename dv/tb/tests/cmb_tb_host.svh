@@ -323,8 +323,12 @@ task automatic check_results(input logic [NUM_MEMS-1:0] enables, input bit abort
     if (result[0] === 1'b1 && result[25:16] >= sessions[9:0]) begin
       fail($sformatf("%s: mem %0d SESSION %0d, SESSIONS %0d", what, m, result[25:16], sessions));
     end
-    if (result !== (result & 32'h03FF_0003)) begin
+    if (result !== (result & 32'h03FF_00F3)) begin
       fail($sformatf("%s: mem %0d RESULT_STATUS reserved bits set: %h", what, m, result));
+    end
+    // Outside repair mode a tested memory has run exactly one pass
+    if (result[7:4] !== {3'b000, result[0]}) begin
+      fail($sformatf("%s: mem %0d PASSES %0d, TESTED %b", what, m, result[7:4], result[0]));
     end
     if (model_fail) begin
       any_fail = 1'b1;

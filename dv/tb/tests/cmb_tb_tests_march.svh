@@ -81,7 +81,7 @@ task automatic test_registers();
   reg_write(REG_RESULT_STATUS, 32'h1, 1'b1);
   reg_read(12'h034, data, 1'b1);
   reg_read(12'h03C, data, 1'b1);
-  reg_read(12'h090, data, 1'b1);
+  reg_read(12'h094, data, 1'b1);
   reg_read(12'h3FC, data, 1'b1);
   reg_read(12'h600, data, 1'b1);
   reg_write(12'h034, 32'h1, 1'b1);
