@@ -1,6 +1,10 @@
 ../../../rtl/pkg/cmb_pkg.sv
 ../../../rtl/if/cmb_op_if.sv
 ../../../rtl/if/cmb_mem_if.sv
+../../../rtl/ra/cmb_ra_pick.sv
+../../../rtl/ra/cmb_ra_sub.sv
+../../../rtl/ra/cmb_ra.sv
+../../../rtl/ra/cmb_repair_reg.sv
 ../../../rtl/collar/cmb_addr_gen.sv
 ../../../rtl/collar/cmb_bg_gen.sv
 ../../../rtl/collar/cmb_compare.sv
