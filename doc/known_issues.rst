@@ -41,11 +41,17 @@ reason.
        (doc/scheduler.rst)
    * - ``sched_rand_c_target``: target missed on random table rand_c at
        budgets 128 (1.160) and 16 (1.190)
-     - not yet known whether a better schedule exists at these budgets; the
-       best possible figure has not been computed
+     - at 16 the weights cannot fill the budget: no schedule takes less than
+       793,600 cycles (1.182 of the bound, ``dv/unit/sched/best_bound.py``),
+       and the scheduler is within 1% of that. At 128 the proved lower bound
+       is the requirement's bound itself, so it is open whether a better
+       batch rule exists there
    * - ``sched_rand_d_target``: target missed on random table rand_d at
        budgets 16 (1.192) and 8 (1.273)
-     - as for rand_c
+     - the weights cannot fill these budgets: no schedule takes less than
+       199,680 cycles at 16 (1.191) or 425,600 at 8 (1.270)
+       (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
+       both
    * - Passes that no collar takes part in cost about 5 cycles each in the
        element fetch, so a run of them after a short pass leaves a gap
      - only seen with the small test types (3 cycles after a 32-cycle pass

@@ -375,7 +375,47 @@ given below, with the budgets that miss the target.
      - 1.273 (8)
      - 16, 8
 
-We have not yet computed the best possible figure for the missed budgets of
-the random tables, so it is open whether they miss because the weights
-cannot fill a budget of 8 or 16, as on the chip table, or because of the
-rule. Those tests fail until that is settled.
+To tell a miss of the rule from a miss that no schedule can avoid, we
+compute a proved lower bound with ``dv/unit/sched/best_bound.py``. At every
+instant a schedule runs some set of memories that fits the budget, so the
+time it spends in each set solves a linear program (cover every type's
+memory-cycles with sets that fit, in the least total time). The script
+solves that program's dual and checks the dual solution exactly over every
+set, so the figure is a lower bound for any schedule. It leaves out the group
+and context limits, which only makes it weaker. For example,
+``dv/unit/sched/best_bound.py rand_d --prog 1 --budgets 16,8`` prints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - budget
+     - best possible, at least
+     - ratio to the bound
+     - measured ratio
+   * - rand_c
+     - 16
+     - 793,600
+     - 1.182
+     - 1.190
+   * - rand_c
+     - 128
+     - 83,900
+     - 1.000
+     - 1.160
+   * - rand_d
+     - 16
+     - 199,680
+     - 1.191
+     - 1.192
+   * - rand_d
+     - 8
+     - 425,600
+     - 1.270
+     - 1.273
+
+So rand_c at 16 and rand_d at 16 and 8 miss because the weights cannot fill
+the budget, and the batch rule is within 1% of the best possible there. The
+batch rule was left unchanged. For rand_c at 128 the program gives no more
+than the requirement's bound, so it is still open whether a better rule
+exists, and an exhaustive search over batch orders has not been run.
