@@ -295,10 +295,11 @@ columns, one cycle without spares), so ``test_mode`` and the context's
 Towards the log and the RA
 --------------------------
 
-Stage 6 is the output point for the diagnosis log: ``result_valid`` with
-``result_fail``, ``result_syndrome`` and ``result_log`` (address, physical row,
-op index, element, iteration and session). The log is not built yet, so these
-signals end inside the collar.
+Stage 6 feeds the collar's fail queue (``cmb_fail_fifo``, doc/diag.rst):
+``result_valid`` with ``result_fail``, ``result_syndrome`` and ``result_log``
+(address, op index, element, iteration and session). The queue's port is the
+collar's ``fail`` (``cmb_fail_if.collar``). Stage 5 gives the RA the fail
+vector with the same tag a cycle earlier.
 
 Repair passes
 -------------
@@ -331,7 +332,7 @@ A collar whose type has spares holds a ``cmb_ra`` and a ``cmb_repair_reg``
        keeps its value
 
 The chain inputs of the repair register are tied off until the repair chain
-is connected. ``fail`` towards the group is the sticky fail flag with REPAIRED
+is connected. ``op.fail`` towards the group is the sticky fail flag with REPAIRED
 clear, so a repaired memory drops out of the group's fail flag, while
 ``result.fail`` keeps the sticky flag.
 
