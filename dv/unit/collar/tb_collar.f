@@ -1,6 +1,7 @@
 ../../../rtl/pkg/cmb_pkg.sv
 ../../../rtl/if/cmb_op_if.sv
 ../../../rtl/if/cmb_mem_if.sv
+../../../rtl/if/cmb_fail_if.sv
 ../../../rtl/ra/cmb_ra_pick.sv
 ../../../rtl/ra/cmb_ra_sub.sv
 ../../../rtl/ra/cmb_ra.sv
@@ -8,6 +9,7 @@
 ../../../rtl/collar/cmb_addr_gen.sv
 ../../../rtl/collar/cmb_bg_gen.sv
 ../../../rtl/collar/cmb_compare.sv
+../../../rtl/diag/cmb_fail_fifo.sv
 ../../../rtl/collar/cmb_collar.sv
 ../../checkers/cmb_addr_gen_checker.sv
 ../../checkers/cmb_collar_checker.sv

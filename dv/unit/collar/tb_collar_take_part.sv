@@ -19,6 +19,7 @@ module tb_collar_take_part;
   cmb_op_if  op_bus ();
   cmb_mem_if func_bus ();
   cmb_mem_if mem_bus ();
+  cmb_fail_if fail_bus ();
 
   cmb_collar #(
     .TYPE(TYPE)
@@ -28,6 +29,7 @@ module tb_collar_take_part;
     .op       (op_bus.collar),
     .func     (func_bus.slave),
     .mem      (mem_bus.master),
+    .fail     (fail_bus.collar),
     .test_mode(test_mode)
   );
 
@@ -103,6 +105,8 @@ module tb_collar_take_part;
     op_bus.aborting    = 1'b0;
     op_bus.repair_mode = 1'b0;
     op_bus.max_passes  = '0;
+    fail_bus.diag_mode = DIAG_GONOGO;
+    fail_bus.pop       = 1'b0;
     #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
