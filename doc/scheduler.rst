@@ -7,8 +7,9 @@ selected program once from the program store, checks it, and works out how
 many cycles each memory type of the build needs for that program. It then
 launches batches of memories, each of one group and one type, on free group
 contexts, while keeping the sum of the running batches' weights within
-BUDGET. When every enabled memory has run once and every batch has come
-back, it sets DONE.
+BUDGET. In repair mode a memory whose batch ends with a soft repair comes
+back for a re-test. When every enabled memory has run, every re-test has run
+and every batch has come back, it sets DONE.
 
 The unit has three modules:
 
@@ -108,10 +109,9 @@ launcher is ready (at most one launch every six cycles), is:
 
 The expected end of a batch is its launch cycle plus T of its type. Backfill
 is not used during the six cycles after a launch, while the earliest-end
-pipeline catches up. The same rule covers the later repair passes: a memory
-that comes back for a re-test joins its group's pending set (the ``retest``
-input of ``cmb_sched_launch``, tied off in this release) and is picked up by
-the same choice.
+pipeline catches up. The same rule covers the repair passes: a memory that
+comes back for a re-test joins its group's pending set and is picked up by
+the same choice (see "Repair passes" below).
 
 The launcher takes six cycles per launch, one per state:
 
@@ -208,10 +208,42 @@ outputs behave as follows:
    * - ``cycles``
      - the number of cycles in which BUSY was high
    * - ``sessions``
-     - batches launched since START; each launch carries the count before it
-       as ``launch_session``
+     - batches launched since START, re-test batches included; each launch
+       carries the count before it as ``launch_session``
    * - ``group_fail``, ``any_fail``
-     - ``any_fail`` of each group, taken from the first launch on, and their OR
+     - ``any_fail`` of each group, taken from the first launch on, and their
+       OR; a group's ``any_fail`` leaves out memories that a re-test has
+       repaired
+
+Repair passes
+-------------
+
+Passes are counted per memory, not per round. In repair mode the collar
+decides at the end of each of its passes whether the memory needs a re-test
+(a soft repair was loaded and fewer than MAX_PASSES passes have run), and
+keeps the answer on its ``retest`` output. In the cycle in which a context
+pulses ``ctx_done``, the group forwards ``retest`` for the collars of that
+batch, and ``cmb_sched_launch`` ORs it into the pending set in the next
+cycle. From then on the memory is an ordinary candidate: it forms a batch with
+whatever pending memories of its group and type fit, under a new session
+number, on any free context. Its power was given back with its batch, and its
+re-test takes power again at its own launch, so the budget invariant needs
+nothing new.
+
+With budget for everything, a spad that needs repair is re-tested as soon as
+its own batch has ended and a context of its group is free, so on the chip
+table under March C- its re-test ends near 2 x 40,960 cycles, inside the
+81,920 cycles of the cache batches, rather than after them.
+
+The scheduler itself keeps no pass counts. Its checker counts the launches of
+each memory and asserts that no memory is launched more than
+max(MAX_PASSES, 1) times in one START, and none more than once outside repair
+mode. ``finished`` needs the pending set empty, and a re-test lands in the
+pending set in the same cycle in which its context leaves the running set,
+so DONE can never come between the end of a pass and its re-test. Under
+ABORT the re-tests still join the pending set but nothing launches, and the
+next START clears it. PAUSE stops launches, so re-tests wait on the pending
+set until RESUME.
 
 Scheduling results
 ------------------
@@ -344,7 +376,47 @@ given below, with the budgets that miss the target.
      - 1.273 (8)
      - 16, 8
 
-We have not yet computed the best possible figure for the missed budgets of
-the random tables, so it is open whether they miss because the weights
-cannot fill a budget of 8 or 16, as on the chip table, or because of the
-rule. Those tests fail until that is settled.
+To tell a miss of the rule from a miss that no schedule can avoid, we
+compute a proved lower bound with ``dv/unit/sched/best_bound.py``. At every
+instant a schedule runs some set of memories that fits the budget, so the
+time it spends in each set solves a linear program (cover every type's
+memory-cycles with sets that fit, in the least total time). The script
+solves that program's dual and checks the dual solution exactly over every
+set, so the figure is a lower bound for any schedule. It leaves out the group
+and context limits, which only makes it weaker. For example,
+``dv/unit/sched/best_bound.py rand_d --prog 1 --budgets 16,8`` prints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - budget
+     - best possible, at least
+     - ratio to the bound
+     - measured ratio
+   * - rand_c
+     - 16
+     - 793,600
+     - 1.182
+     - 1.190
+   * - rand_c
+     - 128
+     - 83,900
+     - 1.000
+     - 1.160
+   * - rand_d
+     - 16
+     - 199,680
+     - 1.191
+     - 1.192
+   * - rand_d
+     - 8
+     - 425,600
+     - 1.270
+     - 1.273
+
+So rand_c at 16 and rand_d at 16 and 8 miss because the weights cannot fill
+the budget, and the batch rule is within 1% of the best possible there. The
+batch rule was left unchanged. For rand_c at 128 the program gives no more
+than the requirement's bound, so it is still open whether a better rule
+exists, and an exhaustive search over batch orders has not been run.
