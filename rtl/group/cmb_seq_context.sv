@@ -656,7 +656,8 @@ module cmb_seq_context
     end
   end
 
-  // Held: stopped by hold (or in a delay, or finishing) with the last op settled
-  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)));
+  // Held: stopped by hold (or in a delay, or finishing) with the last op settled.
+  // Not once test_active has fallen, because the collars' repair analysis follows.
+  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && test_active);
 
 endmodule
