@@ -284,14 +284,17 @@ Results
 ``test_en`` in one cycle, the rise wins for ``tested`` and ``session``.
 
 ``busy`` is the OR of the valid bits of stages 1 to 5, including the reads
-waiting out the macro latency, and of the repair analysis after a pass. It
-rises in the cycle after an accepted op is at the collar input and falls in
-the cycle in which the last result is visible. The context must not read
-``busy`` in the cycle of its own last op, and drops ``test_en`` only after it
-has seen ``busy`` low. ``busy`` rises again in the cycle in which ``test_en``
-falls and stays high until the analysis has ended (2C + 5 cycles for C spare
+waiting out the macro latency, the end of the pass, and in repair mode the
+repair analysis after a pass. It rises in the cycle after an accepted op is at
+the collar input and falls in the cycle in which the last result is visible.
+The context drops ``test_en`` in the cycle after its last op, which has then
+already been taken at the collar input, so the collar sees ``test_en`` low
+while its last reads are still in flight. The pass ends in the first cycle in
+which ``test_en`` is low and stages 1 to 5 are empty, and in repair mode
+``busy`` stays high until the analysis has ended (2C + 5 cycles for C spare
 columns, one cycle without spares), so ``test_mode`` and the context's
-``ctx_done`` follow any soft repair.
+``ctx_done`` follow any soft repair. Without repair mode the analysis result
+is not used, so it does not hold the test.
 
 Towards the log and the RA
 --------------------------
@@ -321,9 +324,9 @@ A collar whose type has spares holds a ``cmb_ra`` and a ``cmb_repair_reg``
        pass's fail flag
    * - ``aborting`` while ``test_en`` is high
      - marks the pass as aborted
-   * - ``test_en`` falls
-     - pulses the RA's ``finish``; every read of the pass has been compared
-       by then, because the context dropped ``test_en`` only after ``busy``
+   * - ``test_en`` low and stages 1 to 5 empty
+     - pulses the RA's ``finish`` once per pass; every read of the pass has
+       been compared by then
    * - RA ``done``
      - in repair mode and for a pass not aborted, applies the table of
        "Repair passes" in doc/interface.rst: soft load, ``retest``, REPAIRED

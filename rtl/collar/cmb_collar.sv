@@ -557,9 +557,10 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Busy, mode and results
 
-  // The analysis after a pass counts as busy, so the context's done follows any soft repair
+  // The analysis after a pass counts as busy in repair mode, so the context's done follows any
+  // soft repair. Without repair mode its result is not used, and the test ends without waiting.
   assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
-  assign busy      = pipe_busy | pass_end | analysing;
+  assign busy      = pipe_busy | pass_end | (analysing && op.repair_mode);
 
   // Take the macro at once, but give it back only with nothing in flight
   always_ff @(posedge clk) begin
