@@ -100,6 +100,14 @@ registers the element. With the current program store a fetch takes five
 cycles from the walker's request to the planned pass, when no other requester
 is waiting.
 
+Element 0 is fetched ahead. When START is accepted (the group's ``clear``),
+every idle context asks for element 0 and keeps it. At launch the walker takes
+the kept element as if it had just arrived, so the first pass is planned in
+the cycle after the launch. A context launched before its own early fetch has
+come back waits for that fetch instead of asking again. The scheduler's plan
+has the store's port first, so the early fetches go out once the plan has read
+the program, still well before the first launch.
+
 Loops
 ~~~~~
 

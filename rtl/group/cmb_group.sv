@@ -98,6 +98,7 @@ module cmb_group
   ) u_seq (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_start    (clear),
       .launch        (launch.launch),
       .launch_ctx    (launch.launch_ctx),
       .launch_collars(launch.launch_collars),

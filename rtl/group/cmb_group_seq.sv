@@ -12,6 +12,7 @@ module cmb_group_seq
     input logic clk,
     input logic rst_n,
 
+    input logic                    test_start,
     input logic                    launch,
     input logic [       CTX_W-1:0] launch_ctx,
     input logic [ NUM_COLLARS-1:0] launch_collars,
@@ -93,6 +94,7 @@ module cmb_group_seq
     ) u_context (
         .clk          (clk),
         .rst_n        (rst_n),
+        .test_start   (test_start),
         .start        (starting[k]),
         .start_collars(launch_collars_q),
         .hold         (hold_q[k]),

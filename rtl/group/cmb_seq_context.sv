@@ -12,6 +12,7 @@ module cmb_seq_context
     input logic clk,
     input logic rst_n,
 
+    input logic                   test_start,
     input logic                   start,
     input logic [NUM_COLLARS-1:0] start_collars,
     input logic                   hold,
@@ -64,7 +65,9 @@ module cmb_seq_context
     WALK_WAIT,
     WALK_EVAL,
     WALK_PLAN,
-    WALK_STOP
+    WALK_STOP,
+    WALK_READY,
+    WALK_REPLAY
   } walk_state_e;
 
   // One planned pass, a delay or the end of the program
@@ -189,6 +192,12 @@ module cmb_seq_context
   logic [TEST_SETTLE_W-1:0] test_wait;
   logic batch_busy;
   logic batch_test;
+  logic prefetching;
+  logic replay;
+  // Only the class and the ops of an arriving element are read before it is registered
+  /* verilator lint_off UNUSEDSIGNAL */
+  elem_t arrival;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic drained;
   logic released;
 
@@ -225,16 +234,19 @@ module cmb_seq_context
     end
 
     // Take part in a fresh element. The count flag may lag by a cycle because in_loop and
-    // iteration settle at least two cycles before the element arrives.
+    // iteration settle at least two cycles before the element arrives. A launch clears the
+    // loop, so the flag is set at once for an element taken from the prefetch.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        in_count[t] <= 1'b1;
+      end else if (launch_now) begin
         in_count[t] <= 1'b1;
       end else begin
         in_count[t] <= !in_loop || (iteration < type_limit[t]);
       end
     end
 
-    assign fresh_runs[t] = intra_runs(t, elem.intra, elem.intra_invert);
+    assign fresh_runs[t] = intra_runs(t, arrival.intra, arrival.intra_invert);
     assign fresh_part[t] = present[t] && in_count[t] && fresh_runs[t] && (HAS_MASK || !fresh_mask);
 
     // Count flags of the first and the next iteration of a loop
@@ -277,7 +289,7 @@ module cmb_seq_context
   always_comb begin
     fresh_mask = 1'b0;
     for (int unsigned k = 0; k < MAX_OPS; k++) begin
-      fresh_mask |= (k < elem.op_count) && elem.ops[k].mask;
+      fresh_mask |= (k < arrival.op_count) && arrival.ops[k].mask;
     end
   end
 
@@ -324,7 +336,11 @@ module cmb_seq_context
   assign enter_loop = !in_loop && work_elem.loop_begin
       && (work_elem.kind == KIND_MARCH || work_elem.kind == KIND_DELAY);
 
-  assign fetch_req = (state == CTX_RUN) && (walk_state == WALK_FETCH) && !stopping;
+  // The first element is fetched at START while the context is idle, and kept until the launch
+  assign prefetching = (state == CTX_IDLE) && !launch_now;
+  assign replay = (walk_state == WALK_REPLAY);
+  assign arrival = replay ? work_elem : elem;
+  assign fetch_req = (((state == CTX_RUN) && !stopping) || prefetching) && (walk_state == WALK_FETCH);
   assign fetch_index = work_index;
 
   // Walker
@@ -343,11 +359,40 @@ module cmb_seq_context
       takes_part <= '0;
       loop_part <= '0;
     end else if (launch_now) begin
-      walk_state <= WALK_FETCH;
-      work_index <= '0;
       in_loop <= 1'b0;
       iteration <= '0;
       iteration_active <= 1'b0;
+      if (walk_state == WALK_READY) begin
+        walk_state <= WALK_REPLAY;
+      end else if ((walk_state == WALK_WAIT) && elem_valid) begin
+        work_elem  <= elem;
+        walk_state <= WALK_REPLAY;
+      end else if ((walk_state == WALK_WAIT) || ((walk_state == WALK_FETCH) && fetch_take)) begin
+        walk_state <= WALK_WAIT;
+      end else begin
+        walk_state <= WALK_FETCH;
+        work_index <= '0;
+      end
+    end else if (prefetching && test_start) begin
+      walk_state <= WALK_FETCH;
+      work_index <= '0;
+    end else if (prefetching) begin
+      case (walk_state)
+        WALK_FETCH: begin
+          if (fetch_take) begin
+            walk_state <= WALK_WAIT;
+          end
+        end
+
+        WALK_WAIT: begin
+          if (elem_valid) begin
+            work_elem  <= elem;
+            walk_state <= WALK_READY;
+          end
+        end
+
+        default: ;
+      endcase
     end else begin
       case (walk_state)
         WALK_FETCH: begin
@@ -369,6 +414,18 @@ module cmb_seq_context
             end else begin
               walk_state <= WALK_PLAN;
             end
+          end
+        end
+
+        // The prefetched element, taken as if it had just arrived
+        WALK_REPLAY: begin
+          takes_part <= fresh_part;
+          if (stopping) begin
+            walk_state <= WALK_STOP;
+          end else if (!in_loop && work_elem.loop_begin) begin
+            walk_state <= WALK_EVAL;
+          end else begin
+            walk_state <= WALK_PLAN;
           end
         end
 
