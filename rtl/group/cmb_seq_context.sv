@@ -550,17 +550,21 @@ module cmb_seq_context
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot <= '0;
       slot_valid <= '0;
       slot_described <= '0;
     end else if (launch_now) begin
       slot_valid <= '0;
       slot_described <= '0;
     end else begin
-      slot <= slot_next;
       slot_valid <= slot_valid_next;
       slot_described <= slot_described_next;
     end
+  end
+
+  // The slots are data qualified by slot_valid, so they take no reset, which keeps the reset
+  // tree off the whole pass queue
+  always_ff @(posedge clk) begin
+    slot <= slot_next;
   end
 
   // Issue counters

@@ -6,6 +6,7 @@
 `include "tests/cmb_tb_tests_perf.svh"
 `include "tests/cmb_tb_tests_log_path.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
+`include "tests/cmb_tb_tests_timing.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -28,6 +29,7 @@ task automatic run_test(input string name, input int seed);
     "errors":           test_errors(seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
+    "delay_gap":        test_delay_gap(seed);
     "log_path":         test_log_path(seed);
     "repair_path":      test_repair_path(seed);
     "scheduling": begin
