@@ -85,6 +85,11 @@ reason.
      - only with the small test types and user programs (3 cycles after a
        32-cycle pass followed by 6 skipped elements); on chip depths no ROM
        program leaves a gap (doc/group.rst)
+   * - Mutant M45 (reset value of the context's descriptor pacing flag)
+       survives ``top_one_user_program``
+     - equivalent: the flag is read only in the RUN state, and every launch
+       sets it before RUN, so its reset value is never seen. No waiver is
+       left (dv/mutants/waived.tsv holds two), so it stays listed here
    * - Issue efficiency on spad and cache under the word-oriented programs is
        not measured at the top level
      - these types are only in the chip build, which is too large to simulate

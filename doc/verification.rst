@@ -170,6 +170,12 @@ with ``cmb_top`` started from a random two-state state.
        patterns, hammer counts 0 and 3, a retention delay and either order;
        then the same program with random faults
      - R10
+   * - ``delay_gap``
+     - one, mix
+     - a write pass, a retention delay and a read pass on each memory alone;
+       the idle cycles between the passes at the pins equal
+       ``delay_count << delay_shift``
+     -
    * - ``descending``
      - one, mix
      - descending with complement in both walks, op by op; then March C- with
