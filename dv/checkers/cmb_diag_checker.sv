@@ -220,28 +220,39 @@ bind cmb_diag_log cmb_diag_log_checker #(
     .full   (full)
 );
 
-// Round-robin bound: an eligible requester is passed over at most N-1 times
+// Round-robin bound: a requester with an entry waits at most N-1 grants of
+// the others. The checker works from the handshake alone (valid, more and the
+// registered grant), so the grant logic's own view of eligibility is not
+// trusted.
 module cmb_diag_rr_checker #(
     parameter int unsigned N = 4
 ) (
     input logic         clk,
     input logic         rst_n,
     input logic         clear,
-    input logic         room,
-    input logic [N-1:0] eligible,
-    input logic [N-1:0] pick
+    input logic [N-1:0] valid,
+    input logic [N-1:0] more,
+    input logic [N-1:0] grant
 );
 
+  logic [N-1:0]      waiting;
+  logic [N-1:0]      waiting_q;
   logic [N-1:0][7:0] passed_over;
 
+  // A grant in this cycle takes the head, so only a second entry still waits
+  assign waiting = valid & ~(grant & ~more);
+
+  // The grant seen now was chosen in the cycle before, against waiting_q
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
+      waiting_q   <= '0;
       passed_over <= '0;
     end else begin
+      waiting_q <= waiting;
       for (int unsigned i = 0; i < N; i++) begin
-        if (!eligible[i] || (room && pick[i])) begin
+        if (!waiting_q[i] || grant[i]) begin
           passed_over[i] <= '0;
-        end else if (room && pick != '0 && passed_over[i] != '1) begin
+        end else if (grant != '0 && passed_over[i] != '1) begin
           passed_over[i] <= passed_over[i] + 8'd1;
         end
       end
@@ -255,7 +266,7 @@ module cmb_diag_rr_checker #(
   for (genvar i = 0; i < N; i++) begin : g_requester
     a_round_robin :
     assert property (passed_over[i] < 8'(N))
-    else $error("round robin: requester %0d passed over %0d times", i, passed_over[i]);
+    else $error("round robin: requester %0d passed over %0d times", i, $sampled(passed_over[i]));
   end
 
 endmodule
@@ -263,21 +274,21 @@ endmodule
 bind cmb_fail_collect cmb_diag_rr_checker #(
     .N(NC)
 ) u_rr_checker (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .clear   (clear),
-    .room    (room),
-    .eligible(eligible),
-    .pick    (pick)
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .valid(valid),
+    .more (more),
+    .grant(pop_q)
 );
 
 bind cmb_diag_log cmb_diag_rr_checker #(
     .N(NG)
 ) u_rr_checker (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .clear   (clear),
-    .room    (room),
-    .eligible(eligible),
-    .pick    (pick)
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .valid(valid),
+    .more (more),
+    .grant(ready_q)
 );
