@@ -28,6 +28,7 @@ task automatic run_test(input string name, input int seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
     "log_path":         test_log_path(seed);
+    "log_fairness":     test_log_fairness(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);

@@ -224,3 +224,43 @@ task automatic test_log_path(input int seed);
   end
   log_run(1, 2, "dense full log", dense);
 endtask
+
+// Cycles in which at least three collar queues of the first group hold
+// entries, so that a round-robin fault has a waiting queue to starve
+int log_contended = 0;
+
+always @(posedge clk) begin
+  if ($countones(dut.g_group[0].u_group.u_collect.valid) >= 3) log_contended++;
+end
+
+// Every read of the chosen collars of the first group fails, in full-log mode
+task automatic log_fairness_run(input logic [NUM_COLLARS-1:0] collars, input string what);
+  logic [NUM_MEMS-1:0] busy;
+  model_setup(1);
+  busy = '0;
+  for (int c = 0; c < NUM_COLLARS; c++) begin
+    if (!collars[c]) continue;
+    busy[c] = 1'b1;
+    for (int a = 0; a < int'(MEM_TYPES[type_of(c)].depth); a++) begin
+      void'(cmb_model_add_fault(c, FAULT_STUCK_AT, a, 0, 0, 0, 1, 0));
+      void'(cmb_model_add_fault(c, FAULT_STUCK_AT, a, 1, 0, 0, 0, 0));
+    end
+  end
+  log_contended = 0;
+  log_run(1, 2, what, busy);
+  $display("%s: %0d cycles with three or more queues holding entries", what, log_contended);
+  if ($countones(collars) >= 3 && log_contended == 0) begin
+    fail($sformatf("%s: never three queues with entries at once", what));
+  end
+endtask
+
+// Round-robin bound of the collector under load. With collars 1 and 2 always
+// busy, a higher collar (first run) or collar 0 (second run) must still be
+// granted within NUM_COLLARS-1 grants of the others, which the collector's
+// round-robin checker watches; the records are checked against the model.
+task automatic test_log_fairness(input int seed);
+  power_up();
+  apb.idle_max = 1;
+  log_fairness_run(NUM_COLLARS'('1) << 1, "collars above 0 failing");
+  log_fairness_run(NUM_COLLARS'('1), "every collar failing");
+endtask
