@@ -119,9 +119,14 @@ Fail collector
 --------------
 
 The collector grants one collar per cycle in round-robin order, starting after
-the last winner. The grant is a register (``pop``), so the collar's queue pops
-in the cycle after the choice and the collector muxes the head entries by the
-one-hot grant into its output queue. Because the queue sees ``pop`` one cycle
+the last winner. A queue that holds an entry therefore waits at most
+NUM_COLLARS-1 grants to other queues of its group before its own. For example,
+in a group of four with queues 1, 2 and 3 all holding entries, the grants go
+1, 2, 3, 1, 2, 3 and never 1, 2, 1, 2.
+
+The grant is a register (``pop``), so the collar's queue pops in the cycle
+after the choice and the collector muxes the head entries by the one-hot grant
+into its output queue. Because the queue sees ``pop`` one cycle
 late, a collar granted in cycle t may be granted again for t+1 only if its
 ``more`` flag shows a second entry. This keeps one collar at full rate without
 granting an empty queue.
@@ -142,7 +147,8 @@ Central log
 -----------
 
 The log grants one group per cycle in the same way (``ready`` is the
-registered grant, ``more`` allows back-to-back grants of one group), and
+registered grant, ``more`` allows back-to-back grants of one group), so a
+group with a record waits at most NUM_GROUPS-1 grants of other groups, and
 writes the record into a 32 x 70 bit flop array. A grant is made only while
 the count plus the grant in flight is below 32, so the count stops at exactly
 32. The head record is kept in a register that is reloaded whenever the
@@ -221,7 +227,8 @@ The checkers are in ``dv/checkers/cmb_diag_checker.sv``.
        a pop and 0 in an empty log
    * - ``cmb_diag_rr_checker``
      - ``cmb_fail_collect``, ``cmb_diag_log``
-     - a requester that stays eligible is passed over at most N-1 times
+     - a requester with an entry waits at most N-1 grants of the others,
+       counted from ``valid``, ``more`` and the grant register alone
 
 Synthesis
 ---------
@@ -271,4 +278,18 @@ with every read of the last group failing (4,256 records and 106 CONTINUE
 cycles on tb_mix). They compare
 each memory's record count with the model's fail prediction, and the session,
 address, syndrome, element and op index of the first 16 records of each
-memory. The mutants M60 to M65 run against ``top_mix_log_path``.
+memory. The mutants M60 to M64 run against ``top_mix_log_path``.
+
+The round-robin bound needs a waiting queue beside two busy ones, which the
+dense run does not give on tb_mix. There a group has three collars, and in the
+dense run collar 0 of the last group never held an entry while collars 1 and
+2 did. ``top_one_log_fairness`` and ``top_one_log_fairness_vl`` therefore
+run MATS+ in full-log mode on tb_one with every read of collars 1, 2 and 3 failing, and
+then of all four collars, with the log filling and being continued. Queues 1
+and 2 stay busy while queue 3 (and in the second run also queue 0) waits, and
+``cmb_diag_rr_checker`` checks the bound above. The test also fails if no
+cycle had three queues holding entries, so that it cannot pass without the
+contention it is for (347 and 1,863 such cycles in the two runs of
+``top_one_log_fairness``). Mutant M65 runs against ``top_one_log_fairness``.
+``top_mix_log_fairness`` runs the same on tb_mix and fails that contention
+check (doc/known_issues.rst).

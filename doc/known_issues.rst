@@ -28,11 +28,13 @@ reason.
        context of the collar that raised it
      - simpler hold path; it costs test time only in full-log runs with many
        fails
-   * - Mutant M65 (collector round-robin pointer skips a requester) survives
-       ``top_mix_log_path``
-     - the round-robin bound assertion (``cmb_diag_rr_checker``) did not fire
-       in the dense run, and why is not yet known; the diag unit stays out of
-       MUTANT_UNITS until M65 is killed
+   * - ``top_mix_log_fairness``: no cycle with three fail queues of group 0
+       holding entries
+     - the group's memories held fail entries one after another (in a probe
+       run of the all-collars phase alone, tb's queue in cycles 339 to 1,754,
+       rf's in 2,915 to 18,224 and buf's in 18,475 to 116,098), so the
+       collector's round robin is tested under contention on tb_one only; why
+       the three memories did not overlap has not been looked into
    * - Two hosts draining the log at once can tear a record
      - a pop by one master between another master's reads of LOG_DATA0 to
        LOG_DATA2; the specification asks for one draining host at a time
