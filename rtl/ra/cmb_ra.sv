@@ -60,17 +60,19 @@ module cmb_ra
       in_valid  <= 1'b0;
       in_start  <= 1'b0;
       in_finish <= 1'b0;
-      in_row    <= '0;
-      in_bits   <= '0;
       live_q    <= '0;
     end else begin
       in_valid  <= fail_valid;
       in_start  <= start;
       in_finish <= finish;
-      in_row    <= fail_row;
-      in_bits   <= fail_vector[WIDTH-1:0];
       if (start) live_q <= live;
     end
+  end
+
+  // Fail data is qualified by the valid flags all the way, so it has no reset
+  always_ff @(posedge clk) begin
+    in_row  <= fail_row;
+    in_bits <= fail_vector[WIDTH-1:0];
   end
 
   // Free spares of the pass; ready well before the start reaches the
@@ -134,28 +136,28 @@ module cmb_ra
         stage_valid[k]  <= 1'b0;
         stage_start[k]  <= 1'b0;
         stage_finish[k] <= 1'b0;
-        stage_row[k]    <= '0;
-        stage_bits[k]   <= '0;
-        stage_found[k]  <= '0;
-        for (int unsigned j = 0; j < PICKS; j++) stage_io[k][j] <= '0;
+      end else if (k == 0) begin
+        stage_valid[k]  <= in_valid;
+        stage_start[k]  <= in_start;
+        stage_finish[k] <= in_finish;
       end else begin
-        stage_bits[k] <= bits_out;
-        if (k == 0) begin
-          stage_valid[k]  <= in_valid;
-          stage_start[k]  <= in_start;
-          stage_finish[k] <= in_finish;
-          stage_row[k]    <= in_row;
-          stage_found[k]  <= PICKS'(found);
-          for (int unsigned j = 0; j < PICKS; j++) stage_io[k][j] <= (j == 0) ? io : '0;
-        end else begin
-          stage_valid[k]  <= stage_valid[k-1];
-          stage_start[k]  <= stage_start[k-1];
-          stage_finish[k] <= stage_finish[k-1];
-          stage_row[k]    <= stage_row[k-1];
-          stage_found[k]  <= stage_found[k-1] | (PICKS'(found) << k);
-          for (int unsigned j = 0; j < PICKS; j++) begin
-            stage_io[k][j] <= (j == k) ? io : stage_io[k-1][j];
-          end
+        stage_valid[k]  <= stage_valid[k-1];
+        stage_start[k]  <= stage_start[k-1];
+        stage_finish[k] <= stage_finish[k-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      stage_bits[k] <= bits_out;
+      if (k == 0) begin
+        stage_row[k]   <= in_row;
+        stage_found[k] <= PICKS'(found);
+        for (int unsigned j = 0; j < PICKS; j++) stage_io[k][j] <= (j == 0) ? io : '0;
+      end else begin
+        stage_row[k]   <= stage_row[k-1];
+        stage_found[k] <= stage_found[k-1] | (PICKS'(found) << k);
+        for (int unsigned j = 0; j < PICKS; j++) begin
+          stage_io[k][j] <= (j == k) ? io : stage_io[k-1][j];
         end
       end
     end
@@ -247,17 +249,20 @@ module cmb_ra
       win_found <= 1'b0;
       win_rows_taken <= '0;
       win_cols_taken <= '0;
-      for (int unsigned k = 0; k < SPARE_ROWS; k++) win_new_rows[k] <= '0;
-      for (int unsigned k = 0; k < SPARE_COLS; k++) win_new_cols[k] <= '0;
     end else begin
       win_valid <= finish_seen;
       if (finish_seen) begin
         win_found <= pick_found;
         win_rows_taken <= pick_rows_taken;
         win_cols_taken <= pick_cols_taken;
-        win_new_rows <= pick_new_rows;
-        win_new_cols <= pick_new_cols;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_seen) begin
+      win_new_rows <= pick_new_rows;
+      win_new_cols <= pick_new_cols;
     end
   end
 

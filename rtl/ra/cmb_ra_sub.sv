@@ -206,18 +206,14 @@ module cmb_ra_sub
     end
   end
 
+  // Spare addresses count only below the taken counts, so they have no reset
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int unsigned k = 0; k < SPARE_ROWS; k++) new_rows[k] <= '0;
-      for (int unsigned k = 0; k < SPARE_COLS; k++) new_cols[k] <= '0;
-    end else begin
-      for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
-        if (take_row && rows_now == ROW_CNT_W'(k)) new_rows[k] <= read_row;
-      end
-      for (int unsigned k = 0; k < SPARE_COLS; k++) begin
-        if (take_first_col && cols_now == COL_CNT_W'(k)) new_cols[k] <= first_io;
-        if (take_second_col && cols_now + COL_CNT_W'(1) == COL_CNT_W'(k)) new_cols[k] <= second_io;
-      end
+    for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
+      if (take_row && rows_now == ROW_CNT_W'(k)) new_rows[k] <= read_row;
+    end
+    for (int unsigned k = 0; k < SPARE_COLS; k++) begin
+      if (take_first_col && cols_now == COL_CNT_W'(k)) new_cols[k] <= first_io;
+      if (take_second_col && cols_now + COL_CNT_W'(1) == COL_CNT_W'(k)) new_cols[k] <= second_io;
     end
   end
 

@@ -103,6 +103,12 @@ module tb_ra_smoke;
     u_ta.fail(12, bits(1, 2, 3));
     u_ta.end_pass("example_fresh", 1, 0, expected);
 
+    // The same with start and finish sharing the cycles of the first and last fails
+    u_ta.begin_pass_with_fail('0, 3, bits(5));
+    u_ta.fail(9, bits(5));
+    u_ta.last_fail(12, bits(1, 2, 3));
+    u_ta.end_pass("example_fresh_shared_cycles", 1, 0, expected);
+
     // Faulty live spare row and column: both retired and replaced
     live = '0;
     live.rows[0] = row_spare(1, 0, 4);

@@ -55,6 +55,26 @@ module tb_ra_smoke_unit
     start = 1'b0;
   endtask
 
+  // Start and the first fail in one cycle
+  task automatic begin_pass_with_fail(input repair_t value, input int unsigned row,
+                                      input logic [DATA_W-1:0] vector);
+    @(negedge clk);
+    start = 1'b1;
+    live = value;
+    fail_valid = 1'b1;
+    fail_row = ROW_W'(row);
+    fail_vector = vector;
+    @(negedge clk);
+    start = 1'b0;
+    fail_valid = 1'b0;
+  endtask
+
+  // The last fail in the cycle of finish
+  task automatic last_fail(input int unsigned row, input logic [DATA_W-1:0] vector);
+    finish = 1'b1;
+    fail(row, vector);
+  endtask
+
   task automatic fail(input int unsigned row, input logic [DATA_W-1:0] vector);
     fail_valid = 1'b1;
     fail_row = ROW_W'(row);
@@ -66,8 +86,10 @@ module tb_ra_smoke_unit
   task automatic end_pass(input string name, input logic expect_new,
                           input logic expect_unrepairable, input repair_t expect_solution);
     int cycles;
-    finish = 1'b1;
-    @(negedge clk);
+    if (!finish) begin
+      finish = 1'b1;
+      @(negedge clk);
+    end
     finish = 1'b0;
     cycles = 1;
     while (!done && cycles < 100) begin
