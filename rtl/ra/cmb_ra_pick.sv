@@ -51,8 +51,8 @@ module cmb_ra_pick
     for (int c = 0; c < CHUNKS; c++) begin
       if (chunk_index == IO_W'(c)) begin
         low_in_chunk = chunk_low[c];
-        cleared[c*CHUNK_W+:CHUNK_W] = padded[c*CHUNK_W+:CHUNK_W]
-            & (padded[c*CHUNK_W+:CHUNK_W] - CHUNK_W'(1));
+        // a decoder of the lowest bit, not a subtract, to keep carries out of the stage
+        cleared[c*CHUNK_W+:CHUNK_W] = padded[c*CHUNK_W+:CHUNK_W] & ~(CHUNK_W'(1) << chunk_low[c]);
       end
     end
   end
