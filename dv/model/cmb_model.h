@@ -59,6 +59,22 @@ void cmb_mem_clear(int mem);
 void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal *mask, long long cycle);
 void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
 
+/* Redundancy analysis: one slot per memory or testbench instance */
+void cmb_ra_begin(int slot, int mem_type, const svBitVecVal *live);
+void cmb_ra_fail(int slot, int row, const svBitVecVal *vector);
+int cmb_ra_end(int slot, svBitVecVal *solution, int *new_alloc, int *unrepairable);
+int cmb_ra_pass_repairable(int slot);
+long long cmb_ra_pass_fails(int slot);
+
+/* Random fault maps for the RA, with the map's repairability */
+void cmb_ra_map_new(int slot, int mem_type, int seed, int index);
+void cmb_ra_map_live(int slot, svBitVecVal *live);
+int cmb_ra_map_pass(int slot, const svBitVecVal *repair);
+int cmb_ra_map_get(int slot, int number, svBitVecVal *vector);
+int cmb_ra_map_check(int slot, const svBitVecVal *repair);
+int cmb_ra_map_repairable(int slot);
+void cmb_ra_map_print(int slot);
+
 /*
  * SystemVerilog imports, for reference:
  *   import "DPI-C" function void cmb_model_reset();
@@ -87,6 +103,19 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
  *                                              input bit [31:0] mask, longint cycle);
  *   import "DPI-C" function void cmb_mem_read(int mem, int addr, output bit [255:0] data,
  *                                             input longint cycle);
+ *   import "DPI-C" function void cmb_ra_begin(int slot, int mem_type, input bit [67:0] live);
+ *   import "DPI-C" function void cmb_ra_fail(int slot, int row, input bit [255:0] vector);
+ *   import "DPI-C" function int cmb_ra_end(int slot, output bit [67:0] solution, output int new_alloc,
+ *                                          output int unrepairable);
+ *   import "DPI-C" function int cmb_ra_pass_repairable(int slot);
+ *   import "DPI-C" function longint cmb_ra_pass_fails(int slot);
+ *   import "DPI-C" function void cmb_ra_map_new(int slot, int mem_type, int seed, int index);
+ *   import "DPI-C" function void cmb_ra_map_live(int slot, output bit [67:0] live);
+ *   import "DPI-C" function int cmb_ra_map_pass(int slot, input bit [67:0] repair);
+ *   import "DPI-C" function int cmb_ra_map_get(int slot, int number, output bit [255:0] vector);
+ *   import "DPI-C" function int cmb_ra_map_check(int slot, input bit [67:0] repair);
+ *   import "DPI-C" function int cmb_ra_map_repairable(int slot);
+ *   import "DPI-C" function void cmb_ra_map_print(int slot);
  *
  * Entry points to come under these names. Each answers -1 while its unit is
  * not built.

@@ -14,6 +14,8 @@
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
 #define CMB_FAIL_KEEP  16
+#define CMB_MAX_SPARE_ROWS 4
+#define CMB_MAX_SPARE_COLS 2
 
 /* Organization */
 enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY = 2 };
@@ -196,5 +198,32 @@ void cmb_fmem_clear(struct cmb_fmem *mem);
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
+
+/* Repair register: address is a physical row or an IO */
+struct cmb_spare {
+  int enable;
+  int retired;
+  int addr;
+};
+
+struct cmb_repair {
+  struct cmb_spare row[CMB_MAX_SPARE_ROWS];
+  struct cmb_spare col[CMB_MAX_SPARE_COLS];
+};
+
+void cmb_repair_from_sv(struct cmb_repair *repair, const svBitVecVal *in);
+void cmb_repair_to_sv(const struct cmb_repair *repair, svBitVecVal *out);
+int cmb_repair_row_winner(const struct cmb_repair *repair, int spares, int row);
+int cmb_repair_col_winner(const struct cmb_repair *repair, int spares, int io);
+
+/* Redundancy analysis and repairability */
+void cmb_ra_begin_pass(int slot, int mem_type, const struct cmb_repair *live);
+void cmb_ra_fail_word(int slot, int row, const cmb_word *vector);
+int cmb_ra_end_pass(int slot, struct cmb_repair *solution, int *new_alloc, int *unrepairable);
+void cmb_ra_map_random(int slot, int mem_type, int seed, int index);
+void cmb_ra_map_start(int slot, struct cmb_repair *repair);
+long long cmb_ra_map_stream(int slot, const struct cmb_repair *repair);
+int cmb_ra_map_fail(int slot, long long number, cmb_word *vector);
+int cmb_ra_map_clean(int slot, const struct cmb_repair *repair);
 
 #endif

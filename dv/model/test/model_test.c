@@ -1,5 +1,6 @@
 /* Standalone self-test of the reference model against hand-worked cases */
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "../cmb_model_int.h"
@@ -699,6 +700,254 @@ static void test_fault_free(void)
   expect_ll("masked program on spad", cmb_model_op_count(SPAD), 3 * 4096);
 }
 
+/* Redundancy analysis */
+static struct cmb_repair ra_solution;
+static int ra_new_alloc;
+static int ra_unrepairable;
+
+static void ra_fail_bits(int row, int io0, int io1, int io2)
+{
+  cmb_word vector;
+
+  cmb_word_zero(&vector);
+  cmb_word_set_bit(&vector, io0, 1);
+  if (io1 >= 0)
+    cmb_word_set_bit(&vector, io1, 1);
+  if (io2 >= 0)
+    cmb_word_set_bit(&vector, io2, 1);
+  cmb_ra_fail_word(0, row, &vector);
+}
+
+static int ra_finish(void)
+{
+  return cmb_ra_end_pass(0, &ra_solution, &ra_new_alloc, &ra_unrepairable);
+}
+
+static void expect_spare(const char *what, const struct cmb_spare *spare, int enable, int retired, int addr)
+{
+  char name[96];
+
+  snprintf(name, sizeof(name), "%s enable", what);
+  expect_ll(name, spare->enable, enable);
+  snprintf(name, sizeof(name), "%s retired", what);
+  expect_ll(name, spare->retired, retired);
+  if (enable || retired) {
+    snprintf(name, sizeof(name), "%s address", what);
+    expect_ll(name, spare->addr, addr);
+  }
+}
+
+/* Every fail of a pass lies under a spare that the solution enabled in that pass */
+static int ra_covers(const struct cmb_repair *live, const struct cmb_repair *solution, int type, int row,
+                     const cmb_word *vector)
+{
+  const struct cmb_type *kind = &cmb_types[type];
+  int k, i;
+
+  for (k = 0; k < kind->spare_rows; k++)
+    if (solution->row[k].enable && !live->row[k].enable && solution->row[k].addr == row)
+      return 1;
+  for (i = 0; i < kind->width; i++) {
+    int covered = 0;
+
+    if (!cmb_word_bit(vector, i))
+      continue;
+    for (k = 0; k < kind->spare_cols; k++)
+      if (solution->col[k].enable && !live->col[k].enable && solution->col[k].addr == i)
+        covered = 1;
+    if (!covered)
+      return 0;
+  }
+  return 1;
+}
+
+static void test_ra_cases(void)
+{
+  struct cmb_repair live;
+  cmb_word vector;
+  int row, column, sub;
+
+  /* Cache: IO 10 everywhere, IO 20 in rows 100 to 105 */
+  memset(&live, 0, sizeof(live));
+  cmb_ra_begin_pass(0, CACHE, &live);
+  for (row = 0; row < 1024; row++)
+    for (column = 0; column < 8; column++)
+      ra_fail_bits(row, 10, row >= 100 && row <= 105 ? 20 : -1, -1);
+  sub = ra_finish();
+  expect_ll("cache IO 10 and 20: first live sub-analyzer", sub, 0);
+  expect_ll("cache IO 10 and 20: repairable", ra_unrepairable, 0);
+  expect_ll("cache IO 10 and 20: new allocation", ra_new_alloc, 1);
+  expect_spare("cache IO 10 and 20: col 0", &ra_solution.col[0], 1, 0, 10);
+  expect_spare("cache IO 10 and 20: col 1", &ra_solution.col[1], 1, 0, 20);
+  for (row = 0; row < 4; row++)
+    expect_spare("cache IO 10 and 20: row", &ra_solution.row[row], 1, 0, row);
+  expect_ll("cache IO 10 and 20: pass search", cmb_ra_pass_repairable(0), 1);
+
+  /* Spad, both rows live, spare row 1 bad at IO 9: a column repairs it */
+  memset(&live, 0, sizeof(live));
+  live.row[0].enable = live.row[1].enable = 1;
+  live.row[0].addr = 5;
+  live.row[1].addr = 9;
+  cmb_ra_begin_pass(0, SPAD, &live);
+  ra_fail_bits(9, 9, -1, -1);
+  ra_fail_bits(9, 9, -1, -1);
+  sub = ra_finish();
+  expect_ll("faulty spare row: sub-analyzer", sub, 3);
+  expect_ll("faulty spare row: repairable", ra_unrepairable, 0);
+  expect_spare("faulty spare row: row 1 kept", &ra_solution.row[1], 1, 0, 9);
+  expect_spare("faulty spare row: col 0", &ra_solution.col[0], 1, 0, 9);
+  expect_spare("faulty spare row: col 1", &ra_solution.col[1], 0, 0, 0);
+
+  /* A word under a live row with more bits than free columns retires and replaces the row */
+  memset(&live, 0, sizeof(live));
+  live.row[0].enable = 1;
+  live.row[0].addr = 5;
+  cmb_ra_begin_pass(0, SPAD, &live);
+  ra_fail_bits(5, 1, 2, 3);
+  ra_finish();
+  expect_ll("retire row: repairable", ra_unrepairable, 0);
+  expect_spare("retire row: row 0", &ra_solution.row[0], 0, 1, 5);
+  expect_spare("retire row: row 1", &ra_solution.row[1], 1, 0, 5);
+
+  /* A retired spare is never allocated again */
+  memset(&live, 0, sizeof(live));
+  live.row[0].retired = 1;
+  live.row[0].addr = 2;
+  live.row[1].enable = 1;
+  live.row[1].addr = 4;
+  cmb_ra_begin_pass(0, TB, &live);
+  ra_fail_bits(4, 3, -1, -1);
+  ra_finish();
+  expect_ll("retired row: repairable", ra_unrepairable, 0);
+  expect_spare("retired row: row 0", &ra_solution.row[0], 0, 1, 2);
+  expect_spare("retired row: col 0", &ra_solution.col[0], 1, 0, 3);
+  cmb_ra_begin_pass(0, TB, &live);
+  ra_fail_bits(7, 1, 2, -1);
+  ra_finish();
+  expect_ll("retired row: two bits with one column left", ra_unrepairable, 1);
+  expect_ll("retired row: no allocation when unrepairable", ra_new_alloc, 0);
+  expect_ll("retired row: pass search", cmb_ra_pass_repairable(0), 0);
+
+  /* Must-repair row and a column that outgrows the rows */
+  memset(&live, 0, sizeof(live));
+  cmb_ra_begin_pass(0, SPAD, &live);
+  ra_fail_bits(40, 7, -1, -1);
+  ra_fail_bits(41, 7, -1, -1);
+  ra_fail_bits(42, 7, -1, -1);
+  ra_fail_bits(43, 7, -1, -1);
+  ra_fail_bits(600, 1, 50, 140);
+  sub = ra_finish();
+  expect_ll("must-repair: sub-analyzer", sub, 1);
+  expect_spare("must-repair: row 0", &ra_solution.row[0], 1, 0, 40);
+  expect_spare("must-repair: row 1", &ra_solution.row[1], 1, 0, 600);
+  expect_spare("must-repair: col 0", &ra_solution.col[0], 1, 0, 7);
+  expect_spare("must-repair: col 1", &ra_solution.col[1], 0, 0, 0);
+
+  /* Spares exhausted */
+  cmb_ra_begin_pass(0, SPAD, &live);
+  for (row = 0; row < 3; row++)
+    ra_fail_bits(100 * row + 1, 0, 1, 2);
+  ra_fail_bits(900, 30, -1, -1);
+  ra_finish();
+  expect_ll("exhausted: unrepairable", ra_unrepairable, 1);
+  expect_ll("exhausted: pass search", cmb_ra_pass_repairable(0), 0);
+
+  /* A clean pass allocates nothing */
+  cmb_ra_begin_pass(0, TC, &live);
+  ra_finish();
+  expect_ll("clean pass: repairable", ra_unrepairable, 0);
+  expect_ll("clean pass: no allocation", ra_new_alloc, 0);
+
+  /* Register layout round trip */
+  memset(&live, 0, sizeof(live));
+  live.row[3].enable = 1;
+  live.row[3].addr = 1023;
+  live.row[2].retired = 1;
+  live.row[2].addr = 512;
+  live.col[1].enable = 1;
+  live.col[1].addr = 255;
+  {
+    svBitVecVal bits[3];
+    struct cmb_repair back;
+
+    cmb_repair_to_sv(&live, bits);
+    expect_ll("repair layout word 0", bits[0], 0x0007fc00ll);
+    expect_ll("repair layout word 1", bits[1], 0xffa00000ll);
+    expect_ll("repair layout word 2", bits[2], 0x7ll);
+    cmb_repair_from_sv(&back, bits);
+    expect_ll("repair layout round trip", memcmp(&back, &live, sizeof(live)), 0);
+  }
+  (void)vector;
+}
+
+/* Random maps: the RA agrees with the pass search, and its solution covers the pass */
+static void test_ra_random(void)
+{
+  static const int types[] = {SPAD, CACHE, BUF, FIFO, TA, TB, TC};
+  unsigned t;
+
+  for (t = 0; t < sizeof(types) / sizeof(types[0]); t++) {
+    int type = types[t];
+    int index, repairable = 0, repaired = 0, disagree = 0, uncovered = 0;
+
+    for (index = 0; index < 400; index++) {
+      struct cmb_repair repair, solution;
+      int pass, done = 0;
+
+      cmb_ra_map_random(1, type, 7, index);
+      cmb_ra_map_start(1, &repair);
+      for (pass = 0; pass < 3 && !done; pass++) {
+        long long count = cmb_ra_map_stream(1, &repair);
+        long long n;
+        int new_alloc, unrepairable, search;
+
+        if (count == 0) {
+          done = 1;
+          break;
+        }
+        cmb_ra_begin_pass(2, type, &repair);
+        for (n = 0; n < count; n++) {
+          cmb_word vector;
+          int row = cmb_ra_map_fail(1, n, &vector);
+
+          cmb_ra_fail_word(2, row, &vector);
+        }
+        search = cmb_ra_pass_repairable(2);
+        cmb_ra_end_pass(2, &solution, &new_alloc, &unrepairable);
+        if (search != !unrepairable)
+          disagree++;
+        if (unrepairable)
+          break;
+        for (n = 0; n < count; n++) {
+          cmb_word vector;
+          int row = cmb_ra_map_fail(1, n, &vector);
+
+          if (!ra_covers(&repair, &solution, type, row, &vector)) {
+            uncovered++;
+            break;
+          }
+        }
+        repair = solution;
+      }
+      if (done)
+        expect_ll("clean map under the final register", cmb_ra_map_clean(1, &repair), 1);
+      if (cmb_ra_map_repairable(1)) {
+        repairable++;
+        repaired += done;
+        if (!done && getenv("RA_MISSES")) {
+          printf("miss: %s map %d\n", cmb_types[type].name, index);
+          cmb_ra_map_print(1);
+        }
+      } else if (done) {
+        expect_ll("repaired map that the search refuses", 0, 1);
+      }
+    }
+    printf("RA %s: %d of %d repairable maps repaired in 3 passes\n", cmb_types[type].name, repaired, repairable);
+    expect_ll("RA against the pass search", disagree, 0);
+    expect_ll("RA solution covers its pass", uncovered, 0);
+  }
+}
+
 int main(void)
 {
   test_walk();
@@ -711,6 +960,8 @@ int main(void)
   test_intra_word_program();
   test_retention();
   test_results();
+  test_ra_cases();
+  test_ra_random();
   cmb_model_reset();
 
   printf("%d checks, %d mismatches\n", checks, failures);
