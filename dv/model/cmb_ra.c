@@ -129,9 +129,6 @@ static int word_nonzero(const cmb_word *word)
 /* RA prediction */
 struct ra_sub {
   int alive;
-  int step;
-  int rows_used;
-  int cols_used;
   int new_rows;
   int new_cols;
   int row_addr[CMB_MAX_SPARE_ROWS];
@@ -142,6 +139,8 @@ struct ra_slot {
   int active;
   int type;
   struct cmb_repair live;
+  int free_rows;
+  int free_cols;
   int subs;
   uint8_t order[RA_MAX_SUBS][RA_MAX_KINDS];
   struct ra_sub sub[RA_MAX_SUBS];
@@ -160,71 +159,82 @@ static struct ra_slot *slot_of(int slot)
   return &ra_slots[slot];
 }
 
-static int sub_covers(const struct ra_sub *sub, int row, int io)
+static int sub_has_row(const struct ra_sub *sub, int row)
 {
   int k;
 
   for (k = 0; k < sub->new_rows; k++)
     if (sub->row_addr[k] == row)
       return 1;
+  return 0;
+}
+
+static int sub_has_col(const struct ra_sub *sub, int io)
+{
+  int k;
+
   for (k = 0; k < sub->new_cols; k++)
     if (sub->col_addr[k] == io)
       return 1;
   return 0;
 }
 
-static void sub_take(struct ra_sub *sub, const struct cmb_type *type, int kind, int address)
+/* Position of the n-th letter of a kind in an order word, or past the end */
+static int letter_position(const uint8_t *order, int length, int kind, int n)
 {
-  if (kind == KIND_ROW) {
-    if (sub->rows_used >= type->spare_rows) {
-      sub->alive = 0;
-      return;
-    }
-    sub->rows_used++;
-    sub->row_addr[sub->new_rows++] = address;
-  } else {
-    if (sub->cols_used >= type->spare_cols) {
-      sub->alive = 0;
-      return;
-    }
-    sub->cols_used++;
-    sub->col_addr[sub->new_cols++] = address;
-  }
+  int k;
+
+  for (k = 0; k < length; k++)
+    if (order[k] == kind && --n == 0)
+      return k;
+  return length;
+}
+
+/* Next kind by the order word, skipping kinds with no free spare left */
+static int next_kind(const struct ra_slot *ra, const struct ra_sub *sub, const uint8_t *order)
+{
+  const struct cmb_type *type = &cmb_types[ra->type];
+  int length = type->spare_rows + type->spare_cols;
+
+  if (sub->new_rows < ra->free_rows &&
+      (sub->new_cols == ra->free_cols || letter_position(order, length, KIND_ROW, sub->new_rows + 1) <
+                                             letter_position(order, length, KIND_COL, sub->new_cols + 1)))
+    return KIND_ROW;
+  return KIND_COL;
 }
 
 /* One fail word through one sub-analyzer */
-static void sub_fail(struct ra_sub *sub, const uint8_t *order, const struct cmb_type *type, int row,
+static void sub_fail(const struct ra_slot *ra, struct ra_sub *sub, const uint8_t *order, int row,
                      const cmb_word *vector)
 {
+  const struct cmb_type *type = &cmb_types[ra->type];
   int uncovered[CMB_DATA_BITS];
   int count = 0;
   int i;
 
-  if (!sub->alive)
+  if (!sub->alive || sub_has_row(sub, row))
     return;
   for (i = 0; i < type->width; i++)
-    if (cmb_word_bit(vector, i) && !sub_covers(sub, row, i))
+    if (cmb_word_bit(vector, i) && !sub_has_col(sub, i))
       uncovered[count++] = i;
   if (count == 0)
     return;
 
   /* Must-repair: more uncovered bits than free columns */
-  if (count > type->spare_cols - sub->cols_used) {
-    sub_take(sub, type, KIND_ROW, row);
+  if (count > ra->free_cols - sub->new_cols) {
+    if (sub->new_rows == ra->free_rows)
+      sub->alive = 0;
+    else
+      sub->row_addr[sub->new_rows++] = row;
     return;
   }
 
-  for (i = 0; i < count && sub->alive; i++) {
-    int kind;
-
-    if (sub_covers(sub, row, uncovered[i]))
-      continue;
-    if (sub->step >= type->spare_rows + type->spare_cols) {
-      sub->alive = 0;
+  for (i = 0; i < count; i++) {
+    if (next_kind(ra, sub, order) == KIND_ROW) {
+      sub->row_addr[sub->new_rows++] = row;
       return;
     }
-    kind = order[sub->step++];
-    sub_take(sub, type, kind, kind == KIND_ROW ? row : uncovered[i]);
+    sub->col_addr[sub->new_cols++] = uncovered[i];
   }
 }
 
@@ -262,15 +272,12 @@ void cmb_ra_begin_pass(int slot, int mem_type, const struct cmb_repair *live)
   ra->type = mem_type;
   ra->live = *live;
   ra->subs = orderings(type->spare_rows, type->spare_cols, ra->order);
-  for (s = 0; s < ra->subs; s++) {
-    int k;
-
+  for (s = 0; s < ra->subs; s++)
     ra->sub[s].alive = 1;
-    for (k = 0; k < type->spare_rows; k++)
-      ra->sub[s].rows_used += spare_used(&live->row[k]);
-    for (k = 0; k < type->spare_cols; k++)
-      ra->sub[s].cols_used += spare_used(&live->col[k]);
-  }
+  for (s = 0; s < type->spare_rows; s++)
+    ra->free_rows += !spare_used(&live->row[s]);
+  for (s = 0; s < type->spare_cols; s++)
+    ra->free_cols += !spare_used(&live->col[s]);
   ra->fail_bits = (uint64_t *)calloc((size_t)type->rows * RA_ROW_WORDS, sizeof(uint64_t));
   ra->fail_rows = (int *)calloc((size_t)type->rows, sizeof(int));
 }
@@ -291,7 +298,7 @@ void cmb_ra_fail_word(int slot, int row, const cmb_word *vector)
   for (i = 0; i < type->width; i++)
     cmb_word_set_bit(&trimmed, i, cmb_word_bit(vector, i));
   for (s = 0; s < ra->subs; s++)
-    sub_fail(&ra->sub[s], ra->order[s], type, row, &trimmed);
+    sub_fail(ra, &ra->sub[s], ra->order[s], row, &trimmed);
   record_fail(ra, row, &trimmed);
   ra->fails++;
 }
@@ -351,7 +358,7 @@ int cmb_ra_end_pass(int slot, struct cmb_repair *solution, int *new_alloc, int *
 }
 
 /* Pass search: can the free spares cover every fail of the pass, a fail under a live spare included */
-static int pass_search(const struct ra_slot *ra, const struct cmb_type *type, int *rows, int nrows, int row_room,
+static int pass_search(const struct ra_slot *ra, int *rows, int nrows, int row_room,
                        uint64_t *col_mask, int col_room)
 {
   int f;
@@ -382,14 +389,14 @@ static int pass_search(const struct ra_slot *ra, const struct cmb_type *type, in
 
     if (row_room > 0) {
       rows[nrows] = row;
-      if (pass_search(ra, type, rows, nrows + 1, row_room - 1, col_mask, col_room))
+      if (pass_search(ra, rows, nrows + 1, row_room - 1, col_mask, col_room))
         return 1;
     }
     if (col_room > 0) {
       int found;
 
       col_mask[io >> 6] |= 1ull << (io & 63);
-      found = pass_search(ra, type, rows, nrows, row_room, col_mask, col_room - 1);
+      found = pass_search(ra, rows, nrows, row_room, col_mask, col_room - 1);
       col_mask[io >> 6] &= ~(1ull << (io & 63));
       if (found)
         return 1;
@@ -402,21 +409,15 @@ static int pass_search(const struct ra_slot *ra, const struct cmb_type *type, in
 int cmb_ra_pass_repairable(int slot)
 {
   const struct ra_slot *ra = slot_of(slot);
-  const struct cmb_type *type;
   int rows[CMB_MAX_SPARE_ROWS + 1];
   uint64_t col_mask[RA_ROW_WORDS] = {0, 0, 0, 0};
-  int row_room, col_room, k;
+  int row_room, col_room;
 
   if (!ra || !ra->active)
     return -1;
-  type = &cmb_types[ra->type];
-  row_room = type->spare_rows;
-  col_room = type->spare_cols;
-  for (k = 0; k < type->spare_rows; k++)
-    row_room -= spare_used(&ra->live.row[k]);
-  for (k = 0; k < type->spare_cols; k++)
-    col_room -= spare_used(&ra->live.col[k]);
-  return pass_search(ra, type, rows, 0, row_room, col_mask, col_room);
+  row_room = ra->free_rows;
+  col_room = ra->free_cols;
+  return pass_search(ra, rows, 0, row_room, col_mask, col_room);
 }
 
 long long cmb_ra_pass_fails(int slot)

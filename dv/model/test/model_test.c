@@ -783,6 +783,34 @@ static void test_ra_cases(void)
     expect_spare("cache IO 10 and 20: row", &ra_solution.row[row], 1, 0, row);
   expect_ll("cache IO 10 and 20: pass search", cmb_ra_pass_repairable(0), 1);
 
+  /* The two ta examples of the analysis chapter */
+  memset(&live, 0, sizeof(live));
+  cmb_ra_begin_pass(0, TA, &live);
+  ra_fail_bits(3, 5, -1, -1);
+  ra_fail_bits(9, 5, -1, -1);
+  ra_fail_bits(12, 1, 2, 3);
+  sub = ra_finish();
+  expect_ll("ta fresh: sub-analyzer", sub, 1);
+  expect_spare("ta fresh: row 0", &ra_solution.row[0], 1, 0, 3);
+  expect_spare("ta fresh: row 1", &ra_solution.row[1], 1, 0, 12);
+  expect_spare("ta fresh: col 0", &ra_solution.col[0], 1, 0, 5);
+  expect_spare("ta fresh: col 1", &ra_solution.col[1], 0, 0, 0);
+  expect_ll("ta fresh: new allocation", ra_new_alloc, 1);
+
+  live.row[0].enable = 1;
+  live.row[0].addr = 4;
+  live.col[0].enable = 1;
+  live.col[0].addr = 6;
+  cmb_ra_begin_pass(0, TA, &live);
+  ra_fail_bits(4, 2, 7, 8);
+  ra_fail_bits(10, 6, -1, -1);
+  sub = ra_finish();
+  expect_ll("ta faulty live: sub-analyzer", sub, 0);
+  expect_spare("ta faulty live: row 0", &ra_solution.row[0], 0, 1, 4);
+  expect_spare("ta faulty live: row 1", &ra_solution.row[1], 1, 0, 4);
+  expect_spare("ta faulty live: col 0", &ra_solution.col[0], 0, 1, 6);
+  expect_spare("ta faulty live: col 1", &ra_solution.col[1], 1, 0, 6);
+
   /* Spad, both rows live, spare row 1 bad at IO 9: a column repairs it */
   memset(&live, 0, sizeof(live));
   live.row[0].enable = live.row[1].enable = 1;
@@ -792,7 +820,7 @@ static void test_ra_cases(void)
   ra_fail_bits(9, 9, -1, -1);
   ra_fail_bits(9, 9, -1, -1);
   sub = ra_finish();
-  expect_ll("faulty spare row: sub-analyzer", sub, 3);
+  expect_ll("faulty spare row: sub-analyzer", sub, 0);
   expect_ll("faulty spare row: repairable", ra_unrepairable, 0);
   expect_spare("faulty spare row: row 1 kept", &ra_solution.row[1], 1, 0, 9);
   expect_spare("faulty spare row: col 0", &ra_solution.col[0], 1, 0, 9);
