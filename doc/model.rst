@@ -40,6 +40,9 @@ Structure
    * - ``cmb_predict.c``
      - declared memories, fault lists, the prediction, the scheduling bound
        and the storage behind the testbench's macro models
+   * - ``cmb_ra.c``
+     - the redundancy analysis, the two repairability searches and the
+       random fault maps of the RA testbench
 
 For each memory type the model expands the selected program once into a list
 of passes. A pass holds its first op number, its walk (order, fast row or
@@ -299,8 +302,72 @@ it. The SystemVerilog keywords ``type`` and ``bit`` cannot name an argument,
 hence ``mem_type`` and ``bit_index`` (``bit`` in the C header and in the
 fault table). The import lines are in the header.
 
-The fail-log prediction, the RA solution, the exhaustive repairability search
-and the fuse images are not in the model yet. The header reserves their names.
+The fail-log prediction and the fuse images are not in the model yet. The
+header reserves their names.
+
+Redundancy analysis
+-------------------
+
+The RA model follows the analysis chapter (doc/ra.rst) step by step, so that
+it gives the same solution bit for bit when it is fed the same fails in the
+same order from the same starting register. The caller owns a slot (0 to
+255, one per memory or testbench instance) and calls ``cmb_ra_begin`` with
+the repair register at the start of the pass, ``cmb_ra_fail`` once per
+failing read with its physical row and fail vector, and ``cmb_ra_end``, which
+returns the solution, ``new_alloc`` and ``unrepairable``, and, as its value,
+the number of the winning sub-analyzer (the number of sub-analyzers when none
+survived). Timing is not modelled. The register is passed as the 68 bits of
+``repair_t``: spare column k in bits 10k+9 to 10k (IO, enable, retired from
+the bottom), spare row k in bits 20+12k+11 to 20+12k (row, enable, retired).
+
+Two searches decide repairability, and neither looks at how the RA orders
+its choices.
+
+``cmb_ra_pass_repairable``
+   Takes the fails of the open pass and the free spares of its starting
+   register. It answers whether some set of free rows and free columns covers
+   every failing bit, a bit under a live spare included, since such a bit
+   needs a new spare on its row or IO just like any other. It branches on
+   the first uncovered bit (its row or its IO), so it visits at most
+   2\ :sup:`R+C` leaves.
+
+``cmb_ra_map_repairable``
+   Takes a whole fault map, faulty spares included, with its starting
+   register. It answers whether some sequence of allocations, each giving a
+   free spare to a row or IO and retiring the live spare of the same kind
+   there, leaves no failing cell under the macro rules of the interface
+   specification. It branches on the first failing cell over every free
+   spare index of either kind, so it knows which spares are faulty before
+   using them, which the RA cannot. Retired spares are never used.
+
+Fault maps
+~~~~~~~~~~
+
+``cmb_ra_map_new`` draws a fault map for a type from a seed and an index.
+Cells are addressed as (physical row, column select, IO) in the main array,
+(spare row, column select, IO) in a spare row, and (position, column select)
+in a spare column, whose positions are the main rows followed by one per spare
+row. A map holds:
+
+- in a quarter of the maps, spares already live or retired at the start, each
+  live one over a word line or bit line that it repairs;
+- up to R+C+1 defects: single cells (34%), two bits of one word (10%),
+  clusters of up to 3 by 3 neighbouring cells (18%), word lines (16%), bit
+  lines of one column select (16%) and whole IOs (6%);
+- in 12% of the maps, one or two faulty cells in spare rows or columns,
+  live or free.
+
+Each defect fails on reads of even parity, odd parity or both, and the map
+has one to three read passes, alternately of even and odd parity, in
+ascending or descending address order, with one read per address or, in a
+quarter of the passes, two. ``cmb_ra_map_pass`` builds the stream of one
+march run under a repair register: every failing read of every read pass in
+address order, each with its physical row and failing IOs as the macro
+rules give them (a spare column covers the spare rows too, and the
+higher-numbered of two enabled spares wins). ``cmb_ra_map_get`` returns one
+entry, ``cmb_ra_map_predict`` runs the RA model over the whole stream,
+``cmb_ra_map_check`` tells whether a register leaves the map clean and
+``cmb_ra_map_print`` prints the map.
 
 Self-test
 ---------
@@ -326,7 +393,15 @@ detection properties of the two ROM programs:
   every intra-word state coupling for B = 4, 8 and 16 under March C- run over
   the uCFst levels;
 - retention with and without a long enough delay, results, write masks in the
-  storage, random-fault repeatability and the scheduling bound.
+  storage, random-fault repeatability and the scheduling bound;
+- the RA on both examples of the analysis chapter, the cache with IO 10
+  failing everywhere and IO 20 in rows 100 to 105, a faulty live spare row
+  repaired by a column, a live row retired and replaced, retired spares,
+  must-repair rows, exhausted spares, a clean pass and the register layout;
+- 400 random maps of each repairable type through up to three passes, where
+  every pass's RA verdict must equal the pass search's, every solution must
+  cover its pass, a clean pass must leave the map clean, and no map that the
+  map search refuses may end clean.
 
 The enumeration of every intra-word fault class for the converted tests waits
 for those programs.

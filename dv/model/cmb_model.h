@@ -71,6 +71,7 @@ void cmb_ra_map_new(int slot, int mem_type, int seed, int index);
 void cmb_ra_map_live(int slot, svBitVecVal *live);
 int cmb_ra_map_pass(int slot, const svBitVecVal *repair);
 int cmb_ra_map_get(int slot, int number, svBitVecVal *vector);
+int cmb_ra_map_predict(int slot, const svBitVecVal *live, svBitVecVal *solution, int *new_alloc, int *unrepairable);
 int cmb_ra_map_check(int slot, const svBitVecVal *repair);
 int cmb_ra_map_repairable(int slot);
 void cmb_ra_map_print(int slot);
@@ -113,6 +114,9 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function void cmb_ra_map_live(int slot, output bit [67:0] live);
  *   import "DPI-C" function int cmb_ra_map_pass(int slot, input bit [67:0] repair);
  *   import "DPI-C" function int cmb_ra_map_get(int slot, int number, output bit [255:0] vector);
+ *   import "DPI-C" function int cmb_ra_map_predict(int slot, input bit [67:0] live,
+ *                                                  output bit [67:0] solution, output int new_alloc,
+ *                                                  output int unrepairable);
  *   import "DPI-C" function int cmb_ra_map_check(int slot, input bit [67:0] repair);
  *   import "DPI-C" function int cmb_ra_map_repairable(int slot);
  *   import "DPI-C" function void cmb_ra_map_print(int slot);
@@ -121,8 +125,6 @@ void cmb_ra_map_print(int slot);
  * not built.
  *   int cmb_model_log_count(int mem)              fail-log prediction
  *   int cmb_model_get_log(int mem, int number, output bit [95:0] record)
- *   int cmb_model_repair(int mem)                 RA solution
- *   int cmb_model_repairable(int mem)             exhaustive repairability search
  *   int cmb_model_fuse_image(int number, output bit [31:0] word)
  */
 

@@ -1005,6 +1005,26 @@ int cmb_ra_map_get(int slot, int number, svBitVecVal *vector)
   return row;
 }
 
+/* The RA model run over the whole stream of the last cmb_ra_map_pass */
+int cmb_ra_map_predict(int slot, const svBitVecVal *live, svBitVecVal *solution, int *new_alloc, int *unrepairable)
+{
+  struct cmb_repair start, result;
+  const struct ra_map *map;
+  long long n;
+  int sub;
+
+  if (slot < 0 || slot >= RA_SLOTS)
+    return -1;
+  map = &ra_maps[slot];
+  cmb_repair_from_sv(&start, live);
+  cmb_ra_begin_pass(slot, map->type, &start);
+  for (n = 0; n < map->stream_count; n++)
+    cmb_ra_fail_word(slot, map->stream_row[n], &map->stream_vector[n]);
+  sub = cmb_ra_end_pass(slot, &result, new_alloc, unrepairable);
+  cmb_repair_to_sv(&result, solution);
+  return sub;
+}
+
 int cmb_ra_map_check(int slot, const svBitVecVal *repair)
 {
   struct cmb_repair value;

@@ -48,4 +48,23 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function void cmb_mem_read(int mem, int addr, output bit [255:0] data,
                                             input longint cycle);
 
+  // Redundancy analysis
+  import "DPI-C" function void cmb_ra_begin(int slot, int mem_type, input bit [67:0] live);
+  import "DPI-C" function void cmb_ra_fail(int slot, int row, input bit [255:0] vector);
+  import "DPI-C" function int cmb_ra_end(int slot, output bit [67:0] solution, output int new_alloc,
+                                         output int unrepairable);
+  import "DPI-C" function int cmb_ra_pass_repairable(int slot);
+  import "DPI-C" function longint cmb_ra_pass_fails(int slot);
+
+  // Random fault maps for the RA
+  import "DPI-C" function void cmb_ra_map_new(int slot, int mem_type, int seed, int index);
+  import "DPI-C" function void cmb_ra_map_live(int slot, output bit [67:0] live);
+  import "DPI-C" function int cmb_ra_map_pass(int slot, input bit [67:0] repair);
+  import "DPI-C" function int cmb_ra_map_get(int slot, int number, output bit [255:0] vector);
+  import "DPI-C" function int cmb_ra_map_predict(int slot, input bit [67:0] live, output bit [67:0] solution,
+                                                 output int new_alloc, output int unrepairable);
+  import "DPI-C" function int cmb_ra_map_check(int slot, input bit [67:0] repair);
+  import "DPI-C" function int cmb_ra_map_repairable(int slot);
+  import "DPI-C" function void cmb_ra_map_print(int slot);
+
 endpackage
