@@ -17,6 +17,12 @@ reason.
        yet placed in the collars; the repair-port outputs are driven 0, the
        eFuse port is idle and ``repair_ready`` rises two cycles after reset;
        BURN is refused
+   * - Mutants M53 and M55 (analyzer) survive ``ra_random_short``, so the
+       analyzer is not in the CI mutant run
+     - both change a reset value that no pass can see: a sub-analyzer's alive
+       flag and a pick stage's valid flag are overwritten or masked by the
+       pass window before the first ``start`` reaches the sub-analyzers; no
+       test or waiver is in place for them yet
    * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
        cycles
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
