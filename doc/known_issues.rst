@@ -38,17 +38,29 @@ reason.
    * - Two hosts draining the log at once can tear a record
      - a pop by one master between another master's reads of LOG_DATA0 to
        LOG_DATA2; the specification asks for one draining host at a time
-   * - Redundancy analysis and repair registers in the collars, repair
-       passes, repair chain, fuse controller
-     - ``cmb_ra`` and ``cmb_repair_reg`` are built and tested alone but not
-       yet placed in the collars; the repair-port outputs are driven 0, the
-       eFuse port is idle and ``repair_ready`` rises two cycles after reset;
-       BURN is refused
+   * - Mutants M53 and M55 (analyzer) survive ``ra_random_short``, so the
+       analyzer is not in the CI mutant run
+     - both change a reset value that no pass can see: a sub-analyzer's alive
+       flag and a pick stage's valid flag are overwritten or masked by the
+       pass window before the first ``start`` reaches the sub-analyzers; no
+       test or waiver is in place for them yet
    * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
        cycles
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
        pass of ta is checked with at most about two fails
+   * - Repair chain and fuse controller
+     - not built; the repair registers' chain inputs are tied off, the eFuse
+       port is idle and ``repair_ready`` rises two cycles after reset; BURN
+       is refused
+   * - The testbench's macro model does not apply the repair port yet
+     - a re-test sees the same fails as the pass before, so
+       ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
+       memory that soft repair would fix; the test accepts both outcomes the
+       repair rules allow
+   * - Repair passes are not in the scheduler's formal proofs
+     - the proof harness ties ``retest`` to 0; the re-test rules are checked
+       by the scheduler checker's assertions in simulation only
    * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
        that use them (March LR and the conversions)
      - not built; background sets 8 and 9 read as all zero
@@ -67,11 +79,17 @@ reason.
        (doc/scheduler.rst)
    * - ``sched_rand_c_target``: target missed on random table rand_c at
        budgets 128 (1.160) and 16 (1.190)
-     - not yet known whether a better schedule exists at these budgets; the
-       best possible figure has not been computed
+     - at 16 the weights cannot fill the budget: no schedule takes less than
+       793,600 cycles (1.182 of the bound, ``dv/unit/sched/best_bound.py``),
+       and the scheduler is within 1% of that. At 128 the proved lower bound
+       is the requirement's bound itself, so it is open whether a better
+       batch rule exists there
    * - ``sched_rand_d_target``: target missed on random table rand_d at
        budgets 16 (1.192) and 8 (1.273)
-     - as for rand_c
+     - the weights cannot fill these budgets: no schedule takes less than
+       199,680 cycles at 16 (1.191) or 425,600 at 8 (1.270)
+       (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
+       both
    * - Passes that no collar takes part in cost about 5 cycles each in the
        element fetch, so a run of them after a short pass leaves a gap
      - only seen with the small test types (3 cycles after a 32-cycle pass
