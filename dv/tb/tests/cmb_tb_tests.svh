@@ -31,6 +31,7 @@ task automatic run_test(input string name, input int seed);
     "issue_efficiency": test_issue_efficiency(seed);
     "delay_gap":        test_delay_gap(seed);
     "log_path":         test_log_path(seed);
+    "log_fairness":     test_log_fairness(seed);
     "repair_path":      test_repair_path(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
