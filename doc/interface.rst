@@ -428,9 +428,9 @@ JTAG reset alone (``trst_n`` low, or Test-Logic-Reset)
 
 Repair-ready
    ``repair_ready`` rises after the power-up repair load that follows every
-   system reset. Until then START and BURN are refused with NOT_READY. In this
-   release the load is empty and ``repair_ready`` rises two cycles after reset
-   ends.
+   system reset (see "Power-up load" below). Until then START and BURN are
+   refused with NOT_READY and STATUS.FUSE_BUSY is set. With an empty array
+   the load reads all 256 words and takes about a thousand cycles.
 
 Register map
 ------------
@@ -469,7 +469,8 @@ busy" means refused while STATUS.BUSY is set.
      - ERROR
      - RW1C
      - 0
-     - [0] PROG_ERR, [1] BUDGET_ERR, [2] NOT_READY, [3] CMD_ERR
+     - [0] PROG_ERR, [1] BUDGET_ERR, [2] NOT_READY, [3] CMD_ERR,
+       [4] BURN_ERR, [5] IMAGE_ERR
    * - 0x010
      - MODE
      - RW, refused while busy
@@ -573,13 +574,14 @@ busy" means refused while STATUS.BUSY is set.
    * - 0x0C0
      - FUSE_PULSE
      - RW, refused while a burn runs
-     - see fuse chapter
-     - [15:0] program pulse width in cycles
+     - 0x0000_1000
+     - [15:0] program pulse width in cycles (0 counts as 1)
    * - 0x0C4
      - FUSE_STATUS
      - RO
      - 0
-     - load and burn results, see the fuse chapter
+     - [7:0] IMAGES, [15:8] BAD_IMAGES, [24:16] NEXT_WORD,
+       [27:25] BURN_RESULT, see below
    * - 0x400 + 16e + 4w
      - PROG_RAM[e][w]
      - RW, writes refused while busy
@@ -601,7 +603,7 @@ value is refused and sets ERROR.CMD_ERR.
    * - 0
      - START
      - Refused (error response, ERROR.NOT_READY) before repair-ready. Refused
-       (error response) while busy. Otherwise accepted: DONE, ABORTED, PASS,
+       (error response) while busy or while a burn runs. Otherwise accepted: DONE, ABORTED, PASS,
        FAIL, GROUP_FAIL, SESSIONS, the cycle count and every memory's results
        clear, BUSY sets, and the program is checked. A program error or a
        budget error sets the matching ERROR bit, raises IRQ_STATUS.ERROR,
@@ -629,8 +631,10 @@ value is refused and sets ERROR.CMD_ERR.
      - Diagnose-and-continue (log not built in this release): no effect.
    * - 5
      - BURN
-     - Refused with ERROR.NOT_READY before repair-ready. Fuse programming is
-       not built in this release: refused with an error response.
+     - Refused (error response, ERROR.NOT_READY) before repair-ready.
+       Refused (error response) while busy or while a burn runs. Otherwise
+       accepted: STATUS.FUSE_BUSY sets and the burn runs as "BURN" below
+       describes; FUSE_STATUS.BURN_RESULT reads 0 until it ends.
 
 Write-one-to-clear bits (ERROR, IRQ_STATUS) are set by every event, also when
 already set, and an event wins over a clearing write in the same cycle. A
@@ -1024,21 +1028,272 @@ record left in a collar queue keeps the session of the pass that saw it.
 Repair registers and fuses
 --------------------------
 
-Repair analysis, the repair chain and the fuse controller are not built in
-this release. These rules are fixed now because they shape the ports and the
-tests that will come with them.
+Every repairable memory (a type with at least one spare) has a repair register
+that drives its repair port. At power-up the fuse controller reads the eFuse
+array and merges every valid image into the repair registers. A test in
+repair mode then adds soft repairs, and BURN appends what changed since the
+fuses were last written as a new image. Repair analysis and soft repair are
+not built in this release, so between a load and a burn the repair registers
+hold what the fuses gave them.
 
-- Every spare has three fields in the repair register and in its chain
-  segment: enable, address and retired. A retired spare is spent. The analysis
-  never allocates it again, an update loads it like an enabled spare, and a
-  burn records it, so a later insertion still sees it as used.
-- A fuse image starts with a marker word and a length. At power-up the decoder
-  checks each image. After an image whose check fails it resumes the marker
-  search at the next word, never at the end given by a length it could not
-  trust.
-- A burn appends its image after every valid image and after every word that
-  holds a programmed bit. It reports success only when a decode of the array,
-  as power-up would do it, finds the new image.
+Spares
+~~~~~~
+
+A repairable memory has the spare rows 0 to R-1 and the spare columns 0 to
+C-1 of its type. Each spare has an enable bit, a retired bit and an address.
+The address of a spare row is a physical row of ``ceil(log2 rows)`` bits, and
+that of a spare column an IO of ``ceil(log2 B)`` bits:
+
+.. list-table:: Address widths
+   :header-rows: 1
+
+   * - type
+     - row address bits
+     - IO address bits
+   * - spad
+     - 10
+     - 8
+   * - cache
+     - 10
+     - 6
+   * - buf
+     - 9
+     - 7
+   * - fifo
+     - 9
+     - 7
+   * - ta
+     - 4
+     - 4
+   * - tb
+     - 5
+     - 3
+   * - tc
+     - 4
+     - 4
+
+A retired spare is spent. The analysis never allocates it again, a load from
+the fuses keeps it retired, and a burn records it, so a later insertion still
+sees it as used. A merge into a repair register loads a spare whole (enable,
+retired and address) when the merged value has its enable or retired bit set,
+and leaves the spare unchanged otherwise.
+
+Image format
+~~~~~~~~~~~~
+
+The array is 256 words of 32 bits. A word is read whole and programmed one
+bit at a time, and an unprogrammed bit reads 0. An image of P payload words
+takes P + 3 consecutive words starting at word a:
+
+.. list-table:: Image words
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - a
+     - marker ``0xC3A5_5A3C``
+   * - a + 1
+     - [15:0] LENGTH, the payload length in bits; [31:16] the bitwise
+       inverse of LENGTH
+   * - a + 2 to a + 1 + P
+     - payload, P = ceil(LENGTH / 32); payload bit k is bit k mod 32 of
+       word a + 2 + k / 32; bits beyond LENGTH are written 0 and not checked
+   * - a + 2 + P
+     - check word
+
+The check word is computed over words a to a + 1 + P in address order:
+starting from ``c = 0xFFFF_FFFF``, each word w gives
+``c = {c[30:0], c[31]} ^ w``, and the check word is the final c.
+
+The payload lists the repairable memories in memory-number order. For each
+there is one presence bit. When it is 0 nothing more follows for that memory.
+When it is 1 an entry follows with one action per spare, spare rows 0 to R-1
+first and then spare columns 0 to C-1. An action is two bits, written in this
+order: LOAD, then RETIRE.
+
+.. list-table:: Actions
+   :header-rows: 1
+
+   * - LOAD
+     - RETIRE
+     - action
+     - followed by
+     - merged into the spare
+   * - 0
+     - 0
+     - keep
+     - nothing
+     - nothing (the spare keeps its value)
+   * - 1
+     - 0
+     - load
+     - the address, least significant bit first, at the spare's width
+     - enable 1, retired 0, the address
+   * - 0
+     - 1
+     - retire
+     - nothing
+     - enable 0, retired 1, address 0
+   * - 1
+     - 1
+     - reserved
+     - \-
+     - the image is invalid
+
+For example, on ``tb_one`` an image that loads spare row 1 of memory 1 (tb)
+with row 19 has the payload bits 0 (memory 0 absent), 1 (memory 1 present),
+0 0 (row 0 keep), 1 0 then 1 1 0 0 1 (row 1 load 19), 0 0 (column 0 keep)
+and 0 (memory 2 absent). LENGTH is 14, and the image is the four words
+``0xC3A5_5A3C``, ``0xFFF1_000E``, ``0x0000_04D2`` and ``0x0E88_93C3``.
+
+Power-up load
+~~~~~~~~~~~~~
+
+After every system reset the repair registers are cleared and the controller
+searches the array for markers from word 0 upwards. At a word a that holds the
+marker it decodes the image at a. The image is valid when all of these hold:
+
+- the header's upper half is the inverse of LENGTH;
+- its check word lies in the array (a + 2 + P is at most 255);
+- the payload, read entry by entry, ends exactly at bit LENGTH, so no entry
+  needs a bit beyond LENGTH and no bit below LENGTH is left over;
+- no action is reserved;
+- the check word matches.
+
+A valid image is merged into the repair registers, spare by spare as the
+actions say, and the search goes on at word a + 3 + P. An invalid image
+changes nothing. It is counted in FUSE_STATUS.BAD_IMAGES, sets ERROR.IMAGE_ERR,
+and the search goes on at word a + 1, never at an end taken from a length that
+could not be trusted. The search ends after word 255. Images are merged in
+address order, so for every spare the last valid image that loads or retires
+it decides its value. Then ``repair_ready`` rises and STATUS.FUSE_BUSY clears.
+
+The load also finds the next free word: the larger of the word after the
+highest word holding a programmed bit and the word after the end of the last
+valid image (0 for an empty array). It is shown in FUSE_STATUS.NEXT_WORD.
+
+BURN
+~~~~
+
+BURN appends one image that makes a later power-up load give every repair
+register its present value. It runs in the background while STATUS.FUSE_BUSY
+is set, and FUSE_STATUS.BURN_RESULT gives the outcome when it clears.
+
+#. The repair registers are captured. The array is searched and decoded as at
+   power-up (without changing the repair registers, the counts or ERROR),
+   which gives the fused value of each spare (what a load into cleared
+   registers would give) and the next free word a.
+#. Each spare gets an action from its present value V and its fused value F:
+   retire when V is retired and F is not; load with V's address when V is
+   enabled and not retired, unless F is enabled, not retired and at the same
+   address; keep in every other case. A memory is present in the image when
+   any of its spares has an action other than keep. Note that a burn cannot
+   clear a fused spare: a spare that is neither enabled nor retired in V gets
+   keep.
+#. When no memory is present, the burn ends with NOTHING and programs
+   nothing. When the image's P + 3 words do not fit (a + P + 3 above 256),
+   it ends with NO_ROOM, programs nothing and sets ERROR.BURN_ERR.
+#. The image is written at word a, word by word in address order. For each
+   word every bit that is 1 gets one program pulse, in ascending bit order,
+   and then the word is read back. A word that reads back different from its
+   intended value stops the burn: no further word is programmed.
+#. The array is searched and decoded again as at power-up. The burn ends with
+   GOOD when that search finds a valid image at word a and every word read
+   back as intended. Otherwise it ends with VERIFY when a word read back
+   wrong, or NOT_FOUND, and sets ERROR.BURN_ERR. FUSE_STATUS.NEXT_WORD is
+   updated from this search.
+
+The repair registers keep their values through a burn.
+
+Fuse registers
+~~~~~~~~~~~~~~
+
+STATUS.FUSE_BUSY is set from reset until the power-up load ends and while a
+burn runs. The FUSE_STATUS fields are final when it clears.
+
+.. list-table:: FUSE_STATUS fields
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 7:0
+     - IMAGES
+     - valid images merged by the last power-up load, saturating at 255
+   * - 15:8
+     - BAD_IMAGES
+     - invalid images skipped by the last power-up load, saturating at 255
+   * - 24:16
+     - NEXT_WORD
+     - next free word (0 to 256) found by the last load or burn
+   * - 27:25
+     - BURN_RESULT
+     - 0 none (no burn has ended since reset, or one is running), 1 GOOD,
+       2 NOTHING, 3 NO_ROOM, 4 VERIFY, 5 NOT_FOUND
+
+ERROR.BURN_ERR is set when a burn ends with NO_ROOM, VERIFY or NOT_FOUND, and
+ERROR.IMAGE_ERR when the power-up load skips an invalid image. Like the other
+ERROR bits they raise IRQ_STATUS.ERROR.
+
+eFuse port
+~~~~~~~~~~
+
+The port is driven only during a load or a burn, and ``efuse_rd`` and
+``efuse_pgm`` are low at all other times and never high together.
+
+- A read is a one-cycle ``efuse_rd`` strobe with ``efuse_addr``. The word is
+  taken from ``efuse_rdata`` two cycles later.
+- A program pulse holds ``efuse_pgm`` high for ``max(1, FUSE_PULSE)``
+  consecutive cycles, with ``efuse_addr`` and ``efuse_bit`` set one cycle
+  before the pulse and held until one cycle after it. At least one cycle with
+  ``efuse_pgm`` low separates two pulses. A macro blows the bit only if the
+  pulse was at least its required width long, so FUSE_PULSE must be set to
+  that width before a burn.
+- No bit of a word below the next free word that the burn found is ever
+  programmed.
+
+Resets
+~~~~~~
+
+A system reset during a load stops it and a new load starts after the reset.
+A system reset during a burn ends the pulse in progress at the first rising
+edge of ``clk`` with ``rst_n`` low, so that bit may or may not be blown, and
+nothing more is programmed. The partly written image fails its check at the
+next load, which counts it as a bad image and goes on with the images after
+it. A later burn appends after its last programmed word. TRST and
+Test-Logic-Reset do not touch the fuse controller, so a load or a burn goes
+on to its end.
+
+Array size
+~~~~~~~~~~
+
+An image with every spare loaded is the largest. Its payload has one
+presence bit per repairable memory and, per spare, two action bits and the
+address.
+
+.. list-table:: Largest image per build
+   :header-rows: 1
+
+   * - build
+     - repairable memories
+     - spares
+     - payload bits
+     - image words
+   * - chip
+     - 128
+     - 528
+     - 5,776
+     - 184 (5,888 of 8,192 bits)
+   * - tb_mix
+     - 4
+     - 16
+     - 109
+     - 7
+   * - tb_one
+     - 3
+     - 9
+     - 58
+     - 5
 
 Internal formats
 ----------------

@@ -42,6 +42,7 @@
 #define CMB_MODE_RESET              0x00000300u
 #define CMB_BUDGET_RESET            0x0000FFFFu
 #define CMB_PROG_SEL_RESET          0x00000002u
+#define CMB_FUSE_PULSE_RESET        0x00001000u
 
 /* CTRL commands: write exactly one */
 #define CMB_CTRL_START              (1u << 0)
@@ -68,6 +69,8 @@
 #define CMB_ERROR_BUDGET_ERR        (1u << 1)
 #define CMB_ERROR_NOT_READY         (1u << 2)
 #define CMB_ERROR_CMD_ERR           (1u << 3)
+#define CMB_ERROR_BURN_ERR          (1u << 4)
+#define CMB_ERROR_IMAGE_ERR         (1u << 5)
 
 /* MODE */
 #define CMB_MODE_DIAG_SHIFT         0u
@@ -93,6 +96,29 @@
 #define CMB_IRQ_DONE                (1u << 0)
 #define CMB_IRQ_LOG_FULL            (1u << 1)
 #define CMB_IRQ_ERROR               (1u << 2)
+
+/* FUSE_PULSE, FUSE_STATUS */
+#define CMB_FUSE_PULSE_MASK         0xFFFFu
+#define CMB_FUSE_IMAGES_SHIFT       0u
+#define CMB_FUSE_IMAGES_MASK        (0xFFu << CMB_FUSE_IMAGES_SHIFT)
+#define CMB_FUSE_BAD_IMAGES_SHIFT   8u
+#define CMB_FUSE_BAD_IMAGES_MASK    (0xFFu << CMB_FUSE_BAD_IMAGES_SHIFT)
+#define CMB_FUSE_NEXT_WORD_SHIFT    16u
+#define CMB_FUSE_NEXT_WORD_MASK     (0x1FFu << CMB_FUSE_NEXT_WORD_SHIFT)
+#define CMB_FUSE_RESULT_SHIFT       25u
+#define CMB_FUSE_RESULT_MASK        (0x7u << CMB_FUSE_RESULT_SHIFT)
+
+#define CMB_BURN_NONE               0u
+#define CMB_BURN_GOOD               1u
+#define CMB_BURN_NOTHING            2u
+#define CMB_BURN_NO_ROOM            3u
+#define CMB_BURN_VERIFY             4u
+#define CMB_BURN_NOT_FOUND          5u
+
+/* eFuse image: marker word, header word (length, inverse length), check seed */
+#define CMB_FUSE_WORDS              256u
+#define CMB_FUSE_MARKER             0xC3A55A3Cu
+#define CMB_FUSE_CHECK_SEED         0xFFFFFFFFu
 
 /* CYCLES_HI, SESSIONS */
 #define CMB_CYCLES_HI_MASK          0xFFu
