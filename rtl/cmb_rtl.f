@@ -9,6 +9,7 @@ if/cmb_mem_if.sv
 if/cmb_fail_if.sv
 if/cmb_log_if.sv
 if/cmb_chain_if.sv
+if/cmb_fuse_if.sv
 lib/cmb_sync.sv
 lib/cmb_reset_sync.sv
 access/cmb_tap.sv
@@ -25,7 +26,11 @@ sched/cmb_scheduler.sv
 collar/cmb_addr_gen.sv
 collar/cmb_bg_gen.sv
 collar/cmb_compare.sv
+ra/cmb_repair_reg.sv
 collar/cmb_collar.sv
+fuse/cmb_chain_seg.sv
+fuse/cmb_fuse_walk.sv
+fuse/cmb_fuse_ctrl.sv
 group/cmb_seq_context.sv
 group/cmb_group_seq.sv
 group/cmb_group.sv

@@ -5,3 +5,4 @@ cmb_group_checker.sv
 cmb_prog_store_checker.sv
 cmb_regs_checker.sv
 cmb_sched_checker.sv
+cmb_fuse_checker.sv

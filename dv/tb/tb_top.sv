@@ -28,6 +28,8 @@ module tb_top;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_SEL     = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_STATUS  = 12'h084;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COLFAIL = 12'h0A0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_PULSE     = 12'h0C0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_STATUS    = 12'h0C4;
   localparam logic [REG_ADDR_W-1:0] REG_PROG_RAM       = 12'h400;
 
   localparam logic [31:0] ID_VALUE = 32'h434D_0100;
@@ -37,6 +39,7 @@ module tb_top;
   localparam int ST_FAIL = 5, ST_LOG_FULL = 6, ST_REPAIR_READY = 7, ST_FUSE_BUSY = 8;
   localparam int ST_ERROR = 9;
   localparam int ERR_PROG = 0, ERR_BUDGET = 1, ERR_NOT_READY = 2, ERR_CMD = 3;
+  localparam int ERR_BURN = 4, ERR_IMAGE = 5;
   localparam logic [31:0] CMD_START = 32'h01, CMD_ABORT = 32'h02, CMD_PAUSE = 32'h04;
   localparam logic [31:0] CMD_RESUME = 32'h08, CMD_CONTINUE = 32'h10, CMD_BURN = 32'h20;
 
@@ -170,19 +173,16 @@ module tb_top;
     .pslverr(pslverr)
   );
 
-  // eFuse array, empty in this release
-  logic [31:0] efuse_words [256];
-  logic [31:0] efuse_stage;
-
-  initial begin
-    for (int word = 0; word < 256; word++) efuse_words[word] = '0;
-  end
-
-  always @(posedge clk) begin
-    if (efuse_rd === 1'b1) efuse_stage <= efuse_words[efuse_addr];
-    efuse_rdata <= efuse_stage;
-    if (efuse_pgm === 1'b1) efuse_words[efuse_addr][efuse_bit] <= 1'b1;
-  end
+  // eFuse array
+  cmb_tb_efuse efuse (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .addr   (efuse_addr),
+    .rd     (efuse_rd),
+    .rdata  (efuse_rdata),
+    .pgm    (efuse_pgm),
+    .bit_sel(efuse_bit)
+  );
 
   // Per-memory state seen by the tests
   logic                     monitor_arm = 1'b0;

@@ -15,7 +15,8 @@ module cmb_regs
          cmb_reg_if.slave      jtag,
          cmb_ctrl_if.regs      ctrl,
          cmb_prog_host_if.regs prog,
-         cmb_rb_if.regs        readback    [NUM_GROUPS]
+         cmb_rb_if.regs        readback    [NUM_GROUPS],
+         cmb_fuse_if.regs      fuse
 );
 
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_0100;
@@ -48,6 +49,8 @@ module cmb_regs
   localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW01 = WORD_W'('h088 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW23 = WORD_W'('h08C >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_COL = WORD_W'('h090 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_FUSE_PULSE = WORD_W'('h0C0 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_FUSE_STATUS = WORD_W'('h0C4 >> 2);
 
   // Banks of eight words and the program RAM window, by their upper address bits
   localparam int unsigned BANK_TAG_W = REG_ADDR_W - BANK_W - 2;
@@ -69,7 +72,9 @@ module cmb_regs
   localparam int unsigned ERR_BUDGET = 1;
   localparam int unsigned ERR_NOT_READY = 2;
   localparam int unsigned ERR_CMD = 3;
-  localparam int unsigned NUM_ERRS = 4;
+  localparam int unsigned ERR_BURN = 4;
+  localparam int unsigned ERR_IMAGE = 5;
+  localparam int unsigned NUM_ERRS = 6;
 
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_LOG_FULL = 1;
@@ -78,6 +83,8 @@ module cmb_regs
 
   localparam logic [REG_DATA_W-1:0] MODE_RESET = 32'h0000_0300;
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = '1;
+  localparam int unsigned PULSE_W = 16;
+  localparam logic [PULSE_W-1:0] FUSE_PULSE_RESET = 16'h1000;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -101,6 +108,8 @@ module cmb_regs
     REG_RESULT_ROW01,
     REG_RESULT_ROW23,
     REG_RESULT_COL,
+    REG_FUSE_PULSE,
+    REG_FUSE_STATUS,
     REG_PROG_RAM
   } reg_e;
 
@@ -162,6 +171,7 @@ module cmb_regs
   logic [NUM_IRQS-1:0] irq_enable;
   logic [NUM_IRQS-1:0] irq_status;
   logic [NUM_MEMS-1:0] mem_enable;
+  logic [PULSE_W-1:0] fuse_pulse;
   bank_t mem_enable_padded;
   logic [RESULT_SEL_W-1:0] result_sel;
   logic start_pending;
@@ -238,6 +248,8 @@ module cmb_regs
         OFFSET_RESULT_ROW01: target = REG_RESULT_ROW01;
         OFFSET_RESULT_ROW23: target = REG_RESULT_ROW23;
         OFFSET_RESULT_COL: target = REG_RESULT_COL;
+        OFFSET_FUSE_PULSE: target = REG_FUSE_PULSE;
+        OFFSET_FUSE_STATUS: target = REG_FUSE_STATUS;
         default: target = REG_NONE;
       endcase
     end
@@ -246,7 +258,8 @@ module cmb_regs
   always_comb begin
     case (target)
       REG_ID, REG_STATUS, REG_CYCLES_LO, REG_CYCLES_HI, REG_SESSIONS, REG_GROUP_FAIL,
-      REG_RESULT_STATUS, REG_RESULT_COLFAIL, REG_RESULT_ROW01, REG_RESULT_ROW23, REG_RESULT_COL:
+      REG_RESULT_STATUS, REG_RESULT_COLFAIL, REG_RESULT_ROW01, REG_RESULT_ROW23, REG_RESULT_COL,
+      REG_FUSE_STATUS:
       read_only = 1'b1;
       default: read_only = 1'b0;
     endcase
@@ -278,6 +291,8 @@ module cmb_regs
         refused = 1'b1;
       end else if (config_reg && busy_view) begin
         refused = 1'b1;
+      end else if (target == REG_FUSE_PULSE && fuse.burning) begin
+        refused = 1'b1;
       end else if (target == REG_RESULT_SEL &&
                    access_wdata[RESULT_SEL_W-1:0] >= RESULT_SEL_W'(NUM_MEMS)) begin
         refused = 1'b1;
@@ -288,7 +303,8 @@ module cmb_regs
         end else if ((command[CMD_START] || command[CMD_BURN]) && !repair_ready) begin
           refused = 1'b1;
           error_event[ERR_NOT_READY] = 1'b1;
-        end else if ((command[CMD_START] && busy_view) || command[CMD_BURN]) begin
+        end else if ((command[CMD_START] || command[CMD_BURN]) &&
+                     (busy_view || fuse.burning)) begin
           refused = 1'b1;
         end else begin
           command_accept = command;
@@ -316,7 +332,7 @@ module cmb_regs
         read_value[5] = ctrl.any_fail;
         read_value[6] = 1'b0;
         read_value[7] = repair_ready;
-        read_value[8] = 1'b0;
+        read_value[8] = fuse.busy;
         read_value[9] = error_view != '0;
       end
       REG_ERROR: read_value[NUM_ERRS-1:0] = error_view;
@@ -356,6 +372,13 @@ module cmb_regs
         read_value[16+:SPARE_COL_W] = result.repair.cols[1];
       end
       REG_RESULT_COLFAIL: read_value = col_fail_padded[bank_word];
+      REG_FUSE_PULSE: read_value[PULSE_W-1:0] = fuse_pulse;
+      REG_FUSE_STATUS: begin
+        read_value[7:0] = fuse.images;
+        read_value[15:8] = fuse.bad_images;
+        read_value[24:16] = fuse.next_word;
+        read_value[27:25] = fuse.burn_result;
+      end
       default: read_value = '0;
     endcase
   end
@@ -433,6 +456,7 @@ module cmb_regs
       prog_sel <= PROG_MARCH_CM;
       irq_enable <= '0;
       mem_enable <= '1;
+      fuse_pulse <= FUSE_PULSE_RESET;
       result_sel <= '0;
     end else if (write_ok) begin
       case (target)
@@ -454,6 +478,7 @@ module cmb_regs
           end
         end
         REG_RESULT_SEL: result_sel <= access_wdata[RESULT_SEL_W-1:0];
+        REG_FUSE_PULSE: fuse_pulse <= access_wdata[PULSE_W-1:0];
         default: ;
       endcase
     end
@@ -479,6 +504,8 @@ module cmb_regs
   assign ctrl.pause = command_pulse[CMD_PAUSE];
   assign ctrl.resume = command_pulse[CMD_RESUME];
   assign ctrl.cont = command_pulse[CMD_CONTINUE];
+  assign fuse.burn = command_pulse[CMD_BURN];
+  assign fuse.pulse_width = fuse_pulse;
   assign ctrl.budget = budget;
   assign ctrl.mem_enable = mem_enable;
   assign ctrl.prog_sel = prog_sel;
@@ -493,6 +520,8 @@ module cmb_regs
     error_set = access_start ? error_event : '0;
     error_set[ERR_PROG] |= ctrl.prog_err;
     error_set[ERR_BUDGET] |= ctrl.budget_err;
+    error_set[ERR_BURN] |= fuse.burn_err;
+    error_set[ERR_IMAGE] |= fuse.image_err;
     irq_set = '0;
     irq_set[IRQ_DONE] = ctrl.done_pulse;
     irq_set[IRQ_LOG_FULL] = 1'b0;

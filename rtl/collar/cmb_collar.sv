@@ -13,7 +13,13 @@ module cmb_collar
   cmb_op_if.collar         op,
   cmb_mem_if.slave         func,
   cmb_mem_if.master        mem,
-  output logic             test_mode
+  output logic             test_mode,
+  // A type without spares has no repair register to update
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic             chain_update,
+  input  repair_t          chain_value,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output repair_t          repair_value
 );
 
   // Type constants
@@ -448,10 +454,31 @@ module cmb_collar
 
   assign func.rd_data = mem.rd_data;
 
-  // Repair port, driven by the repair register once it is in place
-  assign mem.rep_row_en = '0;
-  assign mem.rep_row    = '0;
-  assign mem.rep_col_en = '0;
-  assign mem.rep_col_io = '0;
+  // Repair register and the macro's repair port
+  if (MT.spare_rows + MT.spare_cols > 0) begin : g_repair
+    cmb_repair_reg #(
+      .TYPE(TYPE)
+    ) u_repair_reg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_load   (1'b0),
+      .soft_value  ('0),
+      .chain_update(chain_update),
+      .chain_value (chain_value),
+      .value       (repair_value)
+    );
+  end else begin : g_no_repair
+    assign repair_value = '0;
+  end
+
+  for (genvar r = 0; r < MAX_SPARE_ROWS; r++) begin : g_rep_row
+    assign mem.rep_row_en[r] = repair_value.rows[r].enable;
+    assign mem.rep_row[r]    = repair_value.rows[r].row;
+  end
+
+  for (genvar c = 0; c < MAX_SPARE_COLS; c++) begin : g_rep_col
+    assign mem.rep_col_en[c] = repair_value.cols[c].enable;
+    assign mem.rep_col_io[c] = repair_value.cols[c].io;
+  end
 
 endmodule

@@ -14,6 +14,7 @@ module cmb_group
     cmb_launch_if.group launch,
     cmb_prog_if.requester prog,
     cmb_rb_if.group readback,
+    cmb_chain_if.group chain,
 
     input  logic [NUM_COLLARS-1:0]                                func_rd_en,
     input  logic [NUM_COLLARS-1:0][        ADDR_W-1:0]            func_rd_addr,
@@ -38,6 +39,18 @@ module cmb_group
 
   localparam int unsigned NC = NUM_COLLARS;
 
+  function automatic logic has_segments();
+    for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+      if (MEM_TYPES[cmb_cfg_pkg::mem_type(GROUP, c)].spare_rows +
+          MEM_TYPES[cmb_cfg_pkg::mem_type(GROUP, c)].spare_cols > 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  localparam logic HAS_SEGMENTS = has_segments();
+
   cmb_op_if op_bus[NC] ();
   cmb_mem_if func_bus[NC] ();
   cmb_mem_if mem_bus[NC] ();
@@ -59,6 +72,19 @@ module cmb_group
   logic [NC-1:0] collar_fail;
   result_t [NC-1:0] collar_result;
   logic any_fail;
+
+  // Repair chain
+  logic chain_shift;
+  logic chain_capture;
+  logic chain_update;
+  logic chain_si;
+  logic [NC:0] chain_link;
+  logic [NC-1:0] collar_chain_update;
+  repair_t [NC-1:0] collar_chain_value;
+  // A segment reads only its own type's spares and address bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  repair_t [NC-1:0] collar_repair_value;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic rb_req;
   logic [COLLAR_W-1:0] rb_collar;
@@ -163,9 +189,58 @@ module cmb_group
         .op       (op_bus[c].collar),
         .func     (func_bus[c].slave),
         .mem      (mem_bus[c].master),
-        .test_mode(mem_test[c])
+        .test_mode(mem_test[c]),
+        .chain_update(collar_chain_update[c]),
+        .chain_value(collar_chain_value[c]),
+        .repair_value(collar_repair_value[c])
     );
   end
+
+  // Repair chain: commands and si are registered here because the chain
+  // crosses the floorplan. Bits move from the last repairable collar towards
+  // the first, whose segment drives so.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_shift   <= 1'b0;
+      chain_capture <= 1'b0;
+      chain_update  <= 1'b0;
+      chain_si      <= 1'b0;
+    end else begin
+      chain_shift   <= chain.shift;
+      chain_capture <= chain.capture;
+      chain_update  <= chain.update;
+      chain_si      <= chain.si;
+    end
+  end
+
+  assign chain_link[NC] = chain_si;
+
+  for (genvar c = 0; c < NC; c++) begin : g_chain
+    localparam int unsigned SEG_TYPE = cmb_cfg_pkg::mem_type(GROUP, c);
+    if (MEM_TYPES[SEG_TYPE].spare_rows + MEM_TYPES[SEG_TYPE].spare_cols > 0) begin : g_seg
+      cmb_chain_seg #(
+          .TYPE(SEG_TYPE)
+      ) u_seg (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .shift       (chain_shift),
+          .capture     (chain_capture),
+          .update      (chain_update),
+          .si          (chain_link[c+1]),
+          .so          (chain_link[c]),
+          .repair_value(collar_repair_value[c]),
+          .chain_update(collar_chain_update[c]),
+          .chain_value (collar_chain_value[c])
+      );
+    end else begin : g_pass
+      assign chain_link[c] = chain_link[c+1];
+      assign collar_chain_update[c] = 1'b0;
+      assign collar_chain_value[c] = '0;
+    end
+  end
+
+  // A group without repairable collars passes si straight through
+  assign chain.so = HAS_SEGMENTS ? chain_link[0] : chain.si;
 
   // Group fail flag
   always_ff @(posedge clk) begin

@@ -21,8 +21,5 @@ lint_off -rule VARHIDDEN -file "*rtl/if/cmb_launch_if.sv"
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cmb_launch_if.sv"
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cmb_ctrl_if.sv"
 
-// The eFuse read data has no reader until the fuse controller is built.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cmb_top.sv" -match "*efuse_rdata*"
-
 // Generated scheduler test tables declare every width of the package, as the shipped tables do.
 lint_off -rule UNUSEDPARAM -file "*dv/tests/cases/sched_tables/*/cmb_cfg_pkg.sv"

@@ -27,6 +27,14 @@ package cmb_pkg;
   localparam int unsigned PROG_SEL_W      = 4;
   localparam int unsigned IDCODE          = 32'h1C3B_0001;
 
+  // eFuse array and image words
+  localparam int unsigned EFUSE_WORDS      = 256;
+  localparam int unsigned EFUSE_ADDR_W     = 8;
+  localparam int unsigned EFUSE_DATA_W     = 32;
+  localparam int unsigned EFUSE_BIT_W      = 5;
+  localparam logic [31:0] EFUSE_MARKER     = 32'hC3A5_5A3C;
+  localparam logic [31:0] EFUSE_CHECK_SEED = 32'hFFFF_FFFF;
+
   // Memory organization and port style
   typedef enum logic [1:0] {
     ORG_ADJACENT    = 2'd0,

@@ -65,7 +65,6 @@ module cmb_top
   localparam int unsigned NC = NUM_COLLARS;
 
   logic                  sys_rst_n;
-  logic [1:0]            ready_count;
 
   logic                  jtag_upd_valid;
   jtag_cmd_e             jtag_upd_cmd;
@@ -83,6 +82,9 @@ module cmb_top
   cmb_prog_if      group_prog [NUM_GROUPS] ();
   cmb_launch_if    launch [NUM_GROUPS] ();
   cmb_rb_if        readback [NUM_GROUPS] ();
+  cmb_fuse_if      fuse ();
+  cmb_chain_if     fuse_chain ();
+  cmb_chain_if     group_chain [NUM_GROUPS] ();
 
   // System reset
   cmb_reset_sync u_reset_sync (
@@ -91,22 +93,33 @@ module cmb_top
     .rst_out_n(sys_rst_n)
   );
 
-  // Repair-ready: no fuse load in this build, so it follows reset by two cycles
-  always_ff @(posedge clk) begin
-    if (!sys_rst_n) begin
-      ready_count <= '0;
-    end else if (ready_count != 2'd2) begin
-      ready_count <= ready_count + 2'd1;
+  // Fuse controller and the repair chain, from the last group to group 0
+  cmb_fuse_ctrl u_fuse_ctrl (
+    .clk        (clk),
+    .rst_n      (sys_rst_n),
+    .host       (fuse.ctrl),
+    .chain      (fuse_chain.ctrl),
+    .efuse_addr (efuse_addr),
+    .efuse_rd   (efuse_rd),
+    .efuse_rdata(efuse_rdata),
+    .efuse_pgm  (efuse_pgm),
+    .efuse_bit  (efuse_bit)
+  );
+
+  assign repair_ready = fuse.ready;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_chain
+    assign group_chain[g].shift   = fuse_chain.shift;
+    assign group_chain[g].capture = fuse_chain.capture;
+    assign group_chain[g].update  = fuse_chain.update;
+    if (g == NUM_GROUPS - 1) begin : g_last
+      assign group_chain[g].si = fuse_chain.si;
+    end else begin : g_inner
+      assign group_chain[g].si = group_chain[g+1].so;
     end
   end
 
-  assign repair_ready = sys_rst_n && (ready_count == 2'd2);
-
-  // eFuse port is idle until the fuse controller lands
-  assign efuse_addr = '0;
-  assign efuse_rd   = 1'b0;
-  assign efuse_pgm  = 1'b0;
-  assign efuse_bit  = '0;
+  assign fuse_chain.so = group_chain[0].so;
 
   // Access
   cmb_tap u_tap (
@@ -165,7 +178,8 @@ module cmb_top
     .jtag        (jtag_bus.slave),
     .ctrl        (ctrl.regs),
     .prog        (prog_host.regs),
-    .readback    (readback)
+    .readback    (readback),
+    .fuse        (fuse.regs)
   );
 
   // Program store and scheduler
@@ -195,6 +209,7 @@ module cmb_top
       .launch        (launch[g]),
       .prog          (group_prog[g]),
       .readback      (readback[g]),
+      .chain         (group_chain[g]),
       .func_rd_en    (func_rd_en[g*NC+:NC]),
       .func_rd_addr  (func_rd_addr[g*NC+:NC]),
       .func_wr_en    (func_wr_en[g*NC+:NC]),

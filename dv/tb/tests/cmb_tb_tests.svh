@@ -37,10 +37,10 @@ endtask
 task automatic finish_test();
   int total;
   repeat (10) @(posedge clk);
-  total = tb_errors + apb.errors + jtag.errors;
+  total = tb_errors + apb.errors + jtag.errors + efuse.errors;
   for (int m = 0; m < NUM_MEMS; m++) total += monitor_errors[m] + sram_errors[m];
-  $display("errors: testbench %0d, APB %0d, JTAG %0d, total %0d", tb_errors, apb.errors,
-           jtag.errors, total);
+  $display("errors: testbench %0d, APB %0d, JTAG %0d, eFuse %0d, total %0d", tb_errors,
+           apb.errors, jtag.errors, efuse.errors, total);
   if (total == 0) $display("TEST PASSED");
   else $display("TEST FAILED");
   $finish;

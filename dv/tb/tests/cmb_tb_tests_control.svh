@@ -154,10 +154,9 @@ task automatic test_system_reset(input int seed);
   run_full(2, ALL_MEMS, 1'b0, "March C- after system reset");
 endtask
 
-// START in the first cycle after a system reset: refused with NOT_READY
-// while repair_ready is low, and accepted only once it has risen
+// START and BURN in the first cycle after a system reset: the power-up load is
+// still running, so both are refused with NOT_READY
 task automatic test_start_after_reset(input int seed);
-  logic [31:0] status;
   logic        error;
   longint      start_cycle;
   power_up();
@@ -176,19 +175,11 @@ task automatic test_start_after_reset(input int seed);
       start_cycle = cycle;
     end
   join
-  if (error === 1'b1) begin
-    reg_expect(REG_ERROR, 32'h4, 32'h4, "ERROR.NOT_READY after an early START");
-    $display("START right after reset refused at cycle %0d, repair_ready at %0d", start_cycle,
-             repair_ready_cycle);
-  end else begin
-    $display("START right after reset accepted at cycle %0d, repair_ready at %0d", start_cycle,
-             repair_ready_cycle);
-    if (repair_ready_cycle < 0 || repair_ready_cycle > start_cycle) begin
-      fail("START accepted before repair_ready");
-    end
-    reg_write(REG_CTRL, CMD_ABORT);
-    wait_done(20000, status);
-  end
+  if (error !== 1'b1) fail("START accepted right after reset");
+  if (repair_ready === 1'b1) fail("repair_ready high right after reset");
+  reg_expect(REG_ERROR, 32'h4, 32'h4, "ERROR.NOT_READY after an early START");
+  reg_expect(REG_STATUS, 32'h100, 32'h181, "STATUS.FUSE_BUSY during the load");
+  $display("START right after reset refused at cycle %0d", start_cycle);
   wait_repair_ready();
   reg_write(REG_ERROR, 32'hF);
 
@@ -206,9 +197,8 @@ task automatic test_start_after_reset(input int seed);
     end
   join
   if (error !== 1'b1) fail("BURN accepted right after reset");
-  if (repair_ready_cycle < 0 || repair_ready_cycle > start_cycle) begin
-    reg_expect(REG_ERROR, 32'h4, 32'h4, "ERROR.NOT_READY after an early BURN");
-  end
+  reg_expect(REG_ERROR, 32'h4, 32'h4, "ERROR.NOT_READY after an early BURN");
+  $display("BURN right after reset refused at cycle %0d", start_cycle);
   wait_repair_ready();
   reg_write(REG_ERROR, 32'hF);
 

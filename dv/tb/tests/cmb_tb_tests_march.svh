@@ -19,7 +19,10 @@ task automatic test_registers();
   repeat (2) @(posedge clk);
   ready_delay = int'(repair_ready_cycle - reset_release_cycle);
   $display("repair_ready rose %0d cycles after rst_n (cycles %0d and %0d)", ready_delay, repair_ready_cycle, reset_release_cycle);
-  if (ready_delay > 8) fail($sformatf("repair_ready rose %0d cycles after reset", ready_delay));
+  // An empty array: 256 reads of a few cycles each
+  if (ready_delay < 256 || ready_delay > 2000) begin
+    fail($sformatf("repair_ready rose %0d cycles after reset with an empty array", ready_delay));
+  end
 
   // IDCODE after TAP reset, then BYPASS
   jtag.reset_tap();
@@ -52,6 +55,8 @@ task automatic test_registers();
   reg_expect(REG_CYCLES_HI, 32'h0, '1, "CYCLES_HI");
   reg_expect(REG_SESSIONS, 32'h0, '1, "SESSIONS");
   reg_expect(REG_GROUP_FAIL, 32'h0, '1, "GROUP_FAIL");
+  reg_expect(REG_FUSE_PULSE, 32'h1000, '1, "FUSE_PULSE");
+  reg_expect(REG_FUSE_STATUS, 32'h0, '1, "FUSE_STATUS");
   reg_expect(REG_MEM_EN, 32'(ALL_MEMS), '1, "MEM_EN[0]");
   for (int w = 1; w < 8; w++) reg_expect(REG_MEM_EN + 12'(4 * w), 32'h0, '1, "MEM_EN");
   reg_expect(REG_RESULT_SEL, 32'h0, '1, "RESULT_SEL");
@@ -81,7 +86,7 @@ task automatic test_registers();
   reg_write(REG_RESULT_STATUS, 32'h1, 1'b1);
   reg_read(12'h034, data, 1'b1);
   reg_read(12'h03C, data, 1'b1);
-  reg_read(12'h090, data, 1'b1);
+  reg_read(12'h094, data, 1'b1);
   reg_read(12'h3FC, data, 1'b1);
   reg_read(12'h600, data, 1'b1);
   reg_write(12'h034, 32'h1, 1'b1);
@@ -124,8 +129,12 @@ task automatic test_registers();
   reg_write(REG_CTRL, CMD_RESUME);
   reg_write(REG_CTRL, CMD_CONTINUE);
   reg_expect(REG_STATUS, 32'h80, '1, "STATUS after idle commands");
-  reg_write(REG_CTRL, CMD_BURN, 1'b1);
+  // BURN with every repair register empty programs nothing
+  reg_write(REG_CTRL, CMD_BURN);
+  wait_status(ST_FUSE_BUSY, 1'b0, 20000, data, 1);
   reg_expect(REG_STATUS, 32'h080, 32'h0000_010F, "STATUS after BURN");
+  reg_expect(REG_FUSE_STATUS, 32'h0400_0000, '1, "FUSE_STATUS after BURN with nothing to burn");
+  if (efuse.pulses != 0) fail("program pulses in a burn with nothing to burn");
   reg_write(REG_ERROR, 32'hF);
   reg_write(REG_IRQ_STATUS, 32'h7);
   reg_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS cleared");
