@@ -68,11 +68,13 @@ module cmb_tb_efuse (
     if (rd === 1'b1) stage <= words[addr];
     rdata <= stage;
 
+    // Before the first clock edge of a reset the controller's outputs are not
+    // yet defined, so the array takes no new pulse while reset is asserted
     if ($isunknown({rd, pgm}) && rst_n === 1'b1) fail("unknown rd or pgm");
-    if (pgm === 1'b1 && rd === 1'b1) fail("read during a program pulse");
+    if (pgm === 1'b1 && rd === 1'b1 && rst_n === 1'b1) fail("read during a program pulse");
 
     // Program pulses: address and bit set a cycle ahead and held a cycle after
-    if (pgm === 1'b1) begin
+    if (pgm === 1'b1 && (in_pulse || rst_n === 1'b1)) begin
       if (!in_pulse) begin
         if (addr !== last_addr || bit_sel !== last_bit) begin
           fail($sformatf("word %0d bit %0d not set up a cycle before its pulse", addr, bit_sel));
@@ -83,7 +85,7 @@ module cmb_tb_efuse (
         pulse_bit    = bit_sel;
       end else begin
         pulse_length++;
-        if (addr !== pulse_addr || bit_sel !== pulse_bit) begin
+        if (rst_n === 1'b1 && (addr !== pulse_addr || bit_sel !== pulse_bit)) begin
           fail($sformatf("word %0d bit %0d changed during its pulse", pulse_addr, pulse_bit));
         end
       end

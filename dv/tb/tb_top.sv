@@ -190,6 +190,8 @@ module tb_top;
   logic                     monitor_faulty = 1'b0;
   logic                     monitor_quiet = 1'b0;
   bit                       func_random = 1'b0;
+  bit                       soft_poke [NUM_MEMS];
+  repair_t                  soft_poke_value [NUM_MEMS];
   int                       op_seen [NUM_MEMS];
   int                       op_expected [NUM_MEMS];
   int                       monitor_errors [NUM_MEMS];
@@ -291,6 +293,21 @@ module tb_top;
     );
 
     assign sram_errors[m] = sram.errors;
+
+    // Soft repair stand-in for the fuse tests: a value written to the repair
+    // register through its soft-load port for one clock edge
+    if (KIND.spare_rows + KIND.spare_cols > 0) begin : g_soft
+      always @(negedge clk) begin
+        if (soft_poke[m]) begin
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_value = soft_poke_value[m];
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_load = 1'b1;
+          @(negedge clk);
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_load;
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_value;
+          soft_poke[m] = 1'b0;
+        end
+      end
+    end
   end
 
   // Checks on every cycle

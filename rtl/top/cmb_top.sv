@@ -106,7 +106,8 @@ module cmb_top
     .efuse_bit  (efuse_bit)
   );
 
-  assign repair_ready = fuse.ready;
+  // Low from the moment reset is asserted, not from the next clock edge
+  assign repair_ready = sys_rst_n && fuse.ready;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_chain
     assign group_chain[g].shift   = fuse_chain.shift;

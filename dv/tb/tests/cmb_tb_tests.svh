@@ -4,6 +4,7 @@
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
+`include "tests/cmb_tb_tests_fuse_path.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -26,6 +27,7 @@ task automatic run_test(input string name, input int seed);
     "errors":           test_errors(seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
+    "fuse_path":        test_fuse_path(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);
