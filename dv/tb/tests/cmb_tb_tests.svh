@@ -28,6 +28,7 @@ task automatic run_test(input string name, input int seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
     "fuse_path":        test_fuse_path(seed);
+    "fuse_errors":      test_fuse_errors(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);

@@ -234,3 +234,165 @@ task automatic test_fuse_path(input int seed);
   wait_fuse_idle("second BURN");
   expect_fuse_status(2, 0, second_end, BURN_NOTHING, "FUSE_STATUS after an empty BURN");
 endtask
+
+// Soft repair values of the repairable memories, through the soft-load stand-in
+task automatic soft_repair(input fuse_plan_t enable, input fuse_plan_t retired,
+                           input fuse_plan_t address);
+  repair_t value;
+  int      rows;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (spare_total(m) == 0) continue;
+    rows = MEM_TYPES[type_of(m)].spare_rows;
+    value = '0;
+    for (int k = 0; k < spare_total(m); k++) begin
+      if (k < rows) begin
+        value.rows[k].enable  = enable[m][k][0];
+        value.rows[k].retired = retired[m][k][0];
+        value.rows[k].row     = ROW_W'(address[m][k]);
+      end else begin
+        value.cols[k-rows].enable  = enable[m][k][0];
+        value.cols[k-rows].retired = retired[m][k][0];
+        value.cols[k-rows].io      = IO_W'(address[m][k]);
+      end
+    end
+    soft_poke_value[m] = value;
+    soft_poke[m] = 1'b1;
+  end
+  repeat (4) @(posedge clk);
+endtask
+
+// Next free word of the model's array after an image that ends at image_end
+function automatic int next_free(input int image_end);
+  int next;
+  next = image_end;
+  for (int w = 0; w < 256; w++) if (efuse.peek(w) != '0 && w + 1 > next) next = w + 1;
+  return next;
+endfunction
+
+// A bad length field before a good image, a verify mismatch, a retry and a
+// burn that does not fit
+task automatic test_fuse_errors(input int seed);
+  fuse_plan_t  action;
+  fuse_plan_t  address;
+  fuse_plan_t  zero;
+  fuse_plan_t  fused_enable;
+  fuse_plan_t  soft_enable;
+  fuse_plan_t  soft_address;
+  logic [31:0] image[$];
+  logic [31:0] bad[$];
+  int          repairable[$];
+  int          good_base;
+  int          good_end;
+  int          next;
+  int          stuck_word;
+  int          stuck_bit;
+  int          pulses;
+
+  for (int m = 0; m < NUM_MEMS; m++) if (spare_total(m) > 0) repairable.push_back(m);
+  foreach (action[m, k]) begin
+    action[m][k]  = FUSE_KEEP;
+    address[m][k] = 0;
+    zero[m][k]    = 0;
+  end
+
+  // Bad image: every spare loaded, one LENGTH bit not blown
+  foreach (repairable[i]) begin
+    for (int k = 0; k < spare_total(repairable[i]); k++) begin
+      action[repairable[i]][k]  = FUSE_LOAD;
+      address[repairable[i]][k] = k + 1;
+    end
+  end
+  fuse_image(action, address, bad);
+  for (int b = 0; b < 16; b++) begin
+    if (bad[1][b]) begin
+      bad[1][b] = 1'b0;
+      break;
+    end
+  end
+
+  // Good image right after it: one spare row
+  foreach (action[m, k]) begin
+    action[m][k]  = FUSE_KEEP;
+    address[m][k] = 0;
+  end
+  action[repairable[$]][0]  = FUSE_LOAD;
+  address[repairable[$]][0] = 9;
+  fuse_image(action, address, image);
+  fused_enable = zero;
+  fused_enable[repairable[$]][0] = 1;
+
+  efuse.clear();
+  foreach (bad[i]) efuse.preload(i, bad[i]);
+  good_base = bad.size();
+  foreach (image[i]) efuse.preload(good_base + i, image[i]);
+  good_end = good_base + image.size();
+
+  power_up();
+  expect_repair_ports(fused_enable, address, "after a bad length and a good image");
+  expect_fuse_status(1, 1, good_end, 0, "FUSE_STATUS after a bad length and a good image");
+  reg_expect(REG_ERROR, 32'h20, '1, "ERROR.IMAGE_ERR after a bad image");
+  reg_write(REG_ERROR, 32'h3F);
+
+  // Verify mismatch: a 1 bit of the first payload word that does not blow
+  soft_enable  = fused_enable;
+  soft_address = address;
+  soft_enable[repairable[0]][1]  = 1;
+  soft_address[repairable[0]][1] = 3;
+  soft_repair(soft_enable, zero, soft_address);
+  foreach (action[m, k]) begin
+    action[m][k]  = FUSE_KEEP;
+    address[m][k] = 0;
+  end
+  action[repairable[0]][1]  = FUSE_LOAD;
+  address[repairable[0]][1] = 3;
+  fuse_image(action, address, image);
+  stuck_word = good_end + 2;
+  stuck_bit  = -1;
+  for (int b = 31; b >= 0; b--) if (image[2][b]) stuck_bit = b;
+  efuse.stick(stuck_word, stuck_bit);
+  reg_write(REG_FUSE_PULSE, 32'd2);
+  efuse.pulse_required = 2;
+  reg_write(REG_CTRL, CMD_BURN);
+  wait_fuse_idle("BURN with a stuck bit");
+  next = next_free(good_end);
+  expect_fuse_status(1, 1, next, 4, "FUSE_STATUS after a verify mismatch");
+  reg_expect(REG_ERROR, 32'h10, '1, "ERROR.BURN_ERR after a verify mismatch");
+  for (int w = stuck_word + 1; w < 256; w++) begin
+    if (efuse.peek(w) != '0) fail($sformatf("word %0d programmed after a verify mismatch", w));
+  end
+  reg_write(REG_ERROR, 32'h3F);
+
+  // The partial image is skipped at power-up, and a retry appends after it
+  power_up();
+  expect_repair_ports(fused_enable, soft_address, "after loading past a partial image");
+  expect_fuse_status(1, 2, next, 0, "FUSE_STATUS after loading past a partial image");
+  reg_write(REG_ERROR, 32'h3F);
+  soft_repair(soft_enable, zero, soft_address);
+  reg_write(REG_FUSE_PULSE, 32'd2);
+  reg_write(REG_CTRL, CMD_BURN);
+  wait_fuse_idle("retry BURN");
+  expect_fuse_status(1, 2, next + image.size(), 1, "FUSE_STATUS after the retry");
+  for (int i = 0; i < image.size(); i++) begin
+    if (efuse.peek(next + i) !== image[i]) begin
+      fail($sformatf("retry word %0d is %h, expected %h", next + i, efuse.peek(next + i), image[i]));
+    end
+  end
+  power_up();
+  expect_repair_ports(soft_enable, soft_address, "after loading the retry");
+  expect_fuse_status(2, 2, next + image.size(), 0, "FUSE_STATUS after loading the retry");
+
+  // No room: a programmed word near the end leaves fewer words than the image
+  efuse.preload(253, 32'h1);
+  power_up();
+  expect_fuse_status(2, 2, 254, 0, "FUSE_STATUS with word 253 programmed");
+  reg_write(REG_ERROR, 32'h3F);
+  soft_enable[repairable[$]][1]  = 1;
+  soft_address[repairable[$]][1] = 4;
+  soft_repair(soft_enable, zero, soft_address);
+  pulses = efuse.pulses;
+  reg_write(REG_CTRL, CMD_BURN);
+  wait_fuse_idle("BURN without room");
+  expect_fuse_status(2, 2, 254, 3, "FUSE_STATUS after a burn without room");
+  reg_expect(REG_ERROR, 32'h10, '1, "ERROR.BURN_ERR after a burn without room");
+  if (efuse.pulses != pulses) fail("program pulses in a burn without room");
+endtask
