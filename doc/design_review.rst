@@ -45,7 +45,9 @@ is in the specification and its test is planned.
      - Rewriting the full fuse image at every insertion overflows the array.
      - serious
      - Delta images, merged in order at power-up, 8,192-bit array.
-     - not built (fuse controller)
+     - ``top_one_fuse_path`` (two images merged), ``top_one_fuse_errors``
+       (three burns, a burn that does not fit); the chip's largest image is
+       184 of 256 words (doc/interface.rst)
    * - R5
      - A toggle handshake in the JTAG bridge replays or invents an access
        after TRST or system reset.
@@ -108,7 +110,8 @@ is in the specification and its test is planned.
      - After a failed check the marker search resumes at the next word; a
        burn appends after every programmed word and succeeds only if a
        power-up decode finds it.
-     - not built (fuse controller); rule in the specification
+     - ``top_one_fuse_errors`` (bad length bit before a good image, a retry
+       after a verify mismatch)
    * - S2
      - A system reset that the TCK side never samples (TCK stopped, or a reset
        shorter than a TCK period) deadlocks JTAG access.

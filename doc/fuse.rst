@@ -158,4 +158,14 @@ empty array takes 256 reads, about a thousand cycles. Each valid image adds a
 walk of the chain (about 23,000 cycles on the chip, about 250 on ``tb_one``).
 A burn walks the chain for init, once per existing image, for size (without
 shifts) and for encode, and then searches again, and its pulses add
-``(FUSE_PULSE + 1)`` cycles per programmed bit.
+``FUSE_PULSE + 2`` cycles per programmed bit and 32 cycles of bit scan and a
+read per word.
+
+Measured
+--------
+
+``make synth-unit UNIT=cmb_fuse_ctrl BUILD=chip`` (the controller with its walk,
+sized for the chip's 528 spares) gives 7,245 cells of which 1,978 are flops,
+and a worst setup slack of 412 ps at 2,353 ps (105 ps by the layout
+estimate). On ``tb_one`` the directed fuse tests see the power-up load of an
+empty array take 1,285 cycles (``top_one_registers``).

@@ -11,9 +11,26 @@ reason.
      - reason
    * - Diagnosis log, fail FIFOs and CONTINUE
      - not built in this release; DIAG_MODE is stored but only go/no-go runs
-   * - Redundancy analysis, repair registers, repair chain, fuse controller
-     - not built; the repair-port outputs are driven 0, the eFuse port is
-       idle and ``repair_ready`` rises two cycles after reset; BURN is refused
+   * - Redundancy analysis and soft repair
+     - not built; the repair registers are written only by the power-up fuse
+       load, and the fuse tests write soft repairs through the repair
+       register's soft-load port from the testbench
+   * - Fuse tests of a system reset and of TRST during a burn, and of a
+       second test insertion with faults
+     - not written yet; the directed tests ``top_one_fuse_path`` and
+       ``top_one_fuse_errors`` cover the load, BURN outcomes other than
+       NOT_FOUND, the bad length case and a verify mismatch
+   * - Fuse load and burn times at chip size
+     - computed (doc/fuse.rst), not measured; the chip build is not simulated
+   * - The eFuse port is undefined from power-on until the first clock edge
+       with ``rst_n`` low
+     - every flop has a synchronous reset, so ``efuse_pgm`` and ``efuse_rd``
+       are unknown until that edge; the eFuse macro must ignore its port while
+       the chip reset is asserted (the testbench model does)
+   * - An array full of marker words makes a load or burn slow
+     - each marker costs a header read, and during a burn an invalid image
+       found in mid-payload costs a full chain rotation (about 23,000 cycles
+       on the chip), so 256 of them would take about 6 million cycles
    * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
        that use them (March LR and the conversions)
      - not built; background sets 8 and 9 read as all zero
@@ -49,9 +66,6 @@ reason.
    * - Scheduler proofs are bounded at 50 cycles
      - the unbounded proofs (abc pdr) ran 14 minutes without a result; the
        bounded checks pass (dv/formal/sched/README.rst)
-   * - Refusal of START with NOT_READY is not reached at the top level
-     - with no fuse load, repair_ready rises before the first APB access
-       after reset can complete; the register block's rule is in place
    * - Chip-build lint in Verilator takes about 4.5 minutes and 6.7 GB
      - the 192 collars are elaborated flat; the smaller builds take seconds
 

@@ -25,7 +25,7 @@ Structure
    * - ``dv/tb/tb_top.sv``
      - clocks (425 MHz ``clk``, TCK from the JTAG driver), the DUT, one macro
        model and one op monitor per memory, functional traffic, the eFuse
-       array, per-cycle checks and the watchdog
+       model, per-cycle checks and the watchdog
    * - ``dv/tb/tests/cmb_tb_tests.svh``
      - the dispatch by ``+TEST=name``, including one file per feature area
    * - ``dv/tb/tests/cmb_tb_host.svh``
@@ -35,6 +35,10 @@ Structure
        resets, performance figures)
    * - ``dv/tb/cmb_tb_sram.sv``
      - macro model of one memory type, storage and faults in the model
+   * - ``dv/tb/cmb_tb_efuse.sv``
+     - eFuse array of 256 words: reads with two cycles of latency, program
+       pulses checked for set-up, hold and width, bits that never blow, and
+       hooks to preload and read words
    * - ``dv/tb/cmb_tb_op_monitor.sv``
      - compares each macro op with the model's op stream, in order
    * - ``dv/tb/cmb_tb_jtag.sv``
@@ -149,7 +153,8 @@ with ``cmb_top`` started from a random two-state state.
        (not done), refused reads and writes (read-only, unknown address,
        strobe low), field widths, MEM_EN bits of absent memories, RESULT_SEL
        beyond the table, CMD_ERR for zero or two command bits, idle commands,
-       BURN refused, W1C registers
+       BURN with nothing to burn, W1C registers, the load time of an empty
+       eFuse array
      -
    * - ``mats``, ``march``
      - one, mix
@@ -205,8 +210,8 @@ with ``cmb_top`` started from a random two-state state.
    * - ``start_after_reset``
      - one
      - START and BURN in the first cycle after system reset: refused with
-       NOT_READY while ``repair_ready`` is low, START accepted only once it
-       is high; then a full test
+       NOT_READY while the power-up load runs, with STATUS.FUSE_BUSY set;
+       then a full test
      - R3
    * - ``errors``
      - one
@@ -224,6 +229,20 @@ with ``cmb_top`` started from a random two-state state.
        1 us while APB reads run back to back, then March C- by JTAG at 50 MHz
        with shorter gaps
      - R5
+   * - ``fuse_path``
+     - one, mix
+     - power-up load of a preloaded image, soft repairs (a new row, a fused
+       column retired, a new column) burned as a delta image compared word
+       for word with the test's own encoder, reload of both images, then a
+       BURN with nothing to burn
+     - R4
+   * - ``fuse_errors``
+     - one, mix
+     - a bad LENGTH bit before a good image (skipped, counted, IMAGE_ERR), a
+       verify mismatch on a bit that does not blow (nothing written after
+       it, BURN_ERR), the partial image skipped at the next load, a retry
+       appended after it, and a burn that does not fit (NO_ROOM, no pulse)
+     - S1, R4
    * - ``efficiency``
      - mix
      - the issue-efficiency figure (below)
