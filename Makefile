@@ -35,9 +35,11 @@ model-test:
 formal:
 	dv/formal/addr_gen/run.sh
 	dv/formal/sched/run.sh quick
+	dv/formal/ra/run.sh
 
 formal-quick:
 	dv/formal/addr_gen/run.sh quick
+	dv/formal/ra/run.sh quick
 
 test: model-test formal-quick
 	dv/bin/run_tests

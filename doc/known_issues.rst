@@ -11,26 +11,11 @@ reason.
      - reason
    * - Diagnosis log, fail FIFOs and CONTINUE
      - not built in this release; DIAG_MODE is stored but only go/no-go runs
-   * - Redundancy analysis and soft repair
-     - not built; the repair registers are written only by the power-up fuse
-       load, and the fuse tests write soft repairs through the repair
-       register's soft-load port from the testbench
-   * - Fuse tests of a system reset and of TRST during a burn, and of a
-       second test insertion with faults
-     - not written yet; the directed tests ``top_one_fuse_path`` and
-       ``top_one_fuse_errors`` cover the load, BURN outcomes other than
-       NOT_FOUND, the bad length case and a verify mismatch
-   * - Fuse load and burn times at chip size
-     - computed (doc/fuse.rst), not measured; the chip build is not simulated
-   * - The eFuse port is undefined from power-on until the first clock edge
-       with ``rst_n`` low
-     - every flop has a synchronous reset, so ``efuse_pgm`` and ``efuse_rd``
-       are unknown until that edge; the eFuse macro must ignore its port while
-       the chip reset is asserted (the testbench model does)
-   * - An array full of marker words makes a load or burn slow
-     - each marker costs a header read, and during a burn an invalid image
-       found in mid-payload costs a full chain rotation (about 23,000 cycles
-       on the chip), so 256 of them would take about 6 million cycles
+   * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
+       cycles
+     - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
+       bounded checks on ta grow past a minute a step beyond 13 cycles, so a
+       pass of ta is checked with at most about two fails
    * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
        that use them (March LR and the conversions)
      - not built; background sets 8 and 9 read as all zero
