@@ -1,49 +1,47 @@
-// Behavioral eFuse array: 256 words of 32 bits, append-only, read latency two
-// cycles, program pulses checked against the required width, and bits that
-// tests can mark as never blowing
+// Behavioral eFuse macro: 256 words of 32 bits, read with two cycles of latency,
+// programmed one bit per pulse, append-only, with bits that tests can mark as
+// never blowing
 module cmb_tb_efuse (
   input  logic        clk,
   input  logic        rst_n,
-  input  logic [7:0]  addr,
-  input  logic        rd,
-  output logic [31:0] rdata,
-  input  logic        pgm,
-  input  logic [4:0]  bit_sel
+  input  logic        check_en,
+  input  logic [7:0]  efuse_addr,
+  input  logic        efuse_rd,
+  output logic [31:0] efuse_rdata,
+  input  logic        efuse_pgm,
+  input  logic [4:0]  efuse_bit
 );
   timeunit 1ns;
   timeprecision 1ps;
 
-  localparam int WORDS = 256;
+  localparam int unsigned WORDS = 256;
 
   logic [31:0] words [WORDS];
-  logic [31:0] stuck [WORDS];
-  logic [31:0] stage = '0;
+  logic [31:0] stuck_low [WORDS];
+  logic [31:0] stage;
 
-  int unsigned pulse_required = 1;
-  int          errors = 0;
+  // A bit blows only under a pulse of at least this many cycles
+  int          pulse_required = 16;
+  int          floor_word = 0;
   int          pulses = 0;
   int          short_pulses = 0;
   int          blown = 0;
-  int          lowest_programmed = WORDS;
+  int          errors = 0;
 
-  bit          in_pulse = 1'b0;
-  int unsigned pulse_length = 0;
+  int          pulse_length = 0;
   logic [7:0]  pulse_addr;
   logic [4:0]  pulse_bit;
-  logic [7:0]  last_addr = '0;
-  logic [4:0]  last_bit = '0;
+  logic [7:0]  last_addr;
+  logic [4:0]  last_bit;
+  logic        last_pgm = 1'b0;
 
-  initial begin
-    rdata = '0;
-    clear();
-  end
+  initial clear();
 
   function automatic void clear();
-    for (int w = 0; w < WORDS; w++) begin
-      words[w] = '0;
-      stuck[w] = '0;
+    for (int word = 0; word < WORDS; word++) begin
+      words[word]     = '0;
+      stuck_low[word] = '0;
     end
-    lowest_programmed = WORDS;
   endfunction
 
   // Test hooks
@@ -52,59 +50,65 @@ module cmb_tb_efuse (
   endfunction
 
   function automatic void stick(input int word, input int bit_index);
-    stuck[word][bit_index] = 1'b1;
+    stuck_low[word][bit_index] = 1'b1;
   endfunction
 
   function automatic logic [31:0] peek(input int word);
     return words[word];
   endfunction
 
-  function automatic void fail(input string message);
+  function automatic void report(input string message);
     errors++;
     $error("efuse: %s", message);
   endfunction
 
+  // Reads: the data is only defined two cycles after the strobe
   always @(posedge clk) begin
-    if (rd === 1'b1) stage <= words[addr];
-    rdata <= stage;
+    if (efuse_rd === 1'b1) stage <= words[efuse_addr];
+    else stage <= $urandom;
+    efuse_rdata <= stage;
+  end
 
-    // Before the first clock edge of a reset the controller's outputs are not
-    // yet defined, so the array takes no new pulse while reset is asserted
-    if ($isunknown({rd, pgm}) && rst_n === 1'b1) fail("unknown rd or pgm");
-    if (pgm === 1'b1 && rd === 1'b1 && rst_n === 1'b1) fail("read during a program pulse");
-
-    // Program pulses: address and bit set a cycle ahead and held a cycle after
-    if (pgm === 1'b1 && (in_pulse || rst_n === 1'b1)) begin
-      if (!in_pulse) begin
-        if (addr !== last_addr || bit_sel !== last_bit) begin
-          fail($sformatf("word %0d bit %0d not set up a cycle before its pulse", addr, bit_sel));
-        end
-        in_pulse     = 1'b1;
-        pulse_length = 1;
-        pulse_addr   = addr;
-        pulse_bit    = bit_sel;
-      end else begin
-        pulse_length++;
-        if (rst_n === 1'b1 && (addr !== pulse_addr || bit_sel !== pulse_bit)) begin
-          fail($sformatf("word %0d bit %0d changed during its pulse", pulse_addr, pulse_bit));
-        end
+  // Program pulses: the address and bit are set one cycle before the pulse
+  // and held until one cycle after it. Before the first clock edge of a reset
+  // the controller's outputs are not yet defined, so no pulse starts while
+  // reset is asserted.
+  always @(posedge clk) begin
+    if (check_en && rst_n) begin
+      if ($isunknown({efuse_rd, efuse_pgm})) report("unknown strobe");
+      if (efuse_rd === 1'b1 && efuse_pgm === 1'b1) report("read and program together");
+      if (efuse_pgm === 1'b1 && !last_pgm && efuse_addr !== last_addr) report("address not set before the pulse");
+      if (efuse_pgm === 1'b1 && !last_pgm && efuse_bit !== last_bit) report("bit not set before the pulse");
+      if (last_pgm && (efuse_addr !== pulse_addr || efuse_bit !== pulse_bit)) begin
+        report("address or bit moved during the pulse or the cycle after it");
       end
-    end else if (in_pulse) begin
-      in_pulse = 1'b0;
-      pulses++;
-      if (rst_n === 1'b1 && (addr !== pulse_addr || bit_sel !== pulse_bit)) begin
-        fail($sformatf("word %0d bit %0d not held a cycle after its pulse", pulse_addr, pulse_bit));
-      end
-      if (pulse_length < pulse_required) begin
-        short_pulses++;
-      end else if (!stuck[pulse_addr][pulse_bit]) begin
-        if (!words[pulse_addr][pulse_bit]) blown++;
-        words[pulse_addr][pulse_bit] = 1'b1;
-        if (pulse_addr < lowest_programmed) lowest_programmed = pulse_addr;
+      if (efuse_pgm === 1'b1 && int'(efuse_addr) < floor_word) begin
+        report($sformatf("pulse on word %0d, below the next free word %0d", efuse_addr, floor_word));
       end
     end
-    last_addr = addr;
-    last_bit  = bit_sel;
+
+    if (efuse_pgm === 1'b1 && rst_n) begin
+      if (!last_pgm) begin
+        pulse_addr = efuse_addr;
+        pulse_bit  = efuse_bit;
+        pulse_length = 0;
+        pulses++;
+      end
+      pulse_length++;
+    end
+
+    // A pulse ends when the strobe falls or reset cuts it
+    if (last_pgm && (efuse_pgm !== 1'b1 || !rst_n)) begin
+      if (pulse_length < pulse_required) begin
+        short_pulses++;
+      end else if (!stuck_low[pulse_addr][pulse_bit]) begin
+        if (!words[pulse_addr][pulse_bit]) blown++;
+        words[pulse_addr][pulse_bit] = 1'b1;
+      end
+    end
+    last_pgm  = (efuse_pgm === 1'b1) && rst_n;
+    last_addr = efuse_addr;
+    last_bit  = efuse_bit;
   end
 
 endmodule

@@ -175,13 +175,14 @@ module tb_top;
 
   // eFuse array
   cmb_tb_efuse efuse (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .addr   (efuse_addr),
-    .rd     (efuse_rd),
-    .rdata  (efuse_rdata),
-    .pgm    (efuse_pgm),
-    .bit_sel(efuse_bit)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .check_en   (check_en),
+    .efuse_addr (efuse_addr),
+    .efuse_rd   (efuse_rd),
+    .efuse_rdata(efuse_rdata),
+    .efuse_pgm  (efuse_pgm),
+    .efuse_bit  (efuse_bit)
   );
 
   // Per-memory state seen by the tests
