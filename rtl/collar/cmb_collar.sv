@@ -13,6 +13,7 @@ module cmb_collar
   cmb_op_if.collar         op,
   cmb_mem_if.slave         func,
   cmb_mem_if.master        mem,
+  cmb_fail_if.collar       fail,
   output logic             test_mode,
   // A type without spares has no repair register to update
   /* verilator lint_off UNUSEDSIGNAL */
@@ -30,6 +31,8 @@ module cmb_collar
   localparam int unsigned LATENCY = MT.latency;
   localparam int unsigned MASK_BYTES = MT.mask_bytes;
   localparam int unsigned BYTE_BITS = MT.byte_bits;
+  localparam bit REPAIRABLE = (MT.spare_rows != 0) || (MT.spare_cols != 0);
+  localparam logic [PASS_W-1:0] PASSES_MAX = '1;
   localparam int unsigned PATTERN_W = 4;
   localparam logic [ITER_W-1:0] ONE_ITERATION = 1;
 
@@ -107,19 +110,20 @@ module cmb_collar
   logic [WIDTH-1:0]      capture_expect;
   log_tag_t              capture_log;
 
-  // Compare outputs. The fail vector is where the RA attaches and the read
-  // result is where the diagnosis log attaches. Neither is built yet, so lint
-  // sees them unused.
+  // Compare outputs. The fail vector goes to the RA with the physical row of
+  // its tag, and the read result goes to the log, which takes no physical row.
   logic                  vector_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0]      vector;
   logic [LOG_TAG_W-1:0]  vector_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  log_tag_t              vector_log;
+  log_tag_t              result_log;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  result_valid;
   logic                  result_fail;
   syndrome_t             result_syndrome;
-  log_tag_t              result_log;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LOG_TAG_W-1:0]  result_tag;
+  fail_entry_t           fail_entry;
   logic                  fail_sticky;
   logic [WIDTH-1:0]      col_fail;
 
@@ -129,6 +133,23 @@ module cmb_collar
   logic                  test_en_q;
   logic                  tested;
   logic [SESSION_W-1:0]  session;
+
+  // Repair passes
+  logic                  pass_begin;
+  logic                  pass_end;
+  logic                  vector_fail;
+  logic                  pass_fail;
+  logic                  pass_aborted;
+  logic                  analysing;
+  logic                  ra_done;
+  logic                  ra_new_alloc;
+  logic                  ra_unrepairable;
+  logic                  soft_allowed;
+  logic [PASS_W-1:0]     pass_limit;
+  logic [PASS_W-1:0]     passes;
+  logic                  retest;
+  logic                  repaired;
+  logic                  unrepairable;
 
   // ---------------------------------------------------------------------------
   // Stage 1: descriptor double buffer and op register
@@ -393,9 +414,142 @@ module cmb_collar
   assign result_log = log_tag_t'(result_tag);
 
   // ---------------------------------------------------------------------------
+  // Fail queue towards the diagnosis log
+
+  assign fail_entry = '{
+      session: result_log.session,
+      addr: result_log.addr,
+      elem: result_log.elem,
+      iteration: result_log.iteration,
+      op_index: result_log.op_index,
+      syndrome: result_syndrome
+  };
+
+  cmb_fail_fifo #(
+    .LATENCY(LATENCY)
+  ) u_fail_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (op.clear),
+    .arm         (op.test_en && !test_en_q),
+    .result_valid(result_valid),
+    .result_fail (result_fail),
+    .result_entry(fail_entry),
+    .fail        (fail)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Redundancy analysis and repair register
+
+  assign pass_begin  = op.test_en && !test_en_q;
+  assign pass_end    = !op.test_en && test_en_q;
+  assign vector_fail = vector_valid && (vector != '0);
+  assign vector_log  = log_tag_t'(vector_tag);
+
+  if (REPAIRABLE) begin : g_repair
+    logic [DATA_W-1:0] fail_vector;
+    repair_t           ra_solution;
+    logic              soft_load;
+
+    assign fail_vector = {{(DATA_W - WIDTH) {1'b0}}, vector};
+
+    cmb_ra #(
+      .TYPE(TYPE)
+    ) u_ra (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (pass_begin),
+      .live        (repair_value),
+      .fail_valid  (vector_fail),
+      .fail_row    (vector_log.row),
+      .fail_vector (fail_vector),
+      .finish      (pass_end),
+      .done        (ra_done),
+      .new_alloc   (ra_new_alloc),
+      .unrepairable(ra_unrepairable),
+      .solution    (ra_solution)
+    );
+
+    assign soft_load = ra_done && soft_allowed;
+
+    cmb_repair_reg #(
+      .TYPE(TYPE)
+    ) u_repair_reg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_load   (soft_load),
+      .soft_value  (ra_solution),
+      .chain_update(chain_update),
+      .chain_value (chain_value),
+      .value       (repair_value)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        analysing <= 1'b0;
+      end else if (pass_end) begin
+        analysing <= 1'b1;
+      end else if (ra_done) begin
+        analysing <= 1'b0;
+      end
+    end
+  end else begin : g_no_repair
+    // Without spares a failing pass has nothing to allocate, so it ends unrepairable
+    assign ra_done         = pass_end;
+    assign ra_new_alloc    = 1'b0;
+    assign ra_unrepairable = 1'b0;
+    assign repair_value    = '0;
+    assign analysing       = 1'b0;
+  end
+
+  // A pass cut short by ABORT is dropped, and a re-test needs a pass left
+  assign pass_limit   = (op.max_passes == '0) ? PASS_W'(1) : op.max_passes;
+  assign soft_allowed = op.repair_mode && !pass_aborted && pass_fail && ra_new_alloc &&
+                        !ra_unrepairable && (passes < pass_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_fail    <= 1'b0;
+      pass_aborted <= 1'b0;
+      passes       <= '0;
+      retest       <= 1'b0;
+      repaired     <= 1'b0;
+      unrepairable <= 1'b0;
+    end else if (op.clear) begin
+      pass_fail    <= 1'b0;
+      pass_aborted <= 1'b0;
+      passes       <= '0;
+      retest       <= 1'b0;
+      repaired     <= 1'b0;
+      unrepairable <= 1'b0;
+    end else if (pass_begin) begin
+      pass_fail    <= 1'b0;
+      pass_aborted <= op.aborting;
+      retest       <= 1'b0;
+      if (passes != PASSES_MAX) begin
+        passes <= passes + PASS_W'(1);
+      end
+    end else begin
+      if (vector_fail) begin
+        pass_fail <= 1'b1;
+      end
+      if (op.aborting && op.test_en) begin
+        pass_aborted <= 1'b1;
+      end
+      if (ra_done && op.repair_mode && !pass_aborted) begin
+        retest       <= soft_allowed;
+        repaired     <= !pass_fail && (passes > PASS_W'(1));
+        unrepairable <= pass_fail && !soft_allowed;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Busy, mode and results
 
-  assign busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
+  // The analysis after a pass counts as busy, so the context's done follows any soft repair
+  assign busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid |
+                pass_end | analysing;
 
   // Take the macro at once, but give it back only with nothing in flight
   always_ff @(posedge clk) begin
@@ -431,16 +585,17 @@ module cmb_collar
     end
   end
 
-  assign op.busy            = busy;
-  assign op.fail            = fail_sticky;
-  assign op.result.tested   = tested;
-  assign op.result.fail     = fail_sticky;
-  assign op.result.session  = session;
-  assign op.result.col_fail = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
-  assign op.result.repaired     = 1'b0;
-  assign op.result.unrepairable = 1'b0;
-  assign op.result.passes       = '0;
-  assign op.result.repair       = '0;
+  assign op.busy                = busy;
+  assign op.fail                = fail_sticky && !repaired;
+  assign op.retest              = retest;
+  assign op.result.tested       = tested;
+  assign op.result.fail         = fail_sticky;
+  assign op.result.session      = session;
+  assign op.result.col_fail     = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
+  assign op.result.repaired     = repaired;
+  assign op.result.unrepairable = unrepairable;
+  assign op.result.passes       = passes;
+  assign op.result.repair       = repair_value;
 
   // ---------------------------------------------------------------------------
   // Macro pins
@@ -454,31 +609,25 @@ module cmb_collar
 
   assign func.rd_data = mem.rd_data;
 
-  // Repair register and the macro's repair port
-  if (MT.spare_rows + MT.spare_cols > 0) begin : g_repair
-    cmb_repair_reg #(
-      .TYPE(TYPE)
-    ) u_repair_reg (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .soft_load   (1'b0),
-      .soft_value  ('0),
-      .chain_update(chain_update),
-      .chain_value (chain_value),
-      .value       (repair_value)
-    );
-  end else begin : g_no_repair
-    assign repair_value = '0;
+  // Repair port from the repair register in both modes; a retired spare is off
+  for (genvar i = 0; i < MAX_SPARE_ROWS; i++) begin : g_rep_row
+    if (i < MT.spare_rows) begin : g_used
+      assign mem.rep_row_en[i] = repair_value.rows[i].enable && !repair_value.rows[i].retired;
+      assign mem.rep_row[i]    = repair_value.rows[i].row;
+    end else begin : g_unused
+      assign mem.rep_row_en[i] = 1'b0;
+      assign mem.rep_row[i]    = '0;
+    end
   end
 
-  for (genvar r = 0; r < MAX_SPARE_ROWS; r++) begin : g_rep_row
-    assign mem.rep_row_en[r] = repair_value.rows[r].enable;
-    assign mem.rep_row[r]    = repair_value.rows[r].row;
-  end
-
-  for (genvar c = 0; c < MAX_SPARE_COLS; c++) begin : g_rep_col
-    assign mem.rep_col_en[c] = repair_value.cols[c].enable;
-    assign mem.rep_col_io[c] = repair_value.cols[c].io;
+  for (genvar j = 0; j < MAX_SPARE_COLS; j++) begin : g_rep_col
+    if (j < MT.spare_cols) begin : g_used
+      assign mem.rep_col_en[j] = repair_value.cols[j].enable && !repair_value.cols[j].retired;
+      assign mem.rep_col_io[j] = repair_value.cols[j].io;
+    end else begin : g_unused
+      assign mem.rep_col_en[j] = 1'b0;
+      assign mem.rep_col_io[j] = '0;
+    end
   end
 
 endmodule

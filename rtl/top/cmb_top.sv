@@ -82,6 +82,8 @@ module cmb_top
   cmb_prog_if      group_prog [NUM_GROUPS] ();
   cmb_launch_if    launch [NUM_GROUPS] ();
   cmb_rb_if        readback [NUM_GROUPS] ();
+  cmb_diag_if      diag ();
+  cmb_log_if       log_bus [NUM_GROUPS] ();
   cmb_fuse_if      fuse ();
   cmb_chain_if     fuse_chain ();
   cmb_chain_if     group_chain [NUM_GROUPS] ();
@@ -180,7 +182,16 @@ module cmb_top
     .ctrl        (ctrl.regs),
     .prog        (prog_host.regs),
     .readback    (readback),
+    .diag        (diag.regs),
     .fuse        (fuse.regs)
+  );
+
+  // Diagnosis log
+  cmb_diag_log u_diag_log (
+    .clk  (clk),
+    .rst_n(sys_rst_n),
+    .host (diag.log),
+    .group(log_bus)
   );
 
   // Program store and scheduler
@@ -210,6 +221,7 @@ module cmb_top
       .launch        (launch[g]),
       .prog          (group_prog[g]),
       .readback      (readback[g]),
+      .log           (log_bus[g]),
       .chain         (group_chain[g]),
       .func_rd_en    (func_rd_en[g*NC+:NC]),
       .func_rd_addr  (func_rd_addr[g*NC+:NC]),

@@ -5,6 +5,8 @@
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
 `include "tests/cmb_tb_tests_fuse_path.svh"
+`include "tests/cmb_tb_tests_log_path.svh"
+`include "tests/cmb_tb_tests_repair_path.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -29,6 +31,8 @@ task automatic run_test(input string name, input int seed);
     "issue_efficiency": test_issue_efficiency(seed);
     "fuse_path":        test_fuse_path(seed);
     "fuse_errors":      test_fuse_errors(seed);
+    "log_path":         test_log_path(seed);
+    "repair_path":      test_repair_path(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);
