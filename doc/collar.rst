@@ -40,6 +40,14 @@ Ports
    * - ``test_mode``
      - out
      - the memory is taken over by a test (drives ``mem_test``)
+   * - ``chain_update``, ``chain_value``
+     - in
+     - merge of the chain segment into the repair register (types with
+       spares only)
+   * - ``repair_value``
+     - out
+     - the repair register, for the chain segment's capture (0 for types
+       without spares)
 
 Functional mode
 ---------------

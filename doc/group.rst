@@ -285,6 +285,16 @@ Group outputs
      - two cycles after ``readback.req``, with the result of the collar that
        the request named; a collar number beyond the group reads as 0
 
+Repair chain
+------------
+
+The group places one chain segment (``cmb_chain_seg``) beside each collar
+whose type has spares and links them from the last such collar to the first,
+which drives ``so`` of the group's ``cmb_chain_if``. Shift, capture, update and
+``si`` are registered once at the group's input, because the chain crosses
+the floorplan. A group without repairable collars passes ``si`` straight to
+``so``. doc/fuse.rst gives the segment format and the timing.
+
 Verification
 ------------
 
