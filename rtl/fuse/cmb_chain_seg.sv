@@ -2,18 +2,18 @@
 module cmb_chain_seg
   import cmb_pkg::*;
 #(
-  parameter int unsigned TYPE = 0
+    parameter int unsigned TYPE = 0
 ) (
-  input  logic    clk,
-  input  logic    rst_n,
-  input  logic    shift,
-  input  logic    capture,
-  input  logic    update,
-  input  logic    si,
-  output logic    so,
-  input  repair_t repair_value,
-  output logic    chain_update,
-  output repair_t chain_value
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    shift,
+    input  logic    capture,
+    input  logic    update,
+    input  logic    si,
+    output logic    so,
+    input  repair_t repair_value,
+    output logic    chain_update,
+    output repair_t chain_value
 );
 
   localparam int unsigned ROWS = MEM_TYPES[TYPE].spare_rows;

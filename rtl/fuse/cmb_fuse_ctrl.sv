@@ -11,15 +11,15 @@ module cmb_fuse_ctrl
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
 (
-  input  logic               clk,
-  input  logic               rst_n,
-         cmb_fuse_if.ctrl    host,
-         cmb_chain_if.ctrl   chain,
-  output logic [EFUSE_ADDR_W-1:0] efuse_addr,
-  output logic               efuse_rd,
-  input  logic [EFUSE_DATA_W-1:0] efuse_rdata,
-  output logic               efuse_pgm,
-  output logic [EFUSE_BIT_W-1:0] efuse_bit
+    input  logic                                clk,
+    input  logic                                rst_n,
+           cmb_fuse_if.ctrl                     host,
+           cmb_chain_if.ctrl                    chain,
+    output logic             [EFUSE_ADDR_W-1:0] efuse_addr,
+    output logic                                efuse_rd,
+    input  logic             [EFUSE_DATA_W-1:0] efuse_rdata,
+    output logic                                efuse_pgm,
+    output logic             [ EFUSE_BIT_W-1:0] efuse_bit
 );
 
   localparam logic [EFUSE_DATA_W-1:0] MARKER = EFUSE_MARKER;
@@ -166,12 +166,12 @@ module cmb_fuse_ctrl
 
   // Image bits for the walker: reads from the payload, emits into the buffer
   always_comb begin
-    bit_ack = 1'b0;
+    bit_ack  = 1'b0;
     bit_fail = 1'b0;
     if (bit_req) begin
       if (state == ST_WALK && !bit_write) begin
         bit_fail = consumed == length;
-        bit_ack = bit_fail || fill != '0;
+        bit_ack  = bit_fail || fill != '0;
       end else if (state == ST_SIZE && bit_write) begin
         bit_ack = 1'b1;
       end else if (state == ST_ENCODE && bit_write) begin
@@ -183,22 +183,22 @@ module cmb_fuse_ctrl
   assign bit_rdata = buffer[0];
 
   cmb_fuse_walk u_walk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .start      (walk_start),
-    .mode       (walk_mode),
-    .commit     (walk_commit),
-    .running    (walk_running),
-    .dead       (walk_dead),
-    .bit_req    (bit_req),
-    .bit_write  (bit_write),
-    .bit_wdata  (bit_wdata),
-    .bit_ack    (bit_ack),
-    .bit_fail   (bit_fail),
-    .bit_rdata  (bit_rdata),
-    .chain_shift(walk_shift),
-    .chain_si   (walk_si),
-    .chain_so   (chain.so)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (walk_start),
+      .mode       (walk_mode),
+      .commit     (walk_commit),
+      .running    (walk_running),
+      .dead       (walk_dead),
+      .bit_req    (bit_req),
+      .bit_write  (bit_write),
+      .bit_wdata  (bit_wdata),
+      .bit_ack    (bit_ack),
+      .bit_fail   (bit_fail),
+      .bit_rdata  (bit_rdata),
+      .chain_shift(walk_shift),
+      .chain_si   (walk_si),
+      .chain_so   (chain.so)
   );
 
   assign host.ready = ready;
@@ -272,7 +272,7 @@ module cmb_fuse_ctrl
         if (bit_write) begin
           if (state == ST_SIZE) begin
             size_bits <= size_bits + LENGTH_W'(1);
-            any_set <= any_set || bit_wdata;
+            any_set   <= any_set || bit_wdata;
           end else begin
             buffer[fill[4:0]] <= bit_wdata;
             fill <= fill + FILL_W'(1);
@@ -437,7 +437,7 @@ module cmb_fuse_ctrl
           if (settle_wait == '0) begin
             if (settle_return == ST_INIT) begin
               walk_start <= 1'b1;
-              walk_mode <= MODE_INIT;
+              walk_mode  <= MODE_INIT;
             end
             state <= settle_return;
           end
@@ -447,7 +447,7 @@ module cmb_fuse_ctrl
           host.next_word <= (high_next > valid_end) ? high_next : valid_end;
           if (scan_mode == MODE_LOAD) begin
             ready <= 1'b1;
-            busy <= 1'b0;
+            busy  <= 1'b0;
             state <= ST_IDLE;
           end else if (scan_mode == MODE_MATCH) begin
             size_bits <= '0;
@@ -535,7 +535,7 @@ module cmb_fuse_ctrl
         end
 
         ST_VERIFY: begin
-          prog_bit <= '0;
+          prog_bit  <= '0;
           prog_addr <= prog_addr + WORD_W'(1);
           if (word != prog_word) begin
             verify_fail <= 1'b1;
@@ -556,9 +556,9 @@ module cmb_fuse_ctrl
               NEXT_PAYLOAD: begin
                 if (fill == '0) begin
                   walk_start <= 1'b1;
-                  walk_mode <= MODE_ENCODE;
+                  walk_mode  <= MODE_ENCODE;
                 end
-                fill <= '0;
+                fill  <= '0;
                 state <= ST_ENCODE;
               end
               NEXT_CHECK: begin

@@ -8,28 +8,28 @@ module cmb_fuse_walk
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
 (
-  input  logic  clk,
-  input  logic  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Control
-  input  logic  start,
-  input  logic [2:0] mode,
-  input  logic  commit,
-  output logic  running,
-  output logic  dead,
+    // Control
+    input logic start,
+    input logic [2:0] mode,
+    input logic commit,
+    output logic running,
+    output logic dead,
 
-  // Image bits
-  output logic  bit_req,
-  output logic  bit_write,
-  output logic  bit_wdata,
-  input  logic  bit_ack,
-  input  logic  bit_fail,
-  input  logic  bit_rdata,
+    // Image bits
+    output logic bit_req,
+    output logic bit_write,
+    output logic bit_wdata,
+    input  logic bit_ack,
+    input  logic bit_fail,
+    input  logic bit_rdata,
 
-  // Chain
-  output logic  chain_shift,
-  output logic  chain_si,
-  input  logic  chain_so
+    // Chain
+    output logic chain_shift,
+    output logic chain_si,
+    input  logic chain_so
 );
 
   // Modes
@@ -50,8 +50,8 @@ module cmb_fuse_walk
     int unsigned total;
     total = 0;
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-      total += MEM_TYPES[mem_type(m / NUM_COLLARS, m % NUM_COLLARS)].spare_rows;
-      total += MEM_TYPES[mem_type(m / NUM_COLLARS, m % NUM_COLLARS)].spare_cols;
+      total += MEM_TYPES[mem_type(m/NUM_COLLARS, m%NUM_COLLARS)].spare_rows;
+      total += MEM_TYPES[mem_type(m/NUM_COLLARS, m%NUM_COLLARS)].spare_cols;
     end
     return total;
   endfunction
@@ -149,7 +149,7 @@ module cmb_fuse_walk
   end
 
   // Actions of the current spare in a new image
-  assign load_now = need[0] && !retired[0];
+  assign load_now   = need[0] && !retired[0];
   assign retire_now = need[0] && retired[0];
 
   // Which image bit this step moves
@@ -291,7 +291,7 @@ module cmb_fuse_walk
               dead <= 1'b1;
               if (walk_mode != MODE_MATCH) begin
                 running <= 1'b0;
-                state <= WALK_IDLE;
+                state   <= WALK_IDLE;
               end
             end
           end
@@ -323,8 +323,9 @@ module cmb_fuse_walk
                 retired <= {value_retired, retired[NUM_SPARES-1:1]};
               end else if (walk_mode == MODE_MATCH) begin
                 if (!dead && (act_load || act_retire)) begin
-                  need_work <= {(value_enable || value_retired) && !spare_match,
-                                need_work[NUM_SPARES-1:1]};
+                  need_work <= {
+                    (value_enable || value_retired) && !spare_match, need_work[NUM_SPARES-1:1]
+                  };
                 end else begin
                   need_work <= {need_work[0], need_work[NUM_SPARES-1:1]};
                 end
@@ -353,7 +354,7 @@ module cmb_fuse_walk
               dead <= 1'b1;
               if (walk_mode != MODE_MATCH) begin
                 running <= 1'b0;
-                state <= WALK_IDLE;
+                state   <= WALK_IDLE;
               end
             end
           end
@@ -369,9 +370,9 @@ module cmb_fuse_walk
         WALK_NEXT: begin
           if (last_mem) begin
             running <= 1'b0;
-            state <= WALK_IDLE;
+            state   <= WALK_IDLE;
           end else begin
-            mem <= mem + MEM_W'(1);
+            mem   <= mem + MEM_W'(1);
             state <= WALK_MEM;
           end
         end
