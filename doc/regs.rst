@@ -85,13 +85,15 @@ bit named in the table.
      - refused
    * - write to MODE, BUDGET, PROG_SEL, MEM_EN or PROG_RAM while busy
      - refused
+   * - write to FUSE_PULSE while a burn runs
+     - refused
    * - RESULT_SEL write with bits 7:0 not below the number of memories
      - refused
    * - CTRL write that is not exactly one of bits 5:0, with bits 31:6 zero
      - refused, ERROR.CMD_ERR
    * - START or BURN before ``repair_ready``
      - refused, ERROR.NOT_READY
-   * - START while busy, or BURN after ``repair_ready``
+   * - START or BURN while busy or while a burn runs
      - refused
    * - anything else
      - accepted
@@ -115,8 +117,9 @@ so it must give one of them for every start pulse.
 Errors and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
-ERROR.PROG_ERR and ERROR.BUDGET_ERR set on the scheduler's pulses, NOT_READY
-and CMD_ERR on refused commands. IRQ_STATUS.ERROR sets on every such event,
+ERROR.PROG_ERR and ERROR.BUDGET_ERR set on the scheduler's pulses, BURN_ERR
+and IMAGE_ERR on the fuse controller's, NOT_READY and CMD_ERR on refused
+commands. IRQ_STATUS.ERROR sets on every such event,
 even when the ERROR bit was already set, so a new error after the host cleared
 only IRQ_STATUS still raises the interrupt. IRQ_STATUS.DONE sets on
 ``ctrl.done_pulse``, and IRQ_STATUS.LOG_FULL never sets in this release.
