@@ -29,8 +29,11 @@ module tb_collar_take_part;
     .op       (op_bus.collar),
     .func     (func_bus.slave),
     .mem      (mem_bus.master),
-    .fail     (fail_bus.collar),
-    .test_mode(test_mode)
+    .fail        (fail_bus.collar),
+    .test_mode   (test_mode),
+    .chain_update(1'b0),
+    .chain_value ('0),
+    .repair_value()
   );
 
   initial clk = 1'b0;
