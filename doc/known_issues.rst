@@ -47,12 +47,14 @@ reason.
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
        pass of ta is checked with at most about two fails
-   * - Fuse tests of a system reset and of TRST during a burn, and of a
-       second test insertion with faults whose repairs merge with fused ones
-     - not written yet in this tree; the directed tests ``top_*_fuse_path``
-       and ``top_*_fuse_errors`` cover the load, BURN outcomes other than
-       NOT_FOUND, the bad length case and a verify mismatch, with soft
-       repairs written into the repair registers by the testbench
+   * - Fuse test of a second test insertion with faults whose repairs merge
+       with fused ones, and of a fused spare found faulty and retired by the
+       analysis
+     - not written yet in this tree; the directed tests ``top_*_fuse_path``,
+       ``top_*_fuse_errors`` and ``top_one_fuse_resets`` cover the load, BURN
+       outcomes other than NOT_FOUND, the bad length case, a verify mismatch
+       and both resets in mid-burn, with soft repairs (a retired spare
+       included) written into the repair registers by the testbench
    * - Fuse load and burn times at chip size
      - computed (doc/fuse.rst), not measured; the chip build is not simulated
    * - The eFuse port is undefined from power-on until the first clock edge

@@ -243,6 +243,14 @@ with ``cmb_top`` started from a random two-state state.
        it, BURN_ERR), the partial image skipped at the next load, a retry
        appended after it, and a burn that does not fit (NO_ROOM, no pulse)
      - S1, R4
+   * - ``fuse_resets``
+     - one
+     - TRST in mid-burn (the burn ends GOOD with the expected words), a
+       system reset in mid-burn (no pulse in reset, nothing written past the
+       word in progress, the partial image counted bad at the next load only
+       if its marker was complete, the soft repair lost), then a retry
+       appended after the partial image and loaded
+     -
    * - ``efficiency``
      - mix
      - the issue-efficiency figure (below)

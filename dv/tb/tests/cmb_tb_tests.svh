@@ -31,6 +31,7 @@ task automatic run_test(input string name, input int seed);
     "issue_efficiency": test_issue_efficiency(seed);
     "fuse_path":        test_fuse_path(seed);
     "fuse_errors":      test_fuse_errors(seed);
+    "fuse_resets":      test_fuse_resets(seed);
     "log_path":         test_log_path(seed);
     "repair_path":      test_repair_path(seed);
     "scheduling": begin

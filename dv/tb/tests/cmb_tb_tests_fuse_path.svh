@@ -396,3 +396,101 @@ task automatic test_fuse_errors(input int seed);
   reg_expect(REG_ERROR, 32'h10, '1, "ERROR.BURN_ERR after a burn without room");
   if (efuse.pulses != pulses) fail("program pulses in a burn without room");
 endtask
+
+// TRST during a burn, which goes on to its end, and a system reset during a
+// burn, after which the partly written image is skipped and a retry appends
+task automatic test_fuse_resets(input int seed);
+  fuse_plan_t  action;
+  fuse_plan_t  address;
+  fuse_plan_t  zero;
+  fuse_plan_t  soft_enable;
+  fuse_plan_t  soft_address;
+  logic [31:0] image[$];
+  int          repairable[$];
+  int          start;
+  int          next;
+  int          bad;
+  int          pulses;
+
+  for (int m = 0; m < NUM_MEMS; m++) if (spare_total(m) > 0) repairable.push_back(m);
+  foreach (zero[m, k]) zero[m][k] = 0;
+  efuse.clear();
+  efuse.pulse_required = 2;
+  power_up();
+  expect_fuse_status(0, 0, 0, 0, "FUSE_STATUS with an empty array");
+
+  // TRST halfway through a burn
+  soft_enable  = zero;
+  soft_address = zero;
+  soft_enable[repairable[0]][0]  = 1;
+  soft_address[repairable[0]][0] = 6;
+  soft_repair(soft_enable, zero, soft_address);
+  action  = zero;
+  address = zero;
+  action[repairable[0]][0]  = FUSE_LOAD;
+  address[repairable[0]][0] = 6;
+  fuse_image(action, address, image);
+  reg_write(REG_FUSE_PULSE, 32'd2);
+  pulses = efuse.pulses;
+  reg_write(REG_CTRL, CMD_BURN);
+  wait (efuse.pulses >= pulses + 20);
+  jtag.pulse_trst(40.0);
+  jtag.reset_tap();
+  jtag.select_regacc();
+  wait_fuse_idle("BURN with TRST");
+  expect_fuse_status(0, 0, image.size(), 1, "FUSE_STATUS after a burn with TRST");
+  for (int i = 0; i < image.size(); i++) begin
+    if (efuse.peek(i) !== image[i]) begin
+      fail($sformatf("word %0d is %h after a burn with TRST, expected %h", i, efuse.peek(i),
+                     image[i]));
+    end
+  end
+
+  // System reset halfway through the next burn
+  start = image.size();
+  soft_enable[repairable[$]][0]  = 1;
+  soft_address[repairable[$]][0] = 2;
+  soft_repair(soft_enable, zero, soft_address);
+  action  = zero;
+  address = zero;
+  action[repairable[$]][0]  = FUSE_LOAD;
+  address[repairable[$]][0] = 2;
+  fuse_image(action, address, image);
+  pulses = efuse.pulses;
+  reg_write(REG_CTRL, CMD_BURN);
+  wait (efuse.pulses >= pulses + 20);
+  rst_n = 1'b0;
+  repeat (4) @(posedge clk);
+  if (efuse_pgm !== 1'b0) fail("efuse_pgm high during system reset");
+  for (int w = start + 3; w < 256; w++) begin
+    if (efuse.peek(w) != '0) fail($sformatf("word %0d programmed before the reset hit", w));
+  end
+  bad = (efuse.peek(start) == EFUSE_MARKER) ? 1 : 0;
+  next = next_free(start);
+  power_up();
+
+  // Only the first image loads; the soft repair of the second memory is gone
+  soft_enable[repairable[$]][0] = 0;
+  expect_repair_ports(soft_enable, soft_address, "after a reset during a burn");
+  expect_fuse_status(1, bad, next, 0, "FUSE_STATUS after a reset during a burn");
+  reg_write(REG_ERROR, 32'h3F);
+
+  // The retry appends after the partly written image
+  soft_enable[repairable[$]][0] = 1;
+  soft_repair(soft_enable, zero, soft_address);
+  reg_write(REG_FUSE_PULSE, 32'd2);
+  reg_write(REG_CTRL, CMD_BURN);
+  wait_fuse_idle("retry after a reset");
+  expect_fuse_status(1, bad, next + image.size(), 1, "FUSE_STATUS after the retry");
+  for (int i = 0; i < image.size(); i++) begin
+    if (efuse.peek(next + i) !== image[i]) begin
+      fail($sformatf("retry word %0d is %h, expected %h", next + i, efuse.peek(next + i),
+                     image[i]));
+    end
+  end
+  power_up();
+  expect_repair_ports(soft_enable, soft_address, "after loading the retry");
+  expect_fuse_status(2, bad, next + image.size(), 0, "FUSE_STATUS after loading the retry");
+  $display("reset during a burn: %0d words written before it, bad images %0d, retry at word %0d",
+           next - start, bad, next);
+endtask
