@@ -1430,7 +1430,9 @@ is set, and FUSE_STATUS.BURN_RESULT gives the outcome when it clears.
    wrong, or NOT_FOUND, and sets ERROR.BURN_ERR. FUSE_STATUS.NEXT_WORD is
    updated from this search.
 
-The repair registers keep their values through a burn.
+The repair registers keep their values through a burn. While a burn runs,
+START and BURN are refused, ABORT, PAUSE, RESUME and CONTINUE have no effect
+on it, and every other register works as usual.
 
 Fuse registers
 ~~~~~~~~~~~~~~
