@@ -33,6 +33,7 @@ task automatic run_test(input string name, input int seed);
     "fuse_errors":      test_fuse_errors(seed);
     "fuse_resets":      test_fuse_resets(seed);
     "log_path":         test_log_path(seed);
+    "log_fairness":     test_log_fairness(seed);
     "repair_path":      test_repair_path(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
