@@ -51,9 +51,16 @@ int cmb_fault_check(const struct cmb_type *type, const struct cmb_fault *fault)
       return 0;
     if (fault->aggr_addr == fault->addr && fault->aggr_bit == fault->bit)
       return 0;
-    if (!in_range(fault->param, 0, 1))
+    if (!in_range(fault->param, 0, fault->kind == CMB_FAULT_DISTURB_CPL ? 5 : 1))
       return 0;
-    return in_range(fault->value, 0, fault->kind == CMB_FAULT_DISTURB_CPL ? 2 : 1);
+    return in_range(fault->value, 0, fault->kind == CMB_FAULT_STATE_CPL ? 1 : 2);
+  case CMB_FAULT_CR_STATE:
+    return in_range(fault->bit, 1, last_bit - 1) && in_range(fault->value, 0, 1) && in_range(fault->param, 0, 3);
+  case CMB_FAULT_CR_DISTURB:
+    return in_range(fault->bit, 1, last_bit - 1) && in_range(fault->value, 0, 2) && in_range(fault->param, 0, 7);
+  case CMB_FAULT_C_STATE:
+    return last_bit >= 1 && in_range(fault->bit, 0, last_bit) && in_range(fault->value, 0, 1) &&
+           in_range(fault->param, 0, 1);
   case CMB_FAULT_READ_DISTURB:
     return in_range(fault->bit, 0, last_bit) && in_range(fault->value, 0, 2) && in_range(fault->param, 0, 1);
   case CMB_FAULT_RETENTION:
@@ -100,6 +107,13 @@ void cmb_fault_random(const struct cmb_type *type, int kind, uint64_t *state, st
     fault->param = pick(state, 2);
   } else if (kind == CMB_FAULT_RETENTION) {
     fault->param = type->depth * (1 + pick(state, 64));
+  } else if (kind == CMB_FAULT_CR_STATE || kind == CMB_FAULT_CR_DISTURB) {
+    fault->bit = 1 + pick(state, type->width - 2);
+    fault->param = pick(state, kind == CMB_FAULT_CR_STATE ? 4 : 8);
+    if (kind == CMB_FAULT_CR_DISTURB)
+      fault->value = pick(state, 3);
+  } else if (kind == CMB_FAULT_C_STATE) {
+    fault->param = pick(state, 2);
   }
 }
 
@@ -198,16 +212,33 @@ static void set_cell(struct cmb_fmem *mem, int address, int bit, int value)
   cmb_word_set_bit(&mem->cells[address], bit, value);
 }
 
-/* State coupling and stuck-at are conditions, so they are applied again after every change */
+/* Every bit of the word other than the victim holds value */
+static int others_hold(const struct cmb_fmem *mem, int address, int victim, int value)
+{
+  int i;
+
+  for (i = 0; i < mem->width; i++)
+    if (i != victim && cell(mem, address, i) != value)
+      return 0;
+  return 1;
+}
+
+/* State couplings and stuck-at are conditions, so they are applied again after every change */
 static void settle_word(struct cmb_fmem *mem, int address)
 {
   int link_index;
 
   for (link_index = mem->head[address]; link_index >= 0; link_index = mem->link_next[link_index]) {
     const struct cmb_fault *fault = &mem->faults->item[mem->link_fault[link_index]];
+    int a = fault->addr;
 
     if (fault->kind == CMB_FAULT_STATE_CPL && cell(mem, fault->aggr_addr, fault->aggr_bit) == fault->param)
-      set_cell(mem, fault->addr, fault->bit, fault->value);
+      set_cell(mem, a, fault->bit, fault->value);
+    if (fault->kind == CMB_FAULT_CR_STATE && cell(mem, a, fault->bit - 1) == (fault->param & 1) &&
+        cell(mem, a, fault->bit + 1) == (fault->param >> 1))
+      set_cell(mem, a, fault->bit, fault->value);
+    if (fault->kind == CMB_FAULT_C_STATE && others_hold(mem, a, fault->bit, fault->param))
+      set_cell(mem, a, fault->bit, fault->value);
   }
   for (link_index = mem->head[address]; link_index >= 0; link_index = mem->link_next[link_index]) {
     const struct cmb_fault *fault = &mem->faults->item[mem->link_fault[link_index]];
@@ -272,6 +303,31 @@ static void apply_effects(struct cmb_fmem *mem, const struct effect *effects, in
     settle_word(mem, effects[i].address);
 }
 
+/* Disturb sensitization by an op (0 read, 1 write) that leaves or finds the word as data */
+static int disturbs(const struct cmb_fault *fault, int write, const cmb_word *data, const cmb_word *enabled)
+{
+  int op, x, y;
+
+  if (fault->kind == CMB_FAULT_DISTURB_CPL) {
+    if (write && !cmb_word_bit(enabled, fault->aggr_bit))
+      return 0;
+    if (fault->param < 2)
+      return fault->param == write;
+    op = (fault->param - 2) >> 1;
+    x = (fault->param - 2) & 1;
+    return op == write && cmb_word_bit(data, fault->aggr_bit) == x;
+  }
+  if (fault->kind == CMB_FAULT_CR_DISTURB) {
+    if (write && (!cmb_word_bit(enabled, fault->bit - 1) || !cmb_word_bit(enabled, fault->bit + 1)))
+      return 0;
+    op = fault->param >> 2;
+    x = fault->param & 1;
+    y = (fault->param >> 1) & 1;
+    return op == write && cmb_word_bit(data, fault->bit - 1) == x && cmb_word_bit(data, fault->bit + 1) == y;
+  }
+  return 0;
+}
+
 static void add_effect(struct effect *effects, int *count, const struct cmb_fault *fault)
 {
   if (*count < MAX_EFFECTS) {
@@ -327,12 +383,14 @@ void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uin
         mem->last_write[f] = cycle;
         mem->written[f] = 1;
       }
+      if (fault->kind == CMB_FAULT_CR_DISTURB && fault->addr == w && disturbs(fault, 1, &next, &bits))
+        add_effect(effects, &effect_count, fault);
       if (!is_coupling(fault->kind) || fault->aggr_addr != w || !cmb_word_bit(&bits, fault->aggr_bit))
         continue;
       if (fault->kind == CMB_FAULT_IDEM_CPL && cmb_word_bit(&old, fault->aggr_bit) != fault->param &&
           cmb_word_bit(&next, fault->aggr_bit) == fault->param)
         add_effect(effects, &effect_count, fault);
-      if (fault->kind == CMB_FAULT_DISTURB_CPL && fault->param == 1)
+      if (fault->kind == CMB_FAULT_DISTURB_CPL && disturbs(fault, 1, &next, &bits))
         add_effect(effects, &effect_count, fault);
     }
   }
@@ -362,9 +420,11 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
   for (n = 0; n < ncells; n++) {
     int w = cells[n];
     int link_index;
+    cmb_word held;
 
     decay(mem, w, cycle);
     seen[n] = mem->cells[w];
+    held = seen[n];
 
     for (link_index = mem->head[w]; link_index >= 0; link_index = mem->link_next[link_index]) {
       const struct cmb_fault *fault = &mem->faults->item[mem->link_fault[link_index]];
@@ -378,7 +438,9 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
             cmb_word_set_bit(&seen[n], fault->bit, !held);
         }
       }
-      if (fault->kind == CMB_FAULT_DISTURB_CPL && fault->param == 0 && fault->aggr_addr == w)
+      if (fault->kind == CMB_FAULT_DISTURB_CPL && fault->aggr_addr == w && disturbs(fault, 0, &held, &held))
+        add_effect(effects, &effect_count, fault);
+      if (fault->kind == CMB_FAULT_CR_DISTURB && fault->addr == w && disturbs(fault, 0, &held, &held))
         add_effect(effects, &effect_count, fault);
     }
   }

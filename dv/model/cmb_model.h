@@ -16,11 +16,31 @@ enum cmb_fault_kind {
   CMB_FAULT_ADDR_MULTI   = 3,  /* addr also reaches aggr_addr, reads AND (value 0) or OR (1) */
   CMB_FAULT_ADDR_ALIAS   = 4,  /* addr reaches aggr_addr's cell instead of its own */
   CMB_FAULT_STATE_CPL    = 5,  /* victim forced to value while aggressor holds param */
-  CMB_FAULT_IDEM_CPL     = 6,  /* aggressor transition to param forces victim to value */
-  CMB_FAULT_DISTURB_CPL  = 7,  /* read (param 0) or write (param 1) on aggressor: value 0/1 forces, 2 flips */
+  CMB_FAULT_IDEM_CPL     = 6,  /* aggressor transition to param: value 0/1 forces victim, 2 inverts it */
+  CMB_FAULT_DISTURB_CPL  = 7,  /* op on aggressor (param 0 read, 1 write, 2 + 2 op + x with aggressor x) */
   CMB_FAULT_READ_DISTURB = 8,  /* read of a cell holding value (2: either) flips it, param 1: deceptive */
   CMB_FAULT_RETENTION    = 9,  /* cell decays to value after more than param cycles without a write */
-  CMB_FAULT_KINDS        = 10
+  CMB_FAULT_CR_STATE     = 10, /* victim forced while bits bit-1, bit+1 hold param bits 0, 1 */
+  CMB_FAULT_CR_DISTURB   = 11, /* op (param bit 2) with bit-1, bit+1 at param bits 0, 1 forces or flips victim */
+  CMB_FAULT_C_STATE      = 12, /* victim forced while every other bit of its word holds param */
+  CMB_FAULT_KINDS        = 13
+};
+
+/* Intra-word fault classes of the fault simulator */
+enum cmb_word_class {
+  CMB_WC_SAF    = 0,
+  CMB_WC_TF     = 1,
+  CMB_WC_CFIN   = 2,
+  CMB_WC_UCFST  = 3,
+  CMB_WC_UCFID  = 4,
+  CMB_WC_UCFDST = 5,
+  CMB_WC_RCFST  = 6,
+  CMB_WC_RCFID  = 7,
+  CMB_WC_RCFDST = 8,
+  CMB_WC_CRCFST = 9,
+  CMB_WC_CRCFDST = 10,
+  CMB_WC_CCFST  = 11,
+  CMB_WC_CLASSES = 12
 };
 
 /* Program select values */
@@ -54,6 +74,11 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
 long long cmb_model_ops_per_memory(int mem_type);
 long long cmb_model_schedule_bound(int budget);
 
+/* Intra-word fault list */
+int cmb_model_word_fault_count(int mem_type, int fault_class);
+int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, int *kind, int *bit, int *aggr_addr,
+                         int *aggr_bit, int *value, int *param);
+
 /* Faulty storage behind the testbench's macro models */
 void cmb_mem_clear(int mem);
 void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal *mask, long long cycle);
@@ -82,6 +107,11 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
  *                                                        output bit [255:0] actual);
  *   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+ *   import "DPI-C" function int cmb_model_word_fault_count(int mem_type, int fault_class);
+ *   import "DPI-C" function int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr,
+ *                                                    output int kind, output int bit_index,
+ *                                                    output int aggr_addr, output int aggr_bit,
+ *                                                    output int value, output int param);
  *   import "DPI-C" function void cmb_mem_clear(int mem);
  *   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,
  *                                              input bit [31:0] mask, longint cycle);

@@ -197,4 +197,16 @@ void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uin
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
 
+/* Intra-word fault simulator */
+struct cmb_word_ops {
+  int count;
+  struct cmb_op *op;
+};
+const char *cmb_word_class_name(int fault_class);
+int cmb_word_fault_count(const struct cmb_type *type, int fault_class);
+int cmb_word_fault(const struct cmb_type *type, int fault_class, int number, int addr, struct cmb_fault *fault);
+void cmb_word_ops_at(int type, int address, struct cmb_word_ops *ops);
+void cmb_word_ops_free(struct cmb_word_ops *ops);
+int cmb_word_first_fail(int type, const struct cmb_word_ops *ops, const struct cmb_fault *fault);
+
 #endif

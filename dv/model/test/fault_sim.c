@@ -1,0 +1,239 @@
+/* Intra-word fault simulation of the ROM programs for B = 4, 8 and 16 */
+#include <stdio.h>
+#include <string.h>
+#include <time.h>
+
+#include "../cmb_model_int.h"
+
+enum { TA = 5, TB = 6, TD = 8 };
+
+static int failures;
+
+#define BIT(c) (1u << (c))
+
+/*
+ * Each ROM program with the classes it must catch in full. Classes outside
+ * the mask are simulated too and printed for information.
+ */
+struct program {
+  int select;
+  const char *name;
+  unsigned required;
+};
+
+static const struct program programs[] = {
+  {CMB_PROG_MATS_PLUS, "MATS+", BIT(CMB_WC_SAF)},
+  {CMB_PROG_MARCH_CM, "March C-", BIT(CMB_WC_SAF) | BIT(CMB_WC_TF) | BIT(CMB_WC_CFIN)},
+};
+
+static const char *kind_name(int kind)
+{
+  static const char *const names[CMB_FAULT_KINDS] = {
+    "stuck-at", "transition", "no cell", "two cells", "wrong cell", "state", "idempotent",
+    "disturb", "read disturb", "retention", "cr state", "cr disturb", "c state",
+  };
+  return kind >= 0 && kind < CMB_FAULT_KINDS ? names[kind] : "?";
+}
+
+static void print_fault(const char *program, int width, int fault_class, const struct cmb_fault *fault)
+{
+  printf("MISS %s B=%d %s: %s addr %d bit %d aggressor bit %d value %d param %d\n", program, width,
+         cmb_word_class_name(fault_class), kind_name(fault->kind), fault->addr, fault->bit, fault->aggr_bit,
+         fault->value, fault->param);
+}
+
+static void check(const char *what, int got, int want)
+{
+  if (got != want) {
+    failures++;
+    printf("MISMATCH %s: got %d, expected %d\n", what, got, want);
+  }
+}
+
+/* Detection of one fault by a short op list on td */
+static int caught(const struct cmb_word_ops *ops, int kind, int bit, int aggr_bit, int value, int param)
+{
+  struct cmb_fault fault;
+
+  memset(&fault, 0, sizeof(fault));
+  fault.kind = kind;
+  fault.bit = bit;
+  fault.aggr_bit = aggr_bit;
+  fault.value = value;
+  fault.param = param;
+  if (!cmb_fault_check(&cmb_types[TD], &fault))
+    return -1;
+  return cmb_word_first_fail(TD, ops, &fault);
+}
+
+static void set_ops(struct cmb_word_ops *ops, struct cmb_op *list, const char *text)
+{
+  int n = 0;
+
+  /* "w5 r5 r5" on address 0 of td: w or r, then the word in hex */
+  while (*text) {
+    unsigned value;
+    char direction;
+    int used;
+
+    if (sscanf(text, " %c%x%n", &direction, &value, &used) != 2)
+      break;
+    memset(&list[n], 0, sizeof(list[n]));
+    list[n].write = direction == 'w';
+    list[n].data.w[0] = value;
+    list[n].mask = list[n].write ? 0xf : 0;
+    n++;
+    text += used;
+  }
+  ops->count = n;
+  ops->op = list;
+}
+
+/* New fault kinds on hand-worked sequences */
+static void test_kinds(void)
+{
+  struct cmb_op list[16];
+  struct cmb_word_ops ops;
+
+  /* inversion: aggressor bit 0 rising flips bit 2 after the write */
+  set_ops(&ops, list, "w0 r0 w1 r1");
+  check("CFin up on bit 0 flips bit 2", caught(&ops, CMB_FAULT_IDEM_CPL, 2, 0, 2, 1), 3);
+  check("CFin down is not sensitized", caught(&ops, CMB_FAULT_IDEM_CPL, 2, 0, 2, 0), -1);
+
+  /* disturb with the aggressor's value: read of 1 on bit 1 forces bit 3 to 1 */
+  set_ops(&ops, list, "w2 r2 r2");
+  check("<r1;up> caught by the second read", caught(&ops, CMB_FAULT_DISTURB_CPL, 3, 1, 1, 3), 2);
+  check("<r0;up> not sensitized by a 1", caught(&ops, CMB_FAULT_DISTURB_CPL, 3, 1, 1, 2), -1);
+  check("<w1;up> caught by the first read", caught(&ops, CMB_FAULT_DISTURB_CPL, 3, 1, 1, 5), 1);
+  check("<w0;up> not sensitized by a 1", caught(&ops, CMB_FAULT_DISTURB_CPL, 3, 1, 1, 4), -1);
+  check("plain read disturb still fires", caught(&ops, CMB_FAULT_DISTURB_CPL, 3, 1, 1, 0), 2);
+  check("disturb param 6 refused", caught(&ops, CMB_FAULT_DISTURB_CPL, 3, 1, 1, 6), -1);
+
+  /* concurrent restricted: victim 1 between bits 0 and 2 */
+  set_ops(&ops, list, "w4 r4 w5 r5");
+  check("crCFst <0,1;1> caught at once", caught(&ops, CMB_FAULT_CR_STATE, 1, 0, 1, 2), 1);
+  check("crCFst <1,1;1> caught", caught(&ops, CMB_FAULT_CR_STATE, 1, 0, 1, 3), 3);
+  check("crCFst <1,0;1> never sensitized", caught(&ops, CMB_FAULT_CR_STATE, 1, 0, 1, 1), -1);
+  check("crCFst on bit 0 refused", caught(&ops, CMB_FAULT_CR_STATE, 0, 0, 1, 1), -1);
+  check("crCFdst write 1,1 forcing 1", caught(&ops, CMB_FAULT_CR_DISTURB, 1, 0, 1, 7), 3);
+  check("crCFdst read 0,1 forcing 1 seen by no later read", caught(&ops, CMB_FAULT_CR_DISTURB, 1, 0, 1, 2), -1);
+  set_ops(&ops, list, "w4 r4 r4");
+  check("crCFdst read 0,1 forcing 1", caught(&ops, CMB_FAULT_CR_DISTURB, 1, 0, 1, 2), 2);
+
+  /* concurrent: every other bit at 1 forces bit 0 to 0 */
+  set_ops(&ops, list, "wE rE wF rF");
+  check("cCFst <1;0> on a victim at 0 is silent", caught(&ops, CMB_FAULT_C_STATE, 0, 0, 0, 1), 3);
+  check("cCFst <0;1> never sensitized", caught(&ops, CMB_FAULT_C_STATE, 0, 0, 1, 0), -1);
+}
+
+/* Fault-list sizes against the document's counts */
+static void test_counts(void)
+{
+  static const int types[3] = {TD, TB, TA};
+  int t;
+
+  for (t = 0; t < 3; t++) {
+    const struct cmb_type *type = &cmb_types[types[t]];
+    int b = type->width;
+    int c, n;
+
+    check("uCFdst count 8B(B-1)", cmb_word_fault_count(type, CMB_WC_UCFDST), 8 * b * (b - 1));
+    check("uCFid count", cmb_word_fault_count(type, CMB_WC_UCFID), 4 * b * (b - 1));
+    check("rCFdst count", cmb_word_fault_count(type, CMB_WC_RCFDST), 16 * (b - 1));
+    check("crCFdst count, 16 per triple", cmb_word_fault_count(type, CMB_WC_CRCFDST), 16 * (b - 2));
+
+    /* every listed fault is legal and no two are alike */
+    for (c = 0; c < CMB_WC_CLASSES; c++) {
+      int total = cmb_word_fault_count(type, c);
+      int bad = 0, same = 0;
+      struct cmb_fault fault, previous;
+
+      memset(&previous, 0, sizeof(previous));
+      for (n = 0; n < total; n++) {
+        bad += cmb_word_fault(type, c, n, 1, &fault) != 0 || !cmb_fault_check(type, &fault);
+        same += n > 0 && !memcmp(&fault, &previous, sizeof(fault));
+        if ((c == CMB_WC_RCFST || c == CMB_WC_RCFID || c == CMB_WC_RCFDST) &&
+            fault.bit - fault.aggr_bit != 1 && fault.aggr_bit - fault.bit != 1)
+          bad++;
+        previous = fault;
+      }
+      check("illegal or non-restricted faults in a list", bad, 0);
+      check("repeated faults in a list", same, 0);
+    }
+  }
+}
+
+/* Coverage of each ROM program on td, tb and ta at their first and last words */
+static void test_programs(void)
+{
+  static const int types[3] = {TD, TB, TA};
+  int p, t, c;
+
+  for (p = 0; p < (int)(sizeof(programs) / sizeof(programs[0])); p++) {
+    const struct program *program = &programs[p];
+
+    for (t = 0; t < 3; t++) {
+      const struct cmb_type *type = &cmb_types[types[t]];
+      struct cmb_word_ops ops[2];
+      int addresses[2] = {0, type->depth - 1};
+      char line[512];
+      int length = 0;
+
+      cmb_model_reset();
+      cmb_model_select_program(program->select);
+      if (cmb_prog_check()) {
+        failures++;
+        printf("MISMATCH %s: refused by the program check\n", program->name);
+        continue;
+      }
+      cmb_word_ops_at(types[t], addresses[0], &ops[0]);
+      cmb_word_ops_at(types[t], addresses[1], &ops[1]);
+
+      length += snprintf(line + length, sizeof(line) - (size_t)length, "%-24s B=%-2d %2lld op/word:",
+                         program->name, type->width, cmb_stream_of(types[t])->total_ops / type->depth);
+      for (c = 0; c < CMB_WC_CLASSES; c++) {
+        int required = (program->required & BIT(c)) != 0;
+        int total = cmb_word_fault_count(type, c);
+        int detected = 0, n, a;
+
+        for (n = 0; n < total; n++) {
+          int hit = 1;
+
+          for (a = 0; a < 2; a++) {
+            struct cmb_fault fault;
+
+            cmb_word_fault(type, c, n, addresses[a], &fault);
+            if (cmb_word_first_fail(types[t], &ops[a], &fault) < 0) {
+              hit = 0;
+              if (required)
+                print_fault(program->name, type->width, c, &fault);
+            }
+          }
+          detected += hit;
+        }
+        if (required && detected != total)
+          failures++;
+        length += snprintf(line + length, sizeof(line) - (size_t)length, " %s%s %d/%d", required ? "*" : "",
+                           cmb_word_class_name(c), detected, total);
+      }
+      puts(line);
+      cmb_word_ops_free(&ops[0]);
+      cmb_word_ops_free(&ops[1]);
+    }
+  }
+}
+
+int main(void)
+{
+  clock_t start = clock();
+
+  test_kinds();
+  test_counts();
+  test_programs();
+  cmb_model_reset();
+
+  printf("fault simulation: %.1f s of CPU, classes marked * must be caught in full\n",
+         (double)(clock() - start) / CLOCKS_PER_SEC);
+  puts(failures ? "TEST FAILED" : "TEST PASSED");
+  return failures ? 1 : 0;
+}
