@@ -5,10 +5,12 @@ static int set_levels(const struct cmb_type *type, int set)
 {
   switch (set) {
   case 4:
+  case 8:
     return cmb_clog2(type->width) + 1;
   case 5:
     return 2;
   case 6:
+  case 9:
     return 4;
   case 7:
     return type->width + 1;
@@ -37,6 +39,7 @@ int cmb_bg_bit(const struct cmb_type *type, int set, int index, int row, int col
   case 3:
     return physical & 1;
   case 4:
+  case 8:
     return index == 0 ? 0 : (bit >> (index - 1)) & 1;
   case 5:
     return index == 0 ? 0 : bit & 1;
@@ -50,6 +53,14 @@ int cmb_bg_bit(const struct cmb_type *type, int set, int index, int row, int col
     return 0;
   case 7:
     return index == 0 ? 0 : bit == index - 1;
+  case 9:
+    if (index == 1)
+      return bit % 3 == 2;
+    if (index == 2)
+      return bit % 3 == 1;
+    if (index == 3)
+      return bit % 3 != 0;
+    return 0;
   default:
     return 0;
   }

@@ -47,7 +47,14 @@ enum cmb_word_class {
 enum cmb_prog_select {
   CMB_PROG_RAM       = 0,
   CMB_PROG_MATS_PLUS = 1,
-  CMB_PROG_MARCH_CM  = 2
+  CMB_PROG_MARCH_CM  = 2,
+  CMB_PROG_MARCH_LR  = 3,
+  CMB_PROG_LR_UCFDST = 4,
+  CMB_PROG_CM_UCFST  = 5,
+  CMB_PROG_CM_RCFST  = 6,
+  CMB_PROG_CM_CRCFST = 7,
+  CMB_PROG_CM_CCFST  = 8,
+  CMB_PROG_LR_CRCFDST = 9
 };
 
 /* Model set-up */

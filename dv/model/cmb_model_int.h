@@ -10,6 +10,7 @@
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
 #define CMB_NUM_TYPES  9
+#define CMB_SIM_TYPES  10
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
@@ -48,7 +49,8 @@ struct cmb_type {
   int odd_mirror;
 };
 
-extern const struct cmb_type cmb_types[CMB_NUM_TYPES];
+/* The chip's types, then a 16-bit adjacent type that only the fault simulator uses */
+extern const struct cmb_type cmb_types[CMB_SIM_TYPES];
 
 struct cmb_op_field {
   int write;
@@ -67,6 +69,7 @@ struct cmb_elem {
   int bg_mode;
   int bg_index;
   int intra;
+  int invert;
   int loop_begin;
   int loop_end;
   int loop_mode;

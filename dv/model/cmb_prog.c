@@ -14,31 +14,148 @@ struct rom_elem {
   int kind;
   int order;
   int count;
-  uint32_t ops[2];
+  uint32_t ops[5];
+  int set;
+  int bg_mode;
+  int bg_index;
+  int intra;
+  int invert;
+  int loop_begin;
+  int loop_end;
+  int loop_mode;
+  int loop_count;
 };
 
-static const struct rom_elem rom_mats_plus[] = {
-  {CMB_KIND_MARCH, CMB_ORDER_EITHER, 1, {OP_W(CMB_SRC_D), 0}},
-  {CMB_KIND_MARCH, CMB_ORDER_UP, 2, {OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)}},
-  {CMB_KIND_MARCH, CMB_ORDER_DOWN, 2, {OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)}},
-  {CMB_KIND_END, 0, 0, {0, 0}},
+#define END_ELEM {CMB_KIND_END, 0, 0, {0}, 0, 0, 0, 0, 0, 0, 0, 0, 0}
+
+/* Solid-background march element with no class and no loop */
+#define SOLID(order, count, ...) {CMB_KIND_MARCH, CMB_ORDER_##order, count, {__VA_ARGS__}, 0, 0, 0, 0, 0, 0, 0, 0, 0}
+
+#define MATS_PLUS                                     \
+  SOLID(EITHER, 1, OP_W(CMB_SRC_D)),                  \
+  SOLID(UP, 2, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)),    \
+  SOLID(DOWN, 2, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D))
+
+#define MARCH_CM                                      \
+  SOLID(EITHER, 1, OP_W(CMB_SRC_D)),                  \
+  SOLID(UP, 2, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)),    \
+  SOLID(UP, 2, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)),    \
+  SOLID(DOWN, 2, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)),  \
+  SOLID(DOWN, 2, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)),  \
+  SOLID(EITHER, 1, OP_R(CMB_SRC_D))
+
+/* March LR with the two reads that the word tests add, without its final read */
+#define MARCH_LR_HEAD(extra)                                                                            \
+  SOLID(EITHER, 1, OP_W(CMB_SRC_D)),                                                                    \
+  SOLID(DOWN, 2, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)),                                                    \
+  SOLID(UP, 4 + (extra), OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D),                           \
+        (extra) ? OP_R(CMB_SRC_D) : OP_W(CMB_SRC_ND), (extra) ? OP_W(CMB_SRC_ND) : 0),                  \
+  SOLID(UP, 2, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)),                                                      \
+  SOLID(UP, 4 + (extra), OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND),                          \
+        (extra) ? OP_R(CMB_SRC_ND) : OP_W(CMB_SRC_D), (extra) ? OP_W(CMB_SRC_D) : 0)
+
+/* Levels of a disturb sequence, then the read that replaces them where they are skipped */
+#define LEVEL_UP(set, intra, mode, count)                                                              \
+  {CMB_KIND_MARCH, CMB_ORDER_UP, 4, {OP_R(CMB_SRC_P), OP_W(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)}, \
+   set, CMB_BGM_LOOP, 1, intra, 0, 1, 0, mode, count}
+
+#define LEVEL_DOWN(set, intra)                                                                          \
+  {CMB_KIND_MARCH, CMB_ORDER_DOWN, 3, {OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)},             \
+   set, CMB_BGM_LOOP, 1, intra, 0, 0, 1, 0, 0}
+
+#define SKIPPED_READ(intra) {CMB_KIND_MARCH, CMB_ORDER_EITHER, 1, {OP_R(CMB_SRC_D)}, 0, 0, 0, intra, 1, 0, 0, 0, 0}
+
+/* March C- conversion: write and read each pattern and its inverse */
+#define STATE_PATTERNS(set, mode, index, intra, loop, loop_mode, loop_count)                            \
+  {CMB_KIND_MARCH, CMB_ORDER_EITHER, 4,                                                                \
+   {OP_W(CMB_SRC_D), OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)},                             \
+   set, mode, index, intra, 0, loop, loop, loop_mode, loop_count}
+
+static const struct rom_elem rom_mats_plus[] = {MATS_PLUS, END_ELEM};
+
+static const struct rom_elem rom_march_cm[] = {MARCH_CM, END_ELEM};
+
+static const struct rom_elem rom_march_lr[] = {
+  MARCH_LR_HEAD(0),
+  SOLID(EITHER, 1, OP_R(CMB_SRC_D)),
+  END_ELEM,
 };
 
-static const struct rom_elem rom_march_cm[] = {
-  {CMB_KIND_MARCH, CMB_ORDER_EITHER, 1, {OP_W(CMB_SRC_D), 0}},
-  {CMB_KIND_MARCH, CMB_ORDER_UP, 2, {OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)}},
-  {CMB_KIND_MARCH, CMB_ORDER_UP, 2, {OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)}},
-  {CMB_KIND_MARCH, CMB_ORDER_DOWN, 2, {OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)}},
-  {CMB_KIND_MARCH, CMB_ORDER_DOWN, 2, {OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)}},
-  {CMB_KIND_MARCH, CMB_ORDER_EITHER, 1, {OP_R(CMB_SRC_D), 0}},
-  {CMB_KIND_END, 0, 0, {0, 0}},
+static const struct rom_elem rom_lr_ucfdst[] = {
+  MARCH_LR_HEAD(1),
+  LEVEL_UP(8, 1, CMB_LOOP_LOG2B, 0),
+  LEVEL_DOWN(8, 1),
+  {CMB_KIND_MARCH, CMB_ORDER_UP, 1, {OP_R(CMB_SRC_D)}, 8, CMB_BGM_LAST, 0, 1, 0, 0, 0, CMB_LOOP_LOG2B, 1},
+  SKIPPED_READ(1),
+  END_ELEM,
 };
 
-static void rom_words(const struct rom_elem *rom, uint32_t words[4])
+static const struct rom_elem rom_cm_ucfst[] = {
+  MARCH_CM,
+  STATE_PATTERNS(4, CMB_BGM_LOOP, 1, 1, 1, CMB_LOOP_LOG2B, 0),
+  END_ELEM,
+};
+
+static const struct rom_elem rom_cm_rcfst[] = {
+  MARCH_CM,
+  STATE_PATTERNS(5, CMB_BGM_FIXED, 1, 2, 0, 0, 0),
+  END_ELEM,
+};
+
+static const struct rom_elem rom_cm_crcfst[] = {
+  MARCH_CM,
+  STATE_PATTERNS(6, CMB_BGM_LOOP, 1, 2, 1, CMB_LOOP_FIXED, 3),
+  END_ELEM,
+};
+
+static const struct rom_elem rom_cm_ccfst[] = {
+  MARCH_CM,
+  STATE_PATTERNS(7, CMB_BGM_LOOP, 1, 1, 1, CMB_LOOP_B, 0),
+  END_ELEM,
+};
+
+static const struct rom_elem rom_lr_crcfdst[] = {
+  MARCH_LR_HEAD(1),
+  LEVEL_UP(9, 2, CMB_LOOP_FIXED, 3),
+  LEVEL_DOWN(9, 2),
+  {CMB_KIND_MARCH, CMB_ORDER_UP, 1, {OP_R(CMB_SRC_D)}, 9, CMB_BGM_FIXED, 3, 2, 0, 0, 0, 0, 0},
+  SKIPPED_READ(2),
+  END_ELEM,
+};
+
+#define ROM(name) {name, (int)(sizeof(name) / sizeof(name[0]))}
+
+/* Indexed by program select */
+static const struct {
+  const struct rom_elem *elems;
+  int length;
+} rom[] = {
+  {NULL, 0},
+  ROM(rom_mats_plus),
+  ROM(rom_march_cm),
+  ROM(rom_march_lr),
+  ROM(rom_lr_ucfdst),
+  ROM(rom_cm_ucfst),
+  ROM(rom_cm_rcfst),
+  ROM(rom_cm_crcfst),
+  ROM(rom_cm_ccfst),
+  ROM(rom_lr_crcfdst),
+};
+
+#define ROM_PROGRAMS ((int)(sizeof(rom) / sizeof(rom[0])))
+
+static void rom_words(const struct rom_elem *elem, uint32_t words[4])
 {
-  words[0] = (uint32_t)rom->kind | ((uint32_t)rom->order << 2) | ((uint32_t)rom->count << 6);
-  words[1] = 0;
-  words[2] = rom->ops[0] | (rom->ops[1] << 5);
+  int k;
+
+  words[0] = (uint32_t)elem->kind | (uint32_t)elem->order << 2 | (uint32_t)elem->count << 6 |
+             (uint32_t)elem->set << 10 | (uint32_t)elem->bg_mode << 14 | (uint32_t)elem->bg_index << 16 |
+             (uint32_t)elem->intra << 26 | (uint32_t)elem->loop_begin << 28 | (uint32_t)elem->loop_end << 29 |
+             (uint32_t)elem->loop_mode << 30;
+  words[1] = (uint32_t)elem->loop_count | (uint32_t)elem->invert << 24;
+  words[2] = 0;
+  for (k = 0; k < 5; k++)
+    words[2] |= elem->ops[k] << (5 * k);
   words[3] = 0;
 }
 
@@ -67,16 +184,11 @@ int cmb_prog_selected(void) { return prog_select; }
 /* Elements the selected program can hold; a select with no program holds none */
 int cmb_prog_length(void)
 {
-  switch (prog_select) {
-  case CMB_PROG_RAM:
+  if (prog_select == CMB_PROG_RAM)
     return CMB_PROG_ELEMS;
-  case CMB_PROG_MATS_PLUS:
-    return (int)(sizeof(rom_mats_plus) / sizeof(rom_mats_plus[0]));
-  case CMB_PROG_MARCH_CM:
-    return (int)(sizeof(rom_march_cm) / sizeof(rom_march_cm[0]));
-  default:
-    return 0;
-  }
+  if (prog_select > 0 && prog_select < ROM_PROGRAMS)
+    return rom[prog_select].length;
+  return 0;
 }
 
 static uint32_t field(const uint32_t words[4], int low, int width)
@@ -111,6 +223,7 @@ void cmb_prog_decode(const uint32_t words[4], struct cmb_elem *elem)
   elem->hammer_count = (int)field(words, 40, 8);
   elem->mask_pattern = (int)field(words, 48, 4);
   elem->delay_shift = (int)field(words, 52, 4);
+  elem->invert = (int)field(words, 56, 1);
   for (k = 0; k < CMB_MAX_OPS; k++) {
     uint32_t op = field(words, 64 + 5 * k, 5);
 
@@ -129,10 +242,8 @@ void cmb_prog_element(int index, struct cmb_elem *elem)
   if (index >= 0 && index < cmb_prog_length()) {
     if (prog_select == CMB_PROG_RAM)
       memcpy(words, prog_ram[index], sizeof(words));
-    else if (prog_select == CMB_PROG_MATS_PLUS)
-      rom_words(&rom_mats_plus[index], words);
     else
-      rom_words(&rom_march_cm[index], words);
+      rom_words(&rom[prog_select].elems[index], words);
   } else {
     words[0] = CMB_KIND_END;
   }

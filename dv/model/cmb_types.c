@@ -4,7 +4,7 @@
 #include "cmb_model_int.h"
 
 /* Typed in from the memory-type table of the interface specification */
-const struct cmb_type cmb_types[CMB_NUM_TYPES] = {
+const struct cmb_type cmb_types[CMB_SIM_TYPES] = {
   /* name     depth width 2p mux rows sr sc lat org                 wt mb  bb tw cr om */
   {"spad",    4096, 144, 0, 4, 1024, 2, 2, 2, CMB_ORG_INTERLEAVED, 8, 16, 9, 1, 0, 1},
   {"cache",   8192, 64,  0, 8, 1024, 4, 2, 3, CMB_ORG_INTERLEAVED, 6, 8,  8, 0, 1, 0},
@@ -15,6 +15,7 @@ const struct cmb_type cmb_types[CMB_NUM_TYPES] = {
   {"tb",      40,   8,   0, 2, 20,   2, 1, 3, CMB_ORG_ADJACENT,    1, 0,  0, 1, 0, 0},
   {"tc",      32,   12,  1, 2, 16,   1, 1, 2, CMB_ORG_SUBARRAY,    1, 2,  6, 0, 0, 1},
   {"td",      16,   4,   0, 2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 4,  1, 0, 0, 0},
+  {"w16",     16,   16,  0, 2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 0,  0, 0, 0, 0},
 };
 
 void cmb_word_zero(cmb_word *word) { memset(word, 0, sizeof(*word)); }

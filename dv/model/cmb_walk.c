@@ -4,7 +4,7 @@
 
 #include "cmb_model_int.h"
 
-static struct cmb_stream streams[CMB_NUM_TYPES];
+static struct cmb_stream streams[CMB_SIM_TYPES];
 
 int cmb_walk_index(int depth, int complement, int descending, int step)
 {
@@ -76,7 +76,7 @@ void cmb_stream_forget(void)
 {
   int t;
 
-  for (t = 0; t < CMB_NUM_TYPES; t++)
+  for (t = 0; t < CMB_SIM_TYPES; t++)
     free_stream(&streams[t]);
 }
 
@@ -96,11 +96,11 @@ static struct cmb_pass *new_pass(struct cmb_stream *stream, int *size)
 
 static int takes_part(const struct cmb_type *type, const struct cmb_elem *elem)
 {
-  int k;
+  int k, excluded;
 
-  if (elem->intra == 1 && type->org == CMB_ORG_SUBARRAY)
-    return 0;
-  if (elem->intra == 2 && type->org != CMB_ORG_ADJACENT)
+  excluded = (elem->intra == 1 && type->org == CMB_ORG_SUBARRAY) ||
+             (elem->intra == 2 && type->org != CMB_ORG_ADJACENT);
+  if (excluded != elem->invert)
     return 0;
   for (k = 0; k < elem->op_count; k++)
     if (elem->ops[k].mask && type->mask_bytes == 0)

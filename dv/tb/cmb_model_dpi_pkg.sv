@@ -12,7 +12,25 @@ package cmb_model_dpi_pkg;
   localparam int FAULT_DISTURB_CPL  = 7;
   localparam int FAULT_READ_DISTURB = 8;
   localparam int FAULT_RETENTION    = 9;
-  localparam int FAULT_KINDS        = 10;
+  localparam int FAULT_CR_STATE     = 10;
+  localparam int FAULT_CR_DISTURB   = 11;
+  localparam int FAULT_C_STATE      = 12;
+  localparam int FAULT_KINDS        = 13;
+
+  // Intra-word fault classes
+  localparam int WC_SAF     = 0;
+  localparam int WC_TF      = 1;
+  localparam int WC_CFIN    = 2;
+  localparam int WC_UCFST   = 3;
+  localparam int WC_UCFID   = 4;
+  localparam int WC_UCFDST  = 5;
+  localparam int WC_RCFST   = 6;
+  localparam int WC_RCFID   = 7;
+  localparam int WC_RCFDST  = 8;
+  localparam int WC_CRCFST  = 9;
+  localparam int WC_CRCFDST = 10;
+  localparam int WC_CCFST   = 11;
+  localparam int WC_CLASSES = 12;
 
   // Model set-up
   import "DPI-C" function void cmb_model_reset();
@@ -40,6 +58,13 @@ package cmb_model_dpi_pkg;
                                                        output bit [255:0] actual);
   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+
+  // Intra-word fault list
+  import "DPI-C" function int cmb_model_word_fault_count(int mem_type, int fault_class);
+  import "DPI-C" function int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr,
+                                                   output int kind, output int bit_index,
+                                                   output int aggr_addr, output int aggr_bit,
+                                                   output int value, output int param);
 
   // Faulty storage behind the macro models
   import "DPI-C" function void cmb_mem_clear(int mem);

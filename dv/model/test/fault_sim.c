@@ -5,26 +5,53 @@
 
 #include "../cmb_model_int.h"
 
-enum { TA = 5, TB = 6, TD = 8 };
+enum { TA = 5, TB = 6, TC = 7, TD = 8, W16 = 9 };
 
 static int failures;
 
 #define BIT(c) (1u << (c))
 
 /*
- * Each ROM program with the classes it must catch in full. Classes outside
- * the mask are simulated too and printed for information.
+ * Each ROM program with the classes it must catch in full: those of its
+ * bit-oriented part on every type, and those of its intra-word part on the
+ * organizations that run it (intra 1 skips sub-array types, 2 runs on
+ * adjacent types only). Classes outside the mask are simulated too and
+ * printed for information.
  */
 struct program {
   int select;
   const char *name;
-  unsigned required;
+  unsigned base;
+  unsigned word;
+  int intra;
 };
 
+#define BASIC (BIT(CMB_WC_SAF) | BIT(CMB_WC_TF) | BIT(CMB_WC_CFIN))
+#define UNRESTRICTED_DST                                                                                      \
+  (BIT(CMB_WC_UCFDST) | BIT(CMB_WC_UCFID) | BIT(CMB_WC_UCFST) | BIT(CMB_WC_RCFDST) | BIT(CMB_WC_RCFID) | \
+   BIT(CMB_WC_RCFST))
+
 static const struct program programs[] = {
-  {CMB_PROG_MATS_PLUS, "MATS+", BIT(CMB_WC_SAF)},
-  {CMB_PROG_MARCH_CM, "March C-", BIT(CMB_WC_SAF) | BIT(CMB_WC_TF) | BIT(CMB_WC_CFIN)},
+  {CMB_PROG_MATS_PLUS, "MATS+", BIT(CMB_WC_SAF), 0, 0},
+  {CMB_PROG_MARCH_CM, "March C-", BASIC, 0, 0},
+  {CMB_PROG_MARCH_LR, "March LR", BASIC, 0, 0},
+  {CMB_PROG_LR_UCFDST, "March LR uCFdst", BASIC, UNRESTRICTED_DST, 1},
+  {CMB_PROG_CM_UCFST, "March C- uCFst", BASIC, BIT(CMB_WC_UCFST) | BIT(CMB_WC_RCFST), 1},
+  {CMB_PROG_CM_RCFST, "March C- rCFst", BASIC, BIT(CMB_WC_RCFST), 2},
+  {CMB_PROG_CM_CRCFST, "March C- crCFst", BASIC, BIT(CMB_WC_CRCFST) | BIT(CMB_WC_RCFST), 2},
+  {CMB_PROG_CM_CCFST, "March C- cCFst", BASIC, BIT(CMB_WC_CCFST), 1},
+  {CMB_PROG_LR_CRCFDST, "March LR crCFdst", BASIC, BIT(CMB_WC_CRCFDST) | BIT(CMB_WC_CRCFST), 2},
 };
+
+/* Types of each organization: B = 4, 8 and 16 adjacent, 16 interleaved, 12 sub-array */
+static const int sim_types[] = {TD, TB, W16, TA, TC};
+
+static unsigned required_classes(const struct program *program, const struct cmb_type *type)
+{
+  int runs = program->intra == 1 ? type->org != CMB_ORG_SUBARRAY : type->org == CMB_ORG_ADJACENT;
+
+  return program->base | (runs ? program->word : 0);
+}
 
 static const char *kind_name(int kind)
 {
@@ -166,14 +193,16 @@ static void test_counts(void)
 /* Coverage of each ROM program on td, tb and ta at their first and last words */
 static void test_programs(void)
 {
-  static const int types[3] = {TD, TB, TA};
+  static const char *const org_names[3] = {"adjacent", "interleaved", "sub-array"};
   int p, t, c;
 
   for (p = 0; p < (int)(sizeof(programs) / sizeof(programs[0])); p++) {
     const struct program *program = &programs[p];
 
-    for (t = 0; t < 3; t++) {
+    for (t = 0; t < (int)(sizeof(sim_types) / sizeof(sim_types[0])); t++) {
+      const int *types = sim_types;
       const struct cmb_type *type = &cmb_types[types[t]];
+      unsigned required_mask = required_classes(program, type);
       struct cmb_word_ops ops[2];
       int addresses[2] = {0, type->depth - 1};
       char line[512];
@@ -189,10 +218,11 @@ static void test_programs(void)
       cmb_word_ops_at(types[t], addresses[0], &ops[0]);
       cmb_word_ops_at(types[t], addresses[1], &ops[1]);
 
-      length += snprintf(line + length, sizeof(line) - (size_t)length, "%-24s B=%-2d %2lld op/word:",
-                         program->name, type->width, cmb_stream_of(types[t])->total_ops / type->depth);
+      length += snprintf(line + length, sizeof(line) - (size_t)length, "%-16s %-4s B=%-2d %-11s %2lld op/word:",
+                         program->name, type->name, type->width, org_names[type->org],
+                         cmb_stream_of(types[t])->total_ops / type->depth);
       for (c = 0; c < CMB_WC_CLASSES; c++) {
-        int required = (program->required & BIT(c)) != 0;
+        int required = (required_mask & BIT(c)) != 0;
         int total = cmb_word_fault_count(type, c);
         int detected = 0, n, a;
 

@@ -174,6 +174,9 @@ static void test_backgrounds(void)
   static const long long crcfst[3][5] = {{0, 0x4, 0x9, 0xD, 0},
                                          {0, 0x24, 0x49, 0x6D, 0},
                                          {0, 0x4924, 0x9249, 0xDB6D, 0}};
+  static const long long crcfdst[3][5] = {{0, 0x4, 0x2, 0x6, 0},
+                                          {0, 0x24, 0x92, 0xB6, 0},
+                                          {0, 0x4924, 0x2492, 0x6DB6, 0}};
   static const long long rcfst[3] = {0xA, 0xAA, 0xAAAA};
   int t, j, width;
 
@@ -190,7 +193,10 @@ static void test_backgrounds(void)
     for (j = 1; j <= width; j++)
       expect_ll("cCFst pattern", pattern(types[t], 7, j, 0, 0), 1ll << (j - 1));
     expect_ll("cCFst pattern B+1", pattern(types[t], 7, width + 1, 0, 0), 0);
-    expect_ll("uCFdst reserved", pattern(types[t], 8, 1, 0, 0), 0);
+    for (j = 0; j < 6; j++)
+      expect_ll("uCFdst level pattern", pattern(types[t], 8, j, 1, 1), ucfst[t][j]);
+    for (j = 0; j < 5; j++)
+      expect_ll("crCFdst pattern", pattern(types[t], 9, j, 1, 0), crcfdst[t][j]);
     expect_ll("solid", pattern(types[t], 0, 3, 1, 1), 0);
   }
 
@@ -303,6 +309,41 @@ static void test_streams(void)
   cmb_model_select_program(CMB_PROG_MATS_PLUS);
   for (t = 0; t < CMB_NUM_TYPES; t++)
     expect_ll("MATS+ ops per memory", cmb_model_ops_per_memory(t), march_cm[t] / 2);
+
+  /* Ops per word of every ROM program, from the specification's table */
+  {
+    static const int columns[8] = {SPAD, CACHE, BUF, FIFO, RF, TD, TB, 9};
+    static const int per_word[9][8] = {
+      {5, 5, 5, 5, 5, 5, 5, 5},
+      {10, 10, 10, 10, 10, 10, 10, 10},
+      {14, 14, 14, 14, 14, 14, 14, 14},
+      {72, 58, 65, 16, 72, 30, 37, 44},
+      {42, 34, 38, 10, 42, 18, 22, 26},
+      {10, 10, 10, 10, 14, 14, 14, 14},
+      {10, 10, 10, 10, 22, 22, 22, 22},
+      {586, 266, 522, 10, 1034, 26, 42, 74},
+      {16, 16, 16, 16, 37, 37, 37, 37},
+    };
+    int select, column;
+    char what[64];
+
+    for (select = 1; select <= 9; select++) {
+      cmb_model_select_program(select);
+      snprintf(what, sizeof(what), "select %d passes the program check", select);
+      expect_ll(what, cmb_model_check_program(), 0);
+      for (column = 0; column < 8; column++) {
+        int type = columns[column];
+
+        snprintf(what, sizeof(what), "select %d ops per word on %s", select, cmb_types[type].name);
+        expect_ll(what, cmb_stream_of(type)->total_ops, (long long)per_word[select - 1][column] * cmb_types[type].depth);
+      }
+    }
+    cmb_model_select_program(10);
+    expect_ll("select 10 refused", cmb_model_check_program(), 1);
+    cmb_model_select_program(15);
+    expect_ll("select 15 refused", cmb_model_check_program(), 1);
+    cmb_model_select_program(CMB_PROG_MATS_PLUS);
+  }
 
   /* MATS+ on td: w0 up, then (r0, w1) up, then (r1, w0) down */
   bad = 0;
