@@ -4,6 +4,7 @@
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
+`include "tests/cmb_tb_tests_word.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -26,6 +27,10 @@ task automatic run_test(input string name, input int seed);
     "errors":           test_errors(seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
+    "word_programs":    test_word_programs(seed);
+    "word_organization": test_word_organization(seed);
+    "word_faults":      test_word_faults(seed);
+    "word_efficiency":  test_word_efficiency(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);
