@@ -37,6 +37,13 @@ reason.
    * - ``sched_rand_d_target``: target missed on random table rand_d at
        budgets 16 (1.192) and 8 (1.273)
      - as for rand_c
+   * - ``top_mix_word_efficiency``: fill of 64 cycles or more on buf and
+       fifo under every ROM program but MATS+ (70 under March C-, up to 83
+       under select 8)
+     - the op span of a memory alone has no idle cycle, so the fill lies
+       before the first op and after the last one and grows with the number
+       of elements; within the 0.5% allowance of the requirement every run
+       passes, but CYCLES minus the op count does not stay under 64
    * - Passes that no collar takes part in cost about 5 cycles each in the
        element fetch, so a run of them after a short pass leaves a gap
      - only seen with the small test types (3 cycles after a 32-cycle pass

@@ -26,11 +26,11 @@ Structure
    * - ``cmb_model_int.h``
      - declarations shared by the sources
    * - ``cmb_types.c``
-     - the memory-type table, typed in from the specification, and data-word
-       helpers
+     - the memory-type table, typed in from the specification, a 16-bit
+       adjacent type for the fault simulator, and data-word helpers
    * - ``cmb_prog.c``
-     - program RAM, the MATS+ and March C- ROM programs, element decode and
-       the START program check
+     - program RAM, the nine ROM programs, element decode and the START
+       program check
    * - ``cmb_walk.c``
      - the address walk, the scramble and each type's pass list
    * - ``cmb_bg.c``
@@ -40,6 +40,8 @@ Structure
    * - ``cmb_predict.c``
      - declared memories, fault lists, the prediction, the scheduling bound
        and the storage behind the testbench's macro models
+   * - ``cmb_fsim.c``
+     - the intra-word fault lists and the one-word fault simulator
 
 For each memory type the model expands the selected program once into a list
 of passes. A pass holds its first op number, its walk (order, fast row or
@@ -69,8 +71,8 @@ room.
   end with such an element after their loop, which has to carry the loop's
   count fields again.
 - An element with loop index mode outside a loop runs as iteration 0.
-- A program select other than 0, 1 or 2 holds no program, so the check
-  refuses it for the missing END.
+- A program select other than 0 to 9 holds no program, so the check refuses
+  it for the missing END.
 - The ROM encodes ⇕ as order "either".
 
 Op at the pins
@@ -162,19 +164,20 @@ a cell keeps its value in the other bits. A read returns the whole word.
      - aggressor state
      - while the aggressor holds param the victim holds value
    * - 6
-     - idempotent coupling
+     - idempotent or inversion coupling
      - as 5
-     - forced victim value
+     - 0 or 1 forces, 2 inverts
      - aggressor transition target
-     - a write that takes the aggressor from not param to param sets the
-       victim to value
+     - a write that takes the aggressor from not param to param sets or
+       inverts the victim
    * - 7
      - disturb coupling
      - as 5
      - 0 or 1 forces, 2 flips
-     - 0 read, 1 write
+     - 0 read, 1 write, or 2 + 2 op + x (op 0 read, 1 write)
      - a read of the aggressor's word, or a write that enables the
-       aggressor's byte, forces or flips the victim
+       aggressor's byte, forces or flips the victim. With param 2 to 5 only
+       an op that finds (read) or leaves (write) x in the aggressor does
    * - 8
      - read disturb
      - addr, bit
@@ -189,6 +192,26 @@ a cell keeps its value in the other bits. A read returns the whole word.
      - threshold in cycles (at least 1)
      - when more than param cycles have passed since the last write of the
        cell, the next access finds value in it
+   * - 10
+     - concurrent restricted state coupling
+     - addr, bit (1 to B-2)
+     - forced victim value
+     - bit 0 the state of bit-1, bit 1 the state of bit+1
+     - while both neighbours of the victim in its word hold their states,
+       the victim holds value
+   * - 11
+     - concurrent restricted disturb coupling
+     - addr, bit (1 to B-2)
+     - 0 or 1 forces, 2 flips
+     - bits 0 and 1 as for 10, bit 2 the op (0 read, 1 write)
+     - a read that finds, or a write that leaves, both neighbours in their
+       states forces or flips the victim. A write must enable both
+   * - 12
+     - concurrent state coupling
+     - addr, bit
+     - forced victim value
+     - the state of the other bits
+     - while every other bit of the word holds param, the victim holds value
 
 The order inside one access matters in a few cases, and the model fixes it as
 follows.
@@ -215,7 +238,8 @@ Random faults
 
 ``cmb_model_random_faults`` draws its faults from a SplitMix64 generator
 seeded from the seed, memory number and kind, so a seed always gives the same
-list. Half of the couplings are intra-word. The retention threshold is drawn
+list. Half of the couplings of kinds 5 to 7 are intra-word, and kinds 10 to
+12 always are. Random disturb couplings use param 0 and 1 only. The retention threshold is drawn
 from 1 to 64 times the depth, so a march element without a delay never reaches
 it but a delay of the right length does.
 
@@ -260,7 +284,7 @@ API
    * - ``void cmb_model_set_program_word(int elem, int word, int value)``
      - writes program RAM word 0 to 3 of element 0 to 31
    * - ``void cmb_model_select_program(int sel)``
-     - 0 program RAM, 1 MATS+, 2 March C-
+     - 0 program RAM, 1 to 9 the ROM programs
    * - ``int cmb_model_check_program()``
      - 0 when START would run, 1 when it would be refused with PROG_ERR
    * - ``int cmb_model_add_fault(int mem, int kind, int addr, int bit_index, int aggr_addr, int aggr_bit, int value, int param)``
@@ -286,6 +310,11 @@ API
      - op count of one memory of the type under the selected program
    * - ``longint cmb_model_schedule_bound(int budget)``
      - the scheduling bound, or -1
+   * - ``int cmb_model_word_fault_count(int mem_type, int fault_class)``
+     - size of the intra-word fault list of a class on a type, or -1
+   * - ``int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, output int kind, output int bit_index, output int aggr_addr, output int aggr_bit, output int value, output int param)``
+     - fault number of the list, placed in the word at addr, in the fields of
+       ``cmb_model_add_fault``. Returns 0, or -1 with kind -1
    * - ``void cmb_mem_clear(int mem)``
      - storage back to zeros, fault list kept
    * - ``void cmb_mem_write(int mem, int addr, input bit [255:0] data, input bit [31:0] mask, input longint cycle)``
@@ -326,7 +355,127 @@ detection properties of the two ROM programs:
   every intra-word state coupling for B = 4, 8 and 16 under March C- run over
   the uCFst levels;
 - retention with and without a long enough delay, results, write masks in the
-  storage, random-fault repeatability and the scheduling bound.
+  storage, random-fault repeatability and the scheduling bound;
+- the patterns of sets 8 and 9, every ROM program accepted by the program
+  check and its ops per word on spad, cache, buf, fifo, rf and B = 4, 8 and
+  16 against the specification's table.
 
-The enumeration of every intra-word fault class for the converted tests waits
-for those programs.
+The fault simulator's own checks come first: the new fault kinds on short
+hand-worked op lists, and each class's list size against the document's
+counts, with no repeated, illegal or non-restricted entry.
+
+``run.sh`` then builds and runs the fault simulator (below), which prints a
+coverage line per program and type and ``TEST PASSED`` when nothing targeted
+is missed. ``make model-test`` runs both.
+
+Intra-word fault simulator
+--------------------------
+
+The classes are those of Converting March Tests for Bit-Oriented Memories
+into Tests for Word-Oriented Memories (Section 2), taken within one word. An
+ordered pair (a, v) is an aggressor bit and a victim bit of the word. A
+restricted pair has ``|a - v| = 1``, and a concurrent restricted victim v has
+the aggressors v-1 and v+1, so the bit index stands for the physical position,
+which is true on adjacent types. Every coupling acts after the op, so it
+dominates a write to its own word, as the document assumes.
+
+.. list-table:: Intra-word fault classes
+   :header-rows: 1
+
+   * - class
+     - number
+     - faults
+     - count
+   * - SAF
+     - 0
+     - kind 0, each bit stuck at 0 and 1
+     - 2B
+   * - TF
+     - 1
+     - kind 1, each bit, both transitions
+     - 2B
+   * - CFin
+     - 2
+     - kind 6 with value 2, each pair, both aggressor transitions
+     - 2B(B-1)
+   * - uCFst
+     - 3
+     - kind 5, each pair, aggressor state and forced value
+     - 4B(B-1)
+   * - uCFid
+     - 4
+     - kind 6, each pair, aggressor transition and forced value
+     - 4B(B-1)
+   * - uCFdst
+     - 5
+     - kind 7 with param 2 to 5, each pair, r0, r1, w0, w1 on the aggressor
+       and the victim forced up or down
+     - 8B(B-1)
+   * - rCFst, rCFid, rCFdst
+     - 6, 7, 8
+     - as 3, 4 and 5 on restricted pairs
+     - 8(B-1), 8(B-1), 16(B-1)
+   * - crCFst
+     - 9
+     - kind 10, each victim from 1 to B-2, the four neighbour states and the
+       forced value
+     - 8(B-2)
+   * - crCFdst
+     - 10
+     - kind 11, each victim, read or write with the four neighbour values and
+       the victim forced up or down
+     - 16(B-2)
+   * - cCFst
+     - 11
+     - kind 12, each victim, the other bits all 0 or all 1, forced value
+     - 4B
+
+For each ROM program and each type, the simulator collects the ops that the
+program issues at one address, in stream order, and runs them on a fresh
+memory that holds one fault in that word. An intra-word fault touches no other
+word, so the ops at the other addresses cannot change the outcome and are left
+out. A fault is detected when a read returns a word other than the expected
+one. Every fault is placed in the first and in the last word, and it counts as
+detected only when both runs detect it.
+
+It runs on td (B = 4) and tb (B = 8), on ``w16``, a 16 x 16 adjacent type that
+exists only in the model and cannot be declared over DPI, on ta (B = 16,
+interleaved) and on tc (B = 12, sub-array). A program must catch in full the
+classes of its bit-oriented part on every type (SAF for MATS+, SAF, TF and
+CFin for March C- and March LR) and the classes of its intra-word part on the
+types that run it:
+
+.. list-table:: Classes each program must catch
+   :header-rows: 1
+
+   * - select
+     - intra-word part
+     - runs on
+   * - 4 (March LR, uCFdst)
+     - uCFdst, uCFid, uCFst, rCFdst, rCFid, rCFst
+     - adjacent and interleaved types
+   * - 5 (March C-, uCFst)
+     - uCFst, rCFst
+     - adjacent and interleaved types
+   * - 6 (March C-, rCFst)
+     - rCFst
+     - adjacent types
+   * - 7 (March C-, crCFst)
+     - crCFst, rCFst
+     - adjacent types
+   * - 8 (March C-, cCFst)
+     - cCFst
+     - adjacent and interleaved types
+   * - 9 (March LR, crCFdst)
+     - crCFdst, crCFst
+     - adjacent types
+
+The row for select 4 is the document's coverage hierarchy (Section 6): the
+uCFdst test also catches every uCFid, uCFst, CFin, TF and SAF. A miss prints
+the fault with ``MISS`` and fails the run. Every other class is simulated too
+and printed for information, so the lines also show, for example, that March
+C- catches half of the uCFst faults and that select 9 misses 56 of the 448
+uCFdst faults at B = 8.
+
+All targeted faults are detected at B = 4, 8 and 16 (``make model-test``).
+The whole simulation takes under a second of CPU.

@@ -228,6 +228,32 @@ with ``cmb_top`` started from a random two-state state.
      - mix
      - the issue-efficiency figure (below)
      - R2
+   * - ``word_programs``
+     - one, mix
+     - every ROM program (``+SELECTS=``, all nine by default) on every memory
+       with random functional traffic, op by op against the model; the ops
+       per word of each memory, counted at its pins, against the
+       specification's table. On ``tb_mix`` select 8 runs apart as
+       ``word_programs_ccfst``
+     -
+   * - ``word_organization``
+     - one, mix
+     - a RAM program with one element of each intra-word class, plain and
+       inverted, whose ops per word differ by organization (6 adjacent, 8
+       interleaved, 10 sub-array); then selects 4, 6 and 9, which use classes
+       1 and 2 and the invert bit, with their ops per word
+     -
+   * - ``word_faults``
+     - one, mix
+     - per ROM program and round, one fault per memory drawn from the model's
+       intra-word fault list (``cmb_model_word_fault``) of a class that the
+       program targets on that type; fail flags and column-fail vectors
+       against the model, and every memory must fail in the model
+     -
+   * - ``word_efficiency``
+     - one, mix
+     - the word-oriented issue-efficiency figures (below)
+     -
    * - ``schedule``
      - mix
      - the scheduling figure at budgets 10, 17 and 65,535 (``_tight``: 6 and
@@ -241,6 +267,17 @@ Figures
 and reads CYCLES. The requirement is met when CYCLES is at most the model's
 op count (``cmb_model_ops_per_memory``) plus 0.5% of it plus 63 cycles of
 fill. Each memory prints one line starting ``FIGURE issue-efficiency``.
+
+``word_efficiency`` runs each ROM program alone on every memory of a chip
+type (buf, rf and fifo in ``tb_mix``), and select 4 also alone on each B = 4
+memory (td). It prints one line starting ``FIGURE word-efficiency`` per run
+with CYCLES, the op count, the fill (CYCLES minus the op count) and the idle
+cycles between the memory's first and last op. It fails when the fill is 64
+or more on a memory of 1,024 words or more, which is the requirement read
+without the 0.5% allowance, and when a chip type shows any idle cycle between
+its first and last op, since the specification allows gaps between passes
+only for retention delays and holds, and none occur here. ``tb_one`` runs
+only the td line, for which no limit applies.
 
 ``schedule`` runs March C- on every memory at each budget and compares CYCLES
 with the model's bound, max(longest memory, sum of weight times cycles divided
@@ -262,6 +299,10 @@ covergroups for the coverage run.
 
 - every type of both builds tested under MATS+, March C- and the user
   program, and every fault kind injected on every type;
+- every ROM program on one type of each organization (``tb_one``: td and tb
+  adjacent, ta interleaved, tc sub-array) and on buf, rf and fifo;
+- an intra-word fault of each class that a program targets, on each type
+  that runs its intra-word part, across the seeds;
 - latency-1 and latency-3 collars reading in the same cycle (``tb_one``);
 - descending with complement on an even depth of 1,536 and on depth 40;
 - a masked element skipped by a type without a write mask (tb, buf);

@@ -240,13 +240,14 @@ task automatic test_word_faults(input int seed);
   end
 endtask
 
-// Issue efficiency: each selected program on every memory of 1,024 words and more alone,
-// and the uCFdst word test on each B=4 memory
+// Issue efficiency: each selected program alone on every memory of 1,024 words and more (fill),
+// on every chip type (gaps between passes) and, for the uCFdst word test, on each B=4 memory
 task automatic test_word_efficiency(input int seed);
   int          selects[$];
   logic [31:0] word;
   longint      cycles;
   longint      ops;
+  longint      gaps;
   word_selects(selects);
   power_up();
   foreach (selects[i]) begin
@@ -254,9 +255,11 @@ task automatic test_word_efficiency(input int seed);
       int                  type_id;
       logic [NUM_MEMS-1:0] enables;
       bit                  deep;
+      bit                  chip;
       type_id = int'(type_of(m));
       deep = MEM_TYPES[type_id].depth >= 1024;
-      if (!deep && !(selects[i] == 4 && MEM_TYPES[type_id].width == 4)) continue;
+      chip = type_id < int'(TYPE_TA);
+      if (!chip && !(selects[i] == 4 && MEM_TYPES[type_id].width == 4)) continue;
       enables = '0;
       enables[m] = 1'b1;
       model_setup(selects[i]);
@@ -266,12 +269,17 @@ task automatic test_word_efficiency(input int seed);
       reg_read(REG_CYCLES_HI, word);
       cycles += longint'(word[7:0]) << 32;
       ops = cmb_model_ops_per_memory(type_id);
-      $display("FIGURE word-efficiency %s mem %0d (%0d x %0d): %0d cycles, %0d ops, fill %0d%s",
+      gaps = last_op_cycle[m] - first_op_cycle[m] + 1 - ops;
+      $display("FIGURE word-efficiency %s mem %0d (%0d x %0d): %0d cycles, %0d ops, fill %0d, %0d idle cycles between first and last op%s",
                rom_name(selects[i]), m, MEM_TYPES[type_id].depth, MEM_TYPES[type_id].width, cycles, ops,
-               cycles - ops, deep ? (cycles - ops < 64 ? ", met" : ", MISSED (fill must be under 64)") : "");
+               cycles - ops, gaps,
+               deep ? (cycles - ops < 64 ? ", met" : ", MISSED (fill must be under 64)") : "");
       if (op_seen[m] != ops) fail($sformatf("mem %0d issued %0d ops, model %0d", m, op_seen[m], ops));
       if (deep && cycles - ops >= 64) begin
         fail($sformatf("%s on mem %0d: fill %0d cycles", rom_name(selects[i]), m, cycles - ops));
+      end
+      if (chip && gaps != 0) begin
+        fail($sformatf("%s on mem %0d: %0d idle cycles between passes", rom_name(selects[i]), m, gaps));
       end
     end
   end
