@@ -158,7 +158,7 @@ with ``cmb_top`` started from a random two-state state.
      - R2
    * - ``mats_faults``, ``march_faults``
      - one, mix
-     - five rounds of random faults, two kinds per memory per round, so that
+     - seven rounds of random faults, two kinds per memory per round, so that
        every fault model of the model reaches every memory; fail flags,
        column-fail vectors, STATUS and GROUP_FAIL against the model
      -
@@ -247,8 +247,9 @@ with ``cmb_top`` started from a random two-state state.
      - one, mix
      - per ROM program and round, one fault per memory drawn from the model's
        intra-word fault list (``cmb_model_word_fault``) of a class that the
-       program targets on that type; fail flags and column-fail vectors
-       against the model, and every memory must fail in the model
+       program targets on that type, and a second one of any class in another
+       word; fail flags and column-fail vectors against the model, and every
+       memory must fail in the model
      -
    * - ``word_efficiency``
      - one, mix

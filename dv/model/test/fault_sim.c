@@ -190,6 +190,29 @@ static void test_counts(void)
   }
 }
 
+/* DPI view of the lists */
+static void test_dpi(void)
+{
+  int kind, bit, aggr_addr, aggr_bit, value, param;
+
+  check("class count on td over DPI", cmb_model_word_fault_count(TD, CMB_WC_CRCFDST), 32);
+  check("unknown class", cmb_model_word_fault_count(TD, CMB_WC_CLASSES), -1);
+  check("w16 is not a chip type", cmb_model_word_fault_count(W16, CMB_WC_SAF), -1);
+  check("fault 3 of uCFdst on td",
+        cmb_model_word_fault(TD, CMB_WC_UCFDST, 3, 9, &kind, &bit, &aggr_addr, &aggr_bit, &value, &param), 0);
+  check("kind", kind, CMB_FAULT_DISTURB_CPL);
+  check("victim", bit, 1);
+  check("aggressor in the same word", aggr_addr, 9);
+  check("aggressor bit", aggr_bit, 0);
+  check("value", value, 1);
+  check("param: read of 1", param, 3);
+  check("number beyond the list",
+        cmb_model_word_fault(TD, CMB_WC_UCFDST, 96, 9, &kind, &bit, &aggr_addr, &aggr_bit, &value, &param), -1);
+  check("kind of a refused fault", kind, -1);
+  check("address beyond the depth",
+        cmb_model_word_fault(TD, CMB_WC_SAF, 0, 16, &kind, &bit, &aggr_addr, &aggr_bit, &value, &param), -1);
+}
+
 /* Coverage of each ROM program on td, tb and ta at their first and last words */
 static void test_programs(void)
 {
@@ -259,6 +282,7 @@ int main(void)
 
   test_kinds();
   test_counts();
+  test_dpi();
   test_programs();
   cmb_model_reset();
 

@@ -197,6 +197,22 @@ function automatic void sample_classes(input int prog_sel, input org_e org, ref 
   endcase
 endfunction
 
+// One fault from the model's intra-word list of a class, placed in the word at addr
+task automatic add_word_fault(input int prog_sel, input int round, input int mem, input int fault_class,
+                              input int addr);
+  int type_id, number;
+  int kind, bit_index, aggr_addr, aggr_bit, value, param;
+  type_id = int'(type_of(mem));
+  number = $urandom_range(cmb_model_word_fault_count(type_id, fault_class) - 1);
+  if (cmb_model_word_fault(type_id, fault_class, number, addr, kind, bit_index, aggr_addr, aggr_bit, value,
+                           param) != 0 ||
+      cmb_model_add_fault(mem, kind, addr, bit_index, aggr_addr, aggr_bit, value, param) < 0) begin
+    fail($sformatf("fault %0d of class %0d refused on mem %0d", number, fault_class, mem));
+  end
+  $display("%s round %0d: mem %0d class %0d fault %0d at %0h: kind %0d bit %0d aggressor bit %0d value %0d param %0d",
+           rom_name(prog_sel), round, mem, fault_class, number, addr, kind, bit_index, aggr_bit, value, param);
+endtask
+
 // Sampled intra-word faults from the model's fault list, in the macro storage and the prediction
 task automatic test_word_faults(input int seed);
   int selects[$];
@@ -212,25 +228,19 @@ task automatic test_word_faults(input int seed);
       for (int m = 0; m < NUM_MEMS; m++) begin
         int        classes[$];
         mem_type_t mem_type;
-        int        fault_class, number, addr;
-        int        kind, bit_index, aggr_addr, aggr_bit, value, param;
+        int        addr;
         mem_type = MEM_TYPES[type_of(m)];
         sample_classes(selects[i], mem_type.org, classes);
-        fault_class = classes[$urandom_range(classes.size() - 1)];
-        number = $urandom_range(cmb_model_word_fault_count(int'(type_of(m)), fault_class) - 1);
         addr = $urandom_range(int'(mem_type.depth) - 1);
-        if (cmb_model_word_fault(int'(type_of(m)), fault_class, number, addr, kind, bit_index, aggr_addr,
-                                 aggr_bit, value, param) != 0 ||
-            cmb_model_add_fault(m, kind, addr, bit_index, aggr_addr, aggr_bit, value, param) < 0) begin
-          fail($sformatf("fault %0d of class %0d refused on mem %0d", number, fault_class, m));
-        end
-        $display("%s round %0d: mem %0d fault class %0d number %0d at %0h: kind %0d bit %0d aggressor bit %0d value %0d param %0d",
-                 rom_name(selects[i]), round, m, fault_class, number, addr, kind, bit_index, aggr_bit,
-                 value, param);
+        add_word_fault(selects[i], round, m, classes[$urandom_range(classes.size() - 1)], addr);
+
+        // a second fault of any class in another word, which the program may or may not catch
+        add_word_fault(selects[i], round, m, $urandom_range(WC_CLASSES - 1),
+                       (addr + 1 + $urandom_range(int'(mem_type.depth) - 2)) % int'(mem_type.depth));
       end
       run_full(selects[i], ALL_MEMS, 1'b1, $sformatf("%s faults round %0d", rom_name(selects[i]), round));
 
-      // every sampled fault is one the program targets, so the model must see it
+      // every memory holds a fault that its program targets, so the model must see it
       failing = 0;
       for (int m = 0; m < NUM_MEMS; m++) failing += cmb_model_fail(m) != 0;
       $display("%s round %0d: %0d of %0d memories fail in the model", rom_name(selects[i]), round,
