@@ -9,11 +9,50 @@ reason.
 
    * - item
      - reason
-   * - Diagnosis log, fail FIFOs and CONTINUE
-     - not built in this release; DIAG_MODE is stored but only go/no-go runs
-   * - Redundancy analysis, repair registers, repair chain, fuse controller
-     - not built; the repair-port outputs are driven 0, the eFuse port is
-       idle and ``repair_ready`` rises two cycles after reset; BURN is refused
+   * - Diagnosis tests of the specification's cases (10,000 fails per session,
+       JTAG export at full TCK rate, a fail on an element's last read as the
+       log fills, latency-1 and latency-3 fails in one cycle, log full with
+       PAUSE, ABORT, retention delays, repair passes and each reset, R11, R12)
+     - not written yet; only ``top_*_log_path`` runs the log (full log, first
+       fail and go/no-go on March C-, and a dense full-log run of 304 records
+       on tb_one and 4,256 on tb_mix)
+   * - ``top_*_log_path`` checks the fields of the first 16 records of each
+       memory only, and the count of the rest
+     - the model's fail prediction keeps the first 16 failing reads per
+       memory; element and op index are checked for March C- only
+   * - Fail queues take about 130,000 flops on the chip table (11 to 13
+       entries of 62 bits per collar)
+     - the depth follows from the hold loop (doc/diag.rst); the plan's
+       estimate was about 500 flops per collar
+   * - A queue threshold holds all four contexts of its group, not only the
+       context of the collar that raised it
+     - simpler hold path; it costs test time only in full-log runs with many
+       fails
+   * - Mutant M65 (collector round-robin pointer skips a requester) survives
+       ``top_mix_log_path``
+     - the round-robin bound assertion (``cmb_diag_rr_checker``) did not fire
+       in the dense run, and why is not yet known; the diag unit stays out of
+       MUTANT_UNITS until M65 is killed
+   * - Two hosts draining the log at once can tear a record
+     - a pop by one master between another master's reads of LOG_DATA0 to
+       LOG_DATA2; the specification asks for one draining host at a time
+   * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
+       cycles
+     - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
+       bounded checks on ta grow past a minute a step beyond 13 cycles, so a
+       pass of ta is checked with at most about two fails
+   * - Repair chain and fuse controller
+     - not built; the repair registers' chain inputs are tied off, the eFuse
+       port is idle and ``repair_ready`` rises two cycles after reset; BURN
+       is refused
+   * - The testbench's macro model does not apply the repair port yet
+     - a re-test sees the same fails as the pass before, so
+       ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
+       memory that soft repair would fix; the test accepts both outcomes the
+       repair rules allow
+   * - Repair passes are not in the scheduler's formal proofs
+     - the proof harness ties ``retest`` to 0; the re-test rules are checked
+       by the scheduler checker's assertions in simulation only
    * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
        that use them (March LR and the conversions)
      - not built; background sets 8 and 9 read as all zero
@@ -32,11 +71,17 @@ reason.
        (doc/scheduler.rst)
    * - ``sched_rand_c_target``: target missed on random table rand_c at
        budgets 128 (1.160) and 16 (1.190)
-     - not yet known whether a better schedule exists at these budgets; the
-       best possible figure has not been computed
+     - at 16 the weights cannot fill the budget: no schedule takes less than
+       793,600 cycles (1.182 of the bound, ``dv/unit/sched/best_bound.py``),
+       and the scheduler is within 1% of that. At 128 the proved lower bound
+       is the requirement's bound itself, so it is open whether a better
+       batch rule exists there
    * - ``sched_rand_d_target``: target missed on random table rand_d at
        budgets 16 (1.192) and 8 (1.273)
-     - as for rand_c
+     - the weights cannot fill these budgets: no schedule takes less than
+       199,680 cycles at 16 (1.191) or 425,600 at 8 (1.270)
+       (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
+       both
    * - ``top_mix_word_efficiency``: fill of 64 cycles or more on buf and
        fifo under every ROM program but MATS+ (70 under March C-, up to 83
        under select 8)

@@ -4,6 +4,8 @@
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
+`include "tests/cmb_tb_tests_log_path.svh"
+`include "tests/cmb_tb_tests_repair_path.svh"
 `include "tests/cmb_tb_tests_word.svh"
 
 // Dispatch
@@ -27,6 +29,8 @@ task automatic run_test(input string name, input int seed);
     "errors":           test_errors(seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
+    "log_path":         test_log_path(seed);
+    "repair_path":      test_repair_path(seed);
     "word_programs":    test_word_programs(seed);
     "word_organization": test_word_organization(seed);
     "word_faults":      test_word_faults(seed);
