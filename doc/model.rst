@@ -434,8 +434,10 @@ For each ROM program and each type, the simulator collects the ops that the
 program issues at one address, in stream order, and runs them on a fresh
 memory that holds one fault in that word. An intra-word fault touches no other
 word, so the ops at the other addresses cannot change the outcome and are left
-out. A fault is detected when a read returns a word other than the expected
-one. Every fault is placed in the first and in the last word, and it counts as
+out. The self-test checks this shortcut against the whole-memory prediction
+on every fault of every class on td and tb under selects 2, 4 and 9, placed in
+a middle word. A fault is detected when a read returns a word other than the
+expected one. Every fault is placed in the first and in the last word, and it counts as
 detected only when both runs detect it.
 
 It runs on td (B = 4) and tb (B = 8), on ``w16``, a 16 x 16 adjacent type that

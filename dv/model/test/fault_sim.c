@@ -213,6 +213,42 @@ static void test_dpi(void)
         cmb_model_word_fault(TD, CMB_WC_SAF, 0, 16, &kind, &bit, &aggr_addr, &aggr_bit, &value, &param), -1);
 }
 
+/* The one-word run against the whole-memory prediction, on every fault of td and tb */
+static void test_shortcut(void)
+{
+  static const int types[2] = {TD, TB};
+  static const int selects[3] = {CMB_PROG_MARCH_CM, CMB_PROG_LR_UCFDST, CMB_PROG_LR_CRCFDST};
+  int s, t, c, n, differ = 0, runs = 0;
+
+  for (s = 0; s < 3; s++)
+    for (t = 0; t < 2; t++) {
+      const struct cmb_type *type = &cmb_types[types[t]];
+      int address = type->depth / 2 + 1;
+      struct cmb_word_ops ops;
+
+      cmb_model_reset();
+      cmb_model_select_program(selects[s]);
+      cmb_word_ops_at(types[t], address, &ops);
+      for (c = 0; c < CMB_WC_CLASSES; c++)
+        for (n = 0; n < cmb_word_fault_count(type, c); n++) {
+          struct cmb_fault fault;
+          int one_word;
+
+          cmb_word_fault(type, c, n, address, &fault);
+          one_word = cmb_word_first_fail(types[t], &ops, &fault) >= 0;
+          cmb_model_add_memory(0, types[t]);
+          cmb_model_add_fault(0, fault.kind, fault.addr, fault.bit, fault.aggr_addr, fault.aggr_bit, fault.value,
+                              fault.param);
+          cmb_model_predict();
+          differ += one_word != cmb_model_fail(0);
+          runs++;
+        }
+      cmb_word_ops_free(&ops);
+    }
+  check("one-word runs that disagree with the whole-memory prediction", differ, 0);
+  printf("one-word runs checked against the whole-memory prediction: %d\n", runs);
+}
+
 /* Coverage of each ROM program on td, tb and ta at their first and last words */
 static void test_programs(void)
 {
@@ -283,6 +319,7 @@ int main(void)
   test_kinds();
   test_counts();
   test_dpi();
+  test_shortcut();
   test_programs();
   cmb_model_reset();
 
