@@ -131,6 +131,8 @@ module cmb_collar
   // Repair passes
   logic                  pass_begin;
   logic                  pass_end;
+  logic                  pass_open;
+  logic                  pipe_busy;
   logic                  vector_fail;
   logic                  pass_fail;
   logic                  pass_aborted;
@@ -436,8 +438,20 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Redundancy analysis and repair register
 
+  // test_en may fall with the last reads still in flight, so the pass ends once they are done
   assign pass_begin  = op.test_en && !test_en_q;
-  assign pass_end    = !op.test_en && test_en_q;
+  assign pass_end    = pass_open && !op.test_en && !pipe_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_open <= 1'b0;
+    end else if (pass_begin) begin
+      pass_open <= 1'b1;
+    end else if (pass_end) begin
+      pass_open <= 1'b0;
+    end
+  end
+
   assign vector_fail = vector_valid && (vector != '0);
   assign vector_log  = log_tag_t'(vector_tag);
 
@@ -544,8 +558,8 @@ module cmb_collar
   // Busy, mode and results
 
   // The analysis after a pass counts as busy, so the context's done follows any soft repair
-  assign busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid |
-                pass_end | analysing;
+  assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
+  assign busy      = pipe_busy | pass_end | analysing;
 
   // Take the macro at once, but give it back only with nothing in flight
   always_ff @(posedge clk) begin

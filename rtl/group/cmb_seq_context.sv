@@ -56,8 +56,7 @@ module cmb_seq_context
   typedef enum logic [1:0] {
     CTX_IDLE,
     CTX_RUN,
-    CTX_DRAIN,
-    CTX_RELEASE
+    CTX_DRAIN
   } ctx_state_e;
 
   typedef enum logic [2:0] {
@@ -631,24 +630,20 @@ module cmb_seq_context
 
         CTX_RUN: begin
           abort_seen <= abort_seen || abort_req;
+          // The last op has already passed the collars' test_en gate when test_active drops,
+          // and each collar keeps its macro until its own ops have completed.
           if (stopping || head_end) begin
             state <= CTX_DRAIN;
-          end
-        end
-
-        CTX_DRAIN: begin
-          if (drained) begin
-            state <= CTX_RELEASE;
             test_active <= 1'b0;
             test_wait <= '0;
           end
         end
 
-        CTX_RELEASE: begin
+        CTX_DRAIN: begin
           if (test_wait != TEST_SETTLE_W'(TEST_SETTLE)) begin
             test_wait <= test_wait + TEST_SETTLE_W'(1);
           end
-          if (released) begin
+          if (drained && released) begin
             state <= CTX_IDLE;
             batch <= '0;
             busy  <= 1'b0;
@@ -662,7 +657,7 @@ module cmb_seq_context
   end
 
   // Held: stopped by hold (or in a delay, or finishing) with the last op settled.
-  // Not while releasing, because the collars' repair analysis starts as test_en drops.
-  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && (state != CTX_RELEASE));
+  // Not once test_active has fallen, because the collars' repair analysis follows.
+  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && test_active);
 
 endmodule
