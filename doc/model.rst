@@ -434,11 +434,11 @@ For each ROM program and each type, the simulator collects the ops that the
 program issues at one address, in stream order, and runs them on a fresh
 memory that holds one fault in that word. An intra-word fault touches no other
 word, so the ops at the other addresses cannot change the outcome and are left
-out. The self-test checks this shortcut against the whole-memory prediction
-on every fault of every class on td and tb under selects 2, 4 and 9, placed in
-a middle word. A fault is detected when a read returns a word other than the
-expected one. Every fault is placed in the first and in the last word, and it counts as
-detected only when both runs detect it.
+out. A fault is detected when a read returns a word other than the expected
+one. Every fault is placed in the first and in the last word, and it counts as
+detected only when both runs detect it. The self-test checks the shortcut
+against the whole-memory prediction on every fault of every class on td and
+tb under selects 2, 4 and 9, placed in a middle word.
 
 It runs on td (B = 4) and tb (B = 8), on ``w16``, a 16 x 16 adjacent type that
 exists only in the model and cannot be declared over DPI, on ta (B = 16,
@@ -480,4 +480,5 @@ C- catches half of the uCFst faults and that select 9 misses 56 of the 448
 uCFdst faults at B = 8.
 
 All targeted faults are detected at B = 4, 8 and 16 (``make model-test``).
-The whole simulation takes under a second of CPU.
+The whole simulation, the shortcut check included, takes about a second of
+CPU.
