@@ -4,4 +4,5 @@ cmb_walk.c
 cmb_bg.c
 cmb_fault.c
 cmb_predict.c
+cmb_ra.c
 cmb_fsim.c
