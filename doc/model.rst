@@ -404,7 +404,7 @@ Self-test
 ``dv/model/test/run.sh`` builds every source with ``-Wall -Wextra -Werror``,
 then builds and runs a self-test that prints ``TEST PASSED``. Its expected
 values are worked by hand from the specification and from the known
-detection properties of the two ROM programs:
+detection properties of MATS+ and March C-:
 
 - the complement walk on N = 1,536 in both orders, an odd depth, and one visit
   per address in every walk mode;
