@@ -85,13 +85,6 @@ reason.
        199,680 cycles at 16 (1.191) or 425,600 at 8 (1.270)
        (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
        both
-   * - ``top_mix_word_efficiency``: fill of 64 cycles or more on buf under
-       select 4 (64) and select 8 (65), and on fifo under select 8 (64)
-     - the op span of a memory alone has no idle cycle, so the fill lies
-       before the first op and after the last one, and it grows with the
-       number of elements and loop passes. Every other program and memory is
-       under 64, and within the 0.5% allowance of the requirement every run
-       passes
    * - Passes that no collar takes part in cost about 5 cycles each in the
        element fetch, so a run of them after a short pass of a small test
        type leaves a gap
