@@ -62,9 +62,10 @@ static const char *kind_name(int kind)
   return kind >= 0 && kind < CMB_FAULT_KINDS ? names[kind] : "?";
 }
 
-static void print_fault(const char *program, int width, int fault_class, const struct cmb_fault *fault)
+static void print_fault(const char *program, const struct cmb_type *type, int fault_class,
+                        const struct cmb_fault *fault)
 {
-  printf("MISS %s B=%d %s: %s addr %d bit %d aggressor bit %d value %d param %d\n", program, width,
+  printf("MISS %s %s B=%d %s: %s addr %d bit %d aggressor bit %d value %d param %d\n", program, type->name, type->width,
          cmb_word_class_name(fault_class), kind_name(fault->kind), fault->addr, fault->bit, fault->aggr_bit,
          fault->value, fault->param);
 }
@@ -295,7 +296,7 @@ static void test_programs(void)
             if (cmb_word_first_fail(types[t], &ops[a], &fault) < 0) {
               hit = 0;
               if (required)
-                print_fault(program->name, type->width, c, &fault);
+                print_fault(program->name, type, c, &fault);
             }
           }
           detected += hit;
