@@ -280,6 +280,11 @@ its first and last op, since the specification allows gaps between passes
 only for retention delays and holds, and none occur here. ``tb_one`` runs
 only the td line, for which no limit applies.
 
+With the RTL of this release the fill is 42 to 56 cycles on buf, rf and fifo
+over the nine programs (the highest under select 8), with no idle cycle
+between passes, and select 4 on td takes 534 cycles for its 480 ops
+(``top_mix_word_efficiency``, ``top_one_word_efficiency``).
+
 ``schedule`` runs March C- on every memory at each budget and compares CYCLES
 with the model's bound, max(longest memory, sum of weight times cycles divided
 by the budget). The requirement is within 15% of the bound, and each budget
