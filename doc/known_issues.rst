@@ -76,9 +76,6 @@ reason.
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only
-   * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
-       that use them (March LR and the conversions)
-     - not built; background sets 8 and 9 read as all zero
    * - Coverage, mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
@@ -106,9 +103,22 @@ reason.
        (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
        both
    * - Passes that no collar takes part in cost about 5 cycles each in the
-       element fetch, so a run of them after a short pass leaves a gap
-     - only seen with the small test types (3 cycles after a 32-cycle pass
-       followed by 6 skipped elements); chip depths are 256 words or more
+       element fetch, so a run of them after a short pass of a small test
+       type leaves a gap
+     - only with the small test types and user programs (3 cycles after a
+       32-cycle pass followed by 6 skipped elements); on chip depths no ROM
+       program leaves a gap (doc/group.rst)
+   * - Mutant M45 (reset value of the context's descriptor pacing flag)
+       survives ``top_one_user_program``
+     - equivalent: the flag is read only in the RUN state, and every launch
+       sets it before RUN, so its reset value is never seen. No waiver is
+       left (dv/mutants/waived.tsv holds two), so it stays listed here
+   * - Issue efficiency on spad and cache under the word-oriented programs is
+       not measured at the top level
+     - these types are only in the chip build, which is too large to simulate
+       for millions of cycles; the fill is made of the plan, launch and drain
+       cycles, which do not depend on the type except for the read latency
+       (cache has latency 3, one more than buf)
    * - ``top_mix_schedule_tight``: scheduling target missed on the tb_mix
        build at budgets 6 (1.259) and 8 (1.566)
      - the weights cannot fill these budgets; the best schedules possible

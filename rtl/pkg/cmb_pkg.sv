@@ -177,7 +177,8 @@ package cmb_pkg;
   typedef struct packed {
     logic [23:0]       delay_count;
     op_t [MAX_OPS-1:0] ops;
-    logic [7:0]        reserved;
+    logic [6:0]        reserved;
+    logic              intra_invert;
     logic [3:0]        delay_shift;
     logic [3:0]        mask_pattern;
     logic [7:0]        hammer_count;
@@ -222,6 +223,7 @@ package cmb_pkg;
     bg_mode_e              bg_mode;
     logic [BG_INDEX_W-1:0] bg_index;
     intra_e                intra;
+    logic                  intra_invert;
     loop_mode_e            loop_mode;
     logic [7:0]            loop_count;
     logic                  has_mask;
@@ -287,9 +289,16 @@ package cmb_pkg;
   } result_t;
 
   // Program select values
-  localparam logic [PROG_SEL_W-1:0] PROG_RAM       = 4'd0;
-  localparam logic [PROG_SEL_W-1:0] PROG_MATS_PLUS = 4'd1;
-  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_CM  = 4'd2;
+  localparam logic [PROG_SEL_W-1:0] PROG_RAM        = 4'd0;
+  localparam logic [PROG_SEL_W-1:0] PROG_MATS_PLUS  = 4'd1;
+  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_CM   = 4'd2;
+  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_LR   = 4'd3;
+  localparam logic [PROG_SEL_W-1:0] PROG_LR_UCFDST  = 4'd4;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_UCFST   = 4'd5;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_RCFST   = 4'd6;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_CRCFST  = 4'd7;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_CCFST   = 4'd8;
+  localparam logic [PROG_SEL_W-1:0] PROG_LR_CRCFDST = 4'd9;
 
   // Diagnosis modes
   typedef enum logic [1:0] {
@@ -339,13 +348,17 @@ package cmb_pkg;
     return base + ITER_W'(count);
   endfunction
 
-  // Whether the type's organization runs an element of this intra-word class
-  function automatic logic intra_runs(input int unsigned type_id, input intra_e intra);
+  // Whether the type's organization runs an element of this intra-word class. With invert set
+  // the element runs on exactly the types that the class skips.
+  function automatic logic intra_runs(input int unsigned type_id, input intra_e intra,
+                                      input logic invert);
+    logic runs;
     case (intra)
-      INTRA_UNRESTRICTED: return MEM_TYPES[type_id].org != ORG_SUBARRAY;
-      INTRA_RESTRICTED:   return MEM_TYPES[type_id].org == ORG_ADJACENT;
-      default:            return 1'b1;
+      INTRA_UNRESTRICTED: runs = MEM_TYPES[type_id].org != ORG_SUBARRAY;
+      INTRA_RESTRICTED:   runs = MEM_TYPES[type_id].org == ORG_ADJACENT;
+      default:            runs = 1'b1;
     endcase
+    return runs ^ invert;
   endfunction
 
 endpackage
