@@ -40,6 +40,14 @@ Ports
    * - ``test_mode``
      - out
      - the memory is taken over by a test (drives ``mem_test``)
+   * - ``chain_update``, ``chain_value``
+     - in
+     - merge of the chain segment into the repair register (types with
+       spares only)
+   * - ``repair_value``
+     - out
+     - the repair register, for the chain segment's capture (0 for types
+       without spares)
 
 Functional mode
 ---------------
@@ -335,8 +343,10 @@ A collar whose type has spares holds a ``cmb_ra`` and a ``cmb_repair_reg``
      - clears the pass count, the flags and ``retest``; the repair register
        keeps its value
 
-The chain inputs of the repair register are tied off until the repair chain
-is connected. ``op.fail`` towards the group is the sticky fail flag with REPAIRED
+The repair register's chain inputs come from the collar's ports
+``chain_update`` and ``chain_value``, driven by the chain segment beside the
+collar in the group, and its value leaves on ``repair_value`` for the
+segment's capture (doc/fuse.rst). ``op.fail`` towards the group is the sticky fail flag with REPAIRED
 clear, so a repaired memory drops out of the group's fail flag, while
 ``result.fail`` keeps the sticky flag.
 

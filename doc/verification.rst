@@ -25,7 +25,7 @@ Structure
    * - ``dv/tb/tb_top.sv``
      - clocks (425 MHz ``clk``, TCK from the JTAG driver), the DUT, one macro
        model and one op monitor per memory, functional traffic, the eFuse
-       array, per-cycle checks and the watchdog
+       model, per-cycle checks and the watchdog
    * - ``dv/tb/tests/cmb_tb_tests.svh``
      - the dispatch by ``+TEST=name``, including one file per feature area
    * - ``dv/tb/tests/cmb_tb_host.svh``
@@ -35,6 +35,10 @@ Structure
        resets, performance figures)
    * - ``dv/tb/cmb_tb_sram.sv``
      - macro model of one memory type, storage and faults in the model
+   * - ``dv/tb/cmb_tb_efuse.sv``
+     - eFuse array of 256 words: reads with two cycles of latency, program
+       pulses checked for set-up, hold and width, bits that never blow, and
+       hooks to preload and read words
    * - ``dv/tb/cmb_tb_op_monitor.sv``
      - compares each macro op with the model's op stream, in order
    * - ``dv/tb/cmb_tb_jtag.sv``
@@ -149,7 +153,8 @@ with ``cmb_top`` started from a random two-state state.
        (not done), refused reads and writes (read-only, unknown address,
        strobe low), field widths, MEM_EN bits of absent memories, RESULT_SEL
        beyond the table, CMD_ERR for zero or two command bits, idle commands,
-       BURN refused, W1C registers
+       BURN with nothing to burn, W1C registers, the load time of an empty
+       eFuse array
      -
    * - ``mats``, ``march``
      - one, mix
@@ -158,7 +163,7 @@ with ``cmb_top`` started from a random two-state state.
      - R2
    * - ``mats_faults``, ``march_faults``
      - one, mix
-     - five rounds of random faults, two kinds per memory per round, so that
+     - seven rounds of random faults, two kinds per memory per round, so that
        every fault model of the model reaches every memory; fail flags,
        column-fail vectors, STATUS and GROUP_FAIL against the model
      -
@@ -211,8 +216,8 @@ with ``cmb_top`` started from a random two-state state.
    * - ``start_after_reset``
      - one
      - START and BURN in the first cycle after system reset: refused with
-       NOT_READY while ``repair_ready`` is low, START accepted only once it
-       is high; then a full test
+       NOT_READY while the power-up load runs, with STATUS.FUSE_BUSY set;
+       then a full test
      - R3
    * - ``errors``
      - one
@@ -230,10 +235,59 @@ with ``cmb_top`` started from a random two-state state.
        1 us while APB reads run back to back, then March C- by JTAG at 50 MHz
        with shorter gaps
      - R5
+   * - ``fuse_path``
+     - one, mix
+     - power-up load of a preloaded image, soft repairs (a new row, a fused
+       column retired, a new column) burned as a delta image compared word
+       for word with the test's own encoder, reload of both images, then a
+       BURN with nothing to burn
+     - R4
+   * - ``fuse_errors``
+     - one, mix
+     - a bad LENGTH bit before a good image (skipped, counted, IMAGE_ERR), a
+       verify mismatch on a bit that does not blow (nothing written after
+       it, BURN_ERR), the partial image skipped at the next load, a retry
+       appended after it, and a burn that does not fit (NO_ROOM, no pulse)
+     - S1, R4
+   * - ``fuse_resets``
+     - one
+     - TRST in mid-burn (the burn ends GOOD with the expected words), a
+       system reset in mid-burn (no pulse in reset, nothing written past the
+       word in progress, the partial image counted bad at the next load only
+       if its marker was complete, the soft repair lost), then a retry
+       appended after the partial image and loaded
+     -
    * - ``efficiency``
      - mix
      - the issue-efficiency figure (below)
      - R2
+   * - ``word_programs``
+     - one, mix
+     - every ROM program (``+SELECTS=``, all nine by default) on every memory
+       with random functional traffic, op by op against the model; the ops
+       per word of each memory, counted at its pins, against the
+       specification's table. On ``tb_mix`` select 8 runs apart as
+       ``word_programs_ccfst``
+     -
+   * - ``word_organization``
+     - one, mix
+     - a RAM program with one element of each intra-word class, plain and
+       inverted, whose ops per word differ by organization (6 adjacent, 8
+       interleaved, 10 sub-array); then selects 4, 6 and 9, which use classes
+       1 and 2 and the invert bit, with their ops per word
+     -
+   * - ``word_faults``
+     - one, mix
+     - per ROM program and round, one fault per memory drawn from the model's
+       intra-word fault list (``cmb_model_word_fault``) of a class that the
+       program targets on that type, and a second one of any class in another
+       word; fail flags and column-fail vectors against the model, and every
+       memory must fail in the model
+     -
+   * - ``word_efficiency``
+     - one, mix
+     - the word-oriented issue-efficiency figures (below)
+     -
    * - ``schedule``
      - mix
      - the scheduling figure at budgets 10, 17 and 65,535 (``_tight``: 6 and
@@ -247,6 +301,22 @@ Figures
 and reads CYCLES. The requirement is met when CYCLES is at most the model's
 op count (``cmb_model_ops_per_memory``) plus 0.5% of it plus 63 cycles of
 fill. Each memory prints one line starting ``FIGURE issue-efficiency``.
+
+``word_efficiency`` runs each ROM program alone on every memory of a chip
+type (buf, rf and fifo in ``tb_mix``), and select 4 also alone on each B = 4
+memory (td). It prints one line starting ``FIGURE word-efficiency`` per run
+with CYCLES, the op count, the fill (CYCLES minus the op count) and the idle
+cycles between the memory's first and last op. It fails when the fill is 64
+or more on a memory of 1,024 words or more, which is the requirement read
+without the 0.5% allowance, and when a chip type shows any idle cycle between
+its first and last op, since the specification allows gaps between passes
+only for retention delays and holds, and none occur here. ``tb_one`` runs
+only the td line, for which no limit applies.
+
+With the RTL of this release the fill is 42 to 56 cycles on buf, rf and fifo
+over the nine programs (the highest under select 8), with no idle cycle
+between passes, and select 4 on td takes 534 cycles for its 480 ops
+(``top_mix_word_efficiency``, ``top_one_word_efficiency``).
 
 ``schedule`` runs March C- on every memory at each budget and compares CYCLES
 with the model's bound, max(longest memory, sum of weight times cycles divided
@@ -268,6 +338,10 @@ covergroups for the coverage run.
 
 - every type of both builds tested under MATS+, March C- and the user
   program, and every fault kind injected on every type;
+- every ROM program on one type of each organization (``tb_one``: td and tb
+  adjacent, ta interleaved, tc sub-array) and on buf, rf and fifo;
+- an intra-word fault of each class that a program targets, on each type
+  that runs its intra-word part, across the seeds;
 - latency-1 and latency-3 collars reading in the same cycle (``tb_one``);
 - descending with complement on an even depth of 1,536 and on depth 40;
 - a masked element skipped by a type without a write mask (tb, buf);

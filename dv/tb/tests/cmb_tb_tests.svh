@@ -4,9 +4,11 @@
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
+`include "tests/cmb_tb_tests_fuse_path.svh"
 `include "tests/cmb_tb_tests_log_path.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
 `include "tests/cmb_tb_tests_timing.svh"
+`include "tests/cmb_tb_tests_word.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -29,10 +31,17 @@ task automatic run_test(input string name, input int seed);
     "errors":           test_errors(seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
+    "fuse_path":        test_fuse_path(seed);
+    "fuse_errors":      test_fuse_errors(seed);
+    "fuse_resets":      test_fuse_resets(seed);
     "delay_gap":        test_delay_gap(seed);
     "log_path":         test_log_path(seed);
     "log_fairness":     test_log_fairness(seed);
     "repair_path":      test_repair_path(seed);
+    "word_programs":    test_word_programs(seed);
+    "word_organization": test_word_organization(seed);
+    "word_faults":      test_word_faults(seed);
+    "word_efficiency":  test_word_efficiency(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);
@@ -44,10 +53,10 @@ endtask
 task automatic finish_test();
   int total;
   repeat (10) @(posedge clk);
-  total = tb_errors + apb.errors + jtag.errors;
+  total = tb_errors + apb.errors + jtag.errors + efuse.errors;
   for (int m = 0; m < NUM_MEMS; m++) total += monitor_errors[m] + sram_errors[m];
-  $display("errors: testbench %0d, APB %0d, JTAG %0d, total %0d", tb_errors, apb.errors,
-           jtag.errors, total);
+  $display("errors: testbench %0d, APB %0d, JTAG %0d, eFuse %0d, total %0d", tb_errors,
+           apb.errors, jtag.errors, efuse.errors, total);
   if (total == 0) $display("TEST PASSED");
   else $display("TEST FAILED");
   $finish;
