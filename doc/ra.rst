@@ -306,6 +306,32 @@ address and the old one is retired. A fail in a live spare column is handled
 in the same way: a new column on that IO retires it, or a new row on the
 failing row moves the read to a spare-row cell of the same spare column.
 
+Reset
+-----
+
+``rst_n`` resets every flag, count and output of the analyzer, and nothing
+in it relies on initial values. Fail data and spare addresses have no reset,
+because they are read only under a valid flag or below a taken count. After
+reset no pass is open, and up to and including the cycle of the first
+``start`` the analyzer is in the state a pass begins from. Every
+sub-analyzer is alive with n\ :sub:`R` = n\ :sub:`C` = 0, and ``done`` is
+low. ``solution``, ``new_alloc`` and ``unrepairable`` stay 0 until the first
+``done``.
+
+Inside, a fail is registered once and then passes through 2C pick stages
+(stage k = 0 to 2C - 1), each of which takes out the lowest failing IO left,
+before it reaches the sub-analyzers. The stages form a plain delay line.
+Stage k holds the ``fail_valid``, ``start`` and ``finish`` flags that were
+presented k + 2 cycles earlier, for fails inside and outside a pass alike,
+and reset empties every stage. Fails outside a pass are dropped only where
+the last stage meets the sub-analyzers.
+
+Note that none of this can be seen at the ports before the first pass,
+because a ``start`` makes every sub-analyzer alive and empty when it reaches
+them, and the pass window masks whatever the stages hold. We still fix these
+values, so that the analyzer leaves reset in one known state whatever the
+flops held before.
+
 Examples
 --------
 

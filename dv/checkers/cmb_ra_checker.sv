@@ -2,7 +2,9 @@
 module cmb_ra_checker
   import cmb_pkg::*;
 #(
-    parameter int unsigned TYPE = 0
+    parameter  int unsigned TYPE   = 0,
+    parameter  int unsigned ORDERS = 1,
+    localparam int unsigned PICKS  = 2 * MEM_TYPES[TYPE].spare_cols
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -15,7 +17,13 @@ module cmb_ra_checker
     input logic                 done,
     input logic                 new_alloc,
     input logic                 unrepairable,
-    input repair_t              solution
+    input repair_t              solution,
+    input logic                 stage_valid   [ PICKS],
+    input logic                 stage_start   [ PICKS],
+    input logic                 stage_finish  [ PICKS],
+    input logic                 sub_alive     [ORDERS],
+    input logic    [       2:0] sub_rows_taken[ORDERS],
+    input logic    [       1:0] sub_cols_taken[ORDERS]
 );
 
   localparam int unsigned WIDTH = MEM_TYPES[TYPE].width;
@@ -188,6 +196,46 @@ module cmb_ra_checker
     end
   end
 
+  // Flags presented at the ports; bit n is n + 1 cycles old
+  logic [PICKS:0] sent_valid;
+  logic [PICKS:0] sent_start;
+  logic [PICKS:0] sent_finish;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid  <= '0;
+      sent_start  <= '0;
+      sent_finish <= '0;
+    end else begin
+      sent_valid  <= {sent_valid[PICKS-1:0], fail_valid};
+      sent_start  <= {sent_start[PICKS-1:0], start};
+      sent_finish <= {sent_finish[PICKS-1:0], finish};
+    end
+  end
+
+  // Reset state until the first start, and the result until the first done
+  logic started;
+  logic done_seen;
+  logic subs_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started   <= 1'b0;
+      done_seen <= 1'b0;
+    end else begin
+      if (start) started <= 1'b1;
+      if (done) done_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    subs_reset = 1'b1;
+    for (int unsigned s = 0; s < ORDERS; s++) begin
+      if (sub_alive[s] !== 1'b1 || sub_rows_taken[s] !== '0 || sub_cols_taken[s] !== '0)
+        subs_reset = 1'b0;
+    end
+  end
+
   // Timing of the result
   a_done_after_finish :
   assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> ##LATENCY done);
@@ -195,6 +243,22 @@ module cmb_ra_checker
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(pass_end, LATENCY));
   a_start_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> ##1 !start [* LATENCY]);
+
+  // Reset state
+  a_reset_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !started |-> subs_reset && !done);
+  a_reset_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !done_seen && !done |-> !new_alloc && !unrepairable && solution == '0);
+
+  // The pick stages are a delay line that holds nothing from before reset
+  for (genvar k = 0; k < PICKS; k++) begin : g_stage
+    a_stage_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        {stage_valid[k], stage_start[k], stage_finish[k]}
+        === {sent_valid[k+1], sent_start[k+1], sent_finish[k+1]})
+    else $error("pick stage %0d does not hold the flags presented %0d cycles before", k, k + 2);
+  end
 
   // Coverage of the pass's fails
   a_repaired_covered :
@@ -229,18 +293,25 @@ module cmb_ra_checker
 endmodule
 
 bind cmb_ra cmb_ra_checker #(
-    .TYPE(TYPE)
+    .TYPE  (TYPE),
+    .ORDERS(ORDERS)
 ) u_ra_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .start       (start),
-    .live        (live),
-    .fail_valid  (fail_valid),
-    .fail_row    (fail_row),
-    .fail_vector (fail_vector),
-    .finish      (finish),
-    .done        (done),
-    .new_alloc   (new_alloc),
-    .unrepairable(unrepairable),
-    .solution    (solution)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (start),
+    .live          (live),
+    .fail_valid    (fail_valid),
+    .fail_row      (fail_row),
+    .fail_vector   (fail_vector),
+    .finish        (finish),
+    .done          (done),
+    .new_alloc     (new_alloc),
+    .unrepairable  (unrepairable),
+    .solution      (solution),
+    .stage_valid   (stage_valid),
+    .stage_start   (stage_start),
+    .stage_finish  (stage_finish),
+    .sub_alive     (sub_alive),
+    .sub_rows_taken(sub_rows_taken),
+    .sub_cols_taken(sub_cols_taken)
 );
