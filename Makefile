@@ -3,7 +3,7 @@
 BUILDS ?= chip tb_one tb_mix
 
 # Units whose mutants run in CI: those whose own tests pass
-MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar
+MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar ra
 SEED   ?= 1
 
 include tools/tools.mk

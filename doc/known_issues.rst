@@ -36,12 +36,13 @@ reason.
    * - Two hosts draining the log at once can tear a record
      - a pop by one master between another master's reads of LOG_DATA0 to
        LOG_DATA2; the specification asks for one draining host at a time
-   * - Mutants M53 and M55 (analyzer) survive ``ra_random_short``, so the
-       analyzer is not in the CI mutant run
-     - both change a reset value that no pass can see: a sub-analyzer's alive
-       flag and a pick stage's valid flag are overwritten or masked by the
-       pass window before the first ``start`` reaches the sub-analyzers; no
-       test or waiver is in place for them yet
+   * - Mutants M53 and M55 (analyzer) are killed only by the reset-state
+       assertions of ``cmb_ra_checker`` (``a_reset_state``,
+       ``a_stage_flags``), not by any result at the ports
+     - both change a reset value that no pass can see, because the first
+       ``start`` makes every sub-analyzer alive and the pass window masks the
+       pick stages; the reset state is specified in doc/ra.rst and checked
+       inside the analyzer
    * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
        cycles
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
