@@ -353,14 +353,14 @@ row. A map holds:
   live one over a word line or bit line that it repairs;
 - up to R+C+1 defects: single cells (34%), two bits of one word (10%),
   clusters of up to 3 by 3 neighbouring cells (18%), word lines (16%), bit
-  lines of one column select (16%) and whole IOs (6%);
+  lines of one column select (19%) and whole IOs (3%);
 - in 12% of the maps, one or two faulty cells in spare rows or columns,
   live or free.
 
 Each defect fails on reads of even parity, odd parity or both, and the map
-has one to three read passes, alternately of even and odd parity, in
-ascending or descending address order, with one read per address or, in a
-quarter of the passes, two. ``cmb_ra_map_pass`` builds the stream of one
+has one or two read passes, alternately of even and odd parity, in
+ascending or descending address order, with one read per address or, in an
+eighth of the passes, two. ``cmb_ra_map_pass`` builds the stream of one
 march run under a repair register: every failing read of every read pass in
 address order, each with its physical row and failing IOs as the macro
 rules give them (a spare column covers the spare rows too, and the

@@ -54,6 +54,9 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
 long long cmb_model_ops_per_memory(int mem_type);
 long long cmb_model_schedule_bound(int budget);
 
+/* Physical row and column select of a logical address */
+void cmb_model_coord(int mem_type, int addr, int *row, int *column);
+
 /* Faulty storage behind the testbench's macro models */
 void cmb_mem_clear(int mem);
 void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal *mask, long long cycle);
@@ -99,6 +102,8 @@ void cmb_ra_map_print(int slot);
  *                                                        output bit [255:0] actual);
  *   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+ *   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row,
+ *                                                output int column);
  *   import "DPI-C" function void cmb_mem_clear(int mem);
  *   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,
  *                                              input bit [31:0] mask, longint cycle);

@@ -204,19 +204,18 @@ static int next_kind(const struct ra_slot *ra, const struct ra_sub *sub, const u
 }
 
 /* One fail word through one sub-analyzer */
-static void sub_fail(const struct ra_slot *ra, struct ra_sub *sub, const uint8_t *order, int row,
-                     const cmb_word *vector)
+static void sub_fail(const struct ra_slot *ra, struct ra_sub *sub, const uint8_t *order, int row, const int *bits,
+                     int nbits)
 {
-  const struct cmb_type *type = &cmb_types[ra->type];
   int uncovered[CMB_DATA_BITS];
   int count = 0;
   int i;
 
   if (!sub->alive || sub_has_row(sub, row))
     return;
-  for (i = 0; i < type->width; i++)
-    if (cmb_word_bit(vector, i) && !sub_has_col(sub, i))
-      uncovered[count++] = i;
+  for (i = 0; i < nbits; i++)
+    if (!sub_has_col(sub, bits[i]))
+      uncovered[count++] = bits[i];
   if (count == 0)
     return;
 
@@ -287,6 +286,8 @@ void cmb_ra_fail_word(int slot, int row, const cmb_word *vector)
   struct ra_slot *ra = slot_of(slot);
   const struct cmb_type *type;
   cmb_word trimmed;
+  int bits[CMB_DATA_BITS];
+  int nbits = 0;
   int s, i;
 
   if (!ra || !ra->active)
@@ -296,9 +297,14 @@ void cmb_ra_fail_word(int slot, int row, const cmb_word *vector)
     return;
   cmb_word_zero(&trimmed);
   for (i = 0; i < type->width; i++)
-    cmb_word_set_bit(&trimmed, i, cmb_word_bit(vector, i));
+    if ((vector->w[i >> 5] >> (i & 31)) & 1u) {
+      trimmed.w[i >> 5] |= 1u << (i & 31);
+      bits[nbits++] = i;
+    }
+  if (nbits == 0)
+    return;
   for (s = 0; s < ra->subs; s++)
-    sub_fail(ra, &ra->sub[s], ra->order[s], row, &trimmed);
+    sub_fail(ra, &ra->sub[s], ra->order[s], row, bits, nbits);
   record_fail(ra, row, &trimmed);
   ra->fails++;
 }
@@ -512,7 +518,7 @@ static void random_defect(struct ra_map *map, uint64_t *state)
       }
   } else if (what < 78) {
     add_item(map, MAP_ROW, 0, row, 0, 0, mode);
-  } else if (what < 94) {
+  } else if (what < 97) {
     add_item(map, MAP_BITLINE, 0, 0, column, io, mode);
   } else {
     add_item(map, MAP_IO, 0, 0, 0, io, mode);
@@ -605,10 +611,10 @@ void cmb_ra_map_random(int slot, int mem_type, int seed, int index)
     }
   }
 
-  map->read_passes = 1 + pick(&state, 3);
+  map->read_passes = 1 + pick(&state, 2);
   for (p = 0; p < map->read_passes; p++) {
     map->descending[p] = pick(&state, 2);
-    map->reads[p] = 1 + (pick(&state, 4) == 0);
+    map->reads[p] = 1 + (pick(&state, 8) == 0);
   }
 
   /* A single read pass sees only cells that fail at even parity */

@@ -62,6 +62,15 @@ void cmb_coord_of(const struct cmb_type *type, int address, int *row, int *colum
   *row = twist_row(type, address / type->mux);
 }
 
+void cmb_model_coord(int mem_type, int addr, int *row, int *column)
+{
+  *row = -1;
+  *column = -1;
+  if (mem_type < 0 || mem_type >= CMB_NUM_TYPES || addr < 0 || addr >= cmb_types[mem_type].depth)
+    return;
+  cmb_coord_of(&cmb_types[mem_type], addr, row, column);
+}
+
 static void free_stream(struct cmb_stream *stream)
 {
   int i;

@@ -41,6 +41,9 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
 
+  // Physical row and column select of a logical address
+  import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row, output int column);
+
   // Faulty storage behind the macro models
   import "DPI-C" function void cmb_mem_clear(int mem);
   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,

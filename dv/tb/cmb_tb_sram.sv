@@ -16,7 +16,7 @@ module cmb_tb_sram
   input  logic [DATA_W-1:0]                       wr_data,
   input  logic [MASK_W-1:0]                       wr_mask,
   output logic [DATA_W-1:0]                       rd_data,
-  // Repair port: taken but not applied, spares are modelled in later work
+  // Repair port
   input  logic [MAX_SPARE_ROWS-1:0]               rep_row_en,
   input  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0]    rep_row,
   input  logic [MAX_SPARE_COLS-1:0]               rep_col_en,
@@ -28,6 +28,92 @@ module cmb_tb_sram
   localparam mem_type_t   KIND    = MEM_TYPES[TYPE];
   localparam int unsigned LATENCY = KIND.latency;
   localparam int unsigned WIDTH   = KIND.width;
+  localparam int unsigned MUX     = KIND.mux;
+  localparam int unsigned ROWS    = KIND.rows;
+  localparam int unsigned SPARE_R = KIND.spare_rows;
+  localparam int unsigned SPARE_C = KIND.spare_cols;
+
+  // Spare storage. A spare row holds every column select of its row. A spare
+  // column holds one cell per main row and one per spare row (positions ROWS
+  // and up) at every column select. Bad cells hold their stuck value.
+  bit [DATA_W-1:0] spare_row_data  [MAX_SPARE_ROWS][MUX];
+  bit [DATA_W-1:0] spare_row_bad   [MAX_SPARE_ROWS][MUX];
+  bit [DATA_W-1:0] spare_row_stuck [MAX_SPARE_ROWS][MUX];
+  bit              spare_col_data  [MAX_SPARE_COLS][ROWS + MAX_SPARE_ROWS][MUX];
+  bit              spare_col_bad   [MAX_SPARE_COLS][ROWS + MAX_SPARE_ROWS][MUX];
+  bit              spare_col_stuck [MAX_SPARE_COLS][ROWS + MAX_SPARE_ROWS][MUX];
+
+  function automatic void clear_spares();
+    foreach (spare_row_data[k, c]) begin
+      spare_row_data[k][c]  = '0;
+      spare_row_bad[k][c]   = '0;
+      spare_row_stuck[k][c] = '0;
+    end
+    foreach (spare_col_data[k, p, c]) begin
+      spare_col_data[k][p][c]  = 1'b0;
+      spare_col_bad[k][p][c]   = 1'b0;
+      spare_col_stuck[k][p][c] = 1'b0;
+    end
+  endfunction
+
+  function automatic void bad_spare_row_cell(int spare, int column, int io, bit value);
+    spare_row_bad[spare][column][io]   = 1'b1;
+    spare_row_stuck[spare][column][io] = value;
+  endfunction
+
+  // Position: a main row, or ROWS + k for spare row k
+  function automatic void bad_spare_col_cell(int spare, int position, int column, bit value);
+    spare_col_bad[spare][position][column]   = 1'b1;
+    spare_col_stuck[spare][position][column] = value;
+  endfunction
+
+  initial clear_spares();
+
+  // Enabled spares; where two name one address the higher-numbered one wins
+  function automatic int row_winner(int row);
+    for (int k = int'(SPARE_R) - 1; k >= 0; k--)
+      if (rep_row_en[k] === 1'b1 && rep_row[k] == ROW_W'(row)) return k;
+    return -1;
+  endfunction
+
+  function automatic int col_winner(int io);
+    for (int k = int'(SPARE_C) - 1; k >= 0; k--)
+      if (rep_col_en[k] === 1'b1 && rep_col_io[k] == IO_W'(io)) return k;
+    return -1;
+  endfunction
+
+  // Bits served by spares replace the main array's bits on a read
+  function automatic void spare_read(int addr, inout bit [DATA_W-1:0] data);
+    int row, column, spare_row, position;
+    if (SPARE_R + SPARE_C == 0) return;
+    cmb_model_coord(TYPE, addr, row, column);
+    spare_row = row_winner(row);
+    position  = (spare_row >= 0) ? int'(ROWS) + spare_row : row;
+    for (int io = 0; io < int'(WIDTH); io++) begin
+      int spare_col = col_winner(io);
+      if (spare_col >= 0)
+        data[io] = spare_col_bad[spare_col][position][column] ? spare_col_stuck[spare_col][position][column]
+                                                              : spare_col_data[spare_col][position][column];
+      else if (spare_row >= 0)
+        data[io] = spare_row_bad[spare_row][column][io] ? spare_row_stuck[spare_row][column][io]
+                                                        : spare_row_data[spare_row][column][io];
+    end
+  endfunction
+
+  // A write also reaches the main array, whose replaced cells are never read while the spare is on
+  function automatic void spare_write(int addr, bit [DATA_W-1:0] data, bit [MASK_W-1:0] mask);
+    int row, column, spare_row, position;
+    if (SPARE_R + SPARE_C == 0) return;
+    cmb_model_coord(TYPE, addr, row, column);
+    spare_row = row_winner(row);
+    position  = (spare_row >= 0) ? int'(ROWS) + spare_row : row;
+    for (int io = 0; io < int'(WIDTH); io++) begin
+      int spare_col = col_winner(io);
+      if (KIND.mask_bytes != 0 && !mask[io / KIND.byte_bits]) continue;
+      if (spare_col >= 0) spare_col_data[spare_col][position][column] = data[io];
+      else if (spare_row >= 0) spare_row_data[spare_row][column][io] = data[io];
+    end
+  endfunction
 
   bit                      pipe_valid [LATENCY];
   bit [DATA_W-1:0]         pipe_data [LATENCY];
@@ -75,6 +161,7 @@ module cmb_tb_sram
 
     if (rd_en === 1'b1 && !$isunknown(rd_addr) && rd_addr < KIND.depth) begin
       cmb_mem_read(MEM, int'(rd_addr), data, cycle);
+      spare_read(int'(rd_addr), data);
       for (int bit_index = WIDTH; bit_index < DATA_W; bit_index++) data[bit_index] = 1'b0;
       pipe_valid[0] = 1'b1;
       pipe_data[0]  = data;
@@ -84,6 +171,7 @@ module cmb_tb_sram
       mask = (KIND.mask_bytes == 0) ? '1 : wr_mask;
       data = wr_data;
       cmb_mem_write(MEM, int'(wr_addr), data, mask, cycle);
+      spare_write(int'(wr_addr), data, mask);
     end
 
     if (unknown_idle) filler = 'x;
