@@ -58,6 +58,7 @@ module cmb_ra_pick
   end
 
   assign found = |chunk_any;
+
   assign io = (chunk_index << LOCAL_W) | IO_W'(low_in_chunk);
   assign bits_out = cleared[WIDTH-1:0];
 
