@@ -56,6 +56,7 @@ long long cmb_model_schedule_bound(int budget);
 
 /* Physical row and column select of a logical address */
 void cmb_model_coord(int mem_type, int addr, int *row, int *column);
+int cmb_model_address(int mem_type, int row, int column);
 
 /* Faulty storage behind the testbench's macro models */
 void cmb_mem_clear(int mem);
@@ -104,6 +105,7 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
  *   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row,
  *                                                output int column);
+ *   import "DPI-C" function int cmb_model_address(int mem_type, int row, int column);
  *   import "DPI-C" function void cmb_mem_clear(int mem);
  *   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,
  *                                              input bit [31:0] mask, longint cycle);

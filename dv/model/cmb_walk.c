@@ -71,6 +71,18 @@ void cmb_model_coord(int mem_type, int addr, int *row, int *column)
   cmb_coord_of(&cmb_types[mem_type], addr, row, column);
 }
 
+int cmb_model_address(int mem_type, int row, int column)
+{
+  const struct cmb_type *type;
+
+  if (mem_type < 0 || mem_type >= CMB_NUM_TYPES)
+    return -1;
+  type = &cmb_types[mem_type];
+  if (row < 0 || row >= type->rows || column < 0 || column >= type->mux)
+    return -1;
+  return cmb_address_of(type, row, column);
+}
+
 static void free_stream(struct cmb_stream *stream)
 {
   int i;

@@ -43,6 +43,7 @@ package cmb_model_dpi_pkg;
 
   // Physical row and column select of a logical address
   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row, output int column);
+  import "DPI-C" function int cmb_model_address(int mem_type, int row, int column);
 
   // Faulty storage behind the macro models
   import "DPI-C" function void cmb_mem_clear(int mem);

@@ -33,6 +33,14 @@ module cmb_tb_op_monitor
   input  logic [MASK_W-1:0] mem_wr_mask,
   input  logic [DATA_W-1:0] mem_rd_data,
 
+  // Repair port and the run's repair settings
+  input  logic [MAX_SPARE_ROWS-1:0]            rep_row_en,
+  input  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] rep_row,
+  input  logic [MAX_SPARE_COLS-1:0]            rep_col_en,
+  input  logic [MAX_SPARE_COLS-1:0][IO_W-1:0]  rep_col_io,
+  input  logic              repair_mode,
+  input  int                max_passes,
+
   output int                seen,
   output int                expected,
   output int                errors,
@@ -40,7 +48,14 @@ module cmb_tb_op_monitor
   output bit [DATA_W-1:0]   col_fail,
   output longint            first_cycle,
   output longint            last_cycle,
-  output longint            test_cycles
+  output longint            test_cycles,
+
+  // Repair outcome predicted from the reads seen, by the model's analysis
+  output int                passes,
+  output bit                repaired,
+  output bit                unrepairable,
+  output bit                pass_open,
+  output bit [67:0]         repair
 );
   timeunit 1ns;
   timeprecision 1ps;
@@ -60,6 +75,9 @@ module cmb_tb_op_monitor
 
   pending_read_t pending [$];
   int            reset_edges = 0;
+  bit            pass_failed = 1'b0;
+
+  localparam bit SPARES = (KIND.spare_rows + KIND.spare_cols) > 0;
 
   initial begin
     seen        = 0;
@@ -70,7 +88,60 @@ module cmb_tb_op_monitor
     first_cycle = -1;
     last_cycle  = -1;
     test_cycles = 0;
+    passes       = 0;
+    repaired     = 1'b0;
+    unrepairable = 1'b0;
+    pass_open    = 1'b0;
+    repair       = '0;
   end
+
+  // The repair port shows every enabled spare that is not retired
+  function automatic void check_port(input string when);
+    repair_t value;
+    value = repair_t'(repair);
+    for (int k = 0; k < int'(KIND.spare_rows); k++) begin
+      bit on;
+      on = value.rows[k].enable && !value.rows[k].retired;
+      if (rep_row_en[k] !== on || (on && rep_row[k] !== value.rows[k].row)) begin
+        report($sformatf("%s: spare row %0d at the port %b/%0d, model %b/%0d", when, k, rep_row_en[k],
+                         rep_row[k], on, value.rows[k].row));
+      end
+    end
+    for (int k = 0; k < int'(KIND.spare_cols); k++) begin
+      bit on;
+      on = value.cols[k].enable && !value.cols[k].retired;
+      if (rep_col_en[k] !== on || (on && rep_col_io[k] !== value.cols[k].io)) begin
+        report($sformatf("%s: spare column %0d at the port %b/%0d, model %b/%0d", when, k,
+                         rep_col_en[k], rep_col_io[k], on, value.cols[k].io));
+      end
+    end
+  endfunction
+
+  // Pass start and end, as the scheduler's repair passes define them
+  function automatic void begin_pass();
+    passes++;
+    pass_open   = 1'b1;
+    pass_failed = 1'b0;
+    if (SPARES) cmb_ra_begin(MEM, TYPE, repair);
+    check_port($sformatf("pass %0d", passes));
+  endfunction
+
+  function automatic void end_pass();
+    bit [67:0] solution;
+    int        new_alloc;
+    int        no_repair;
+    int        limit;
+
+    pass_open = 1'b0;
+    limit     = (max_passes < 1) ? 1 : max_passes;
+    new_alloc = 0;
+    no_repair = 1;
+    if (SPARES) void'(cmb_ra_end(MEM, solution, new_alloc, no_repair));
+    if (!repair_mode) return;
+    if (!pass_failed) repaired = (passes > 1);
+    else if (no_repair || !new_alloc || passes >= limit) unrepairable = 1'b1;
+    else repair = solution;
+  endfunction
 
   function automatic void report(input string message);
     errors++;
@@ -88,6 +159,7 @@ module cmb_tb_op_monitor
 
     // A re-test runs the same stream again
     if (repeats && expected > 0 && seen == expected) seen = 0;
+    if (seen == 0 && expected > 0) begin_pass();
     if (seen >= expected) begin
       report($sformatf("%s at %0h beyond the %0d predicted ops", write ? "write" : "read", addr,
                        expected));
@@ -126,11 +198,19 @@ module cmb_tb_op_monitor
       last_cycle  = -1;
       test_cycles = 0;
       pending.delete();
+      passes       = 0;
+      repaired     = 1'b0;
+      unrepairable = 1'b0;
+      pass_open    = 1'b0;
     end
 
     // Reset: functional mode after the first edge, reads in flight dropped
     reset_edges = rst_n ? 0 : reset_edges + 1;
-    if (!rst_n) pending.delete();
+    if (!rst_n) begin
+      pending.delete();
+      pass_open = 1'b0;
+      repair    = '0;
+    end
     if (reset_edges > 1 && mem_test !== 1'b0) report("not in functional mode during reset");
 
     if (check_en && rst_n) begin
@@ -168,8 +248,13 @@ module cmb_tb_op_monitor
         if ($isunknown(mem_rd_data & WIDTH_MASK)) begin
           report($sformatf("op %0d: unknown read data", pending[0].index));
         end else if (difference != '0) begin
+          int row;
+          int column;
           read_fail = 1'b1;
           col_fail |= difference;
+          pass_failed = 1'b1;
+          cmb_model_coord(TYPE, pending[0].addr, row, column);
+          if (SPARES && pass_open) cmb_ra_fail(MEM, row, difference);
           if (!faulty) begin
             report($sformatf("op %0d: read at %0h returned %h, expected %h", pending[0].index,
                              pending[0].addr, mem_rd_data & WIDTH_MASK, pending[0].data));
@@ -178,6 +263,8 @@ module cmb_tb_op_monitor
       end
       void'(pending.pop_front());
     end
+
+    if (pass_open && seen == expected && pending.size() == 0) end_pass();
   end
 
 endmodule

@@ -57,12 +57,14 @@ module cmb_tb_sram
   endfunction
 
   function automatic void bad_spare_row_cell(int spare, int column, int io, bit value);
+    if (spare >= int'(MAX_SPARE_ROWS) || column >= int'(MUX) || io >= int'(DATA_W)) return;
     spare_row_bad[spare][column][io]   = 1'b1;
     spare_row_stuck[spare][column][io] = value;
   endfunction
 
   // Position: a main row, or ROWS + k for spare row k
   function automatic void bad_spare_col_cell(int spare, int position, int column, bit value);
+    if (spare >= int'(MAX_SPARE_COLS) || position >= int'(ROWS + MAX_SPARE_ROWS) || column >= int'(MUX)) return;
     spare_col_bad[spare][position][column]   = 1'b1;
     spare_col_stuck[spare][position][column] = value;
   endfunction

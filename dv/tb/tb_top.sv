@@ -200,6 +200,26 @@ module tb_top;
   longint                   first_op_cycle [NUM_MEMS];
   longint                   last_op_cycle [NUM_MEMS];
   longint                   test_mode_cycles [NUM_MEMS];
+  logic                     tb_repair_mode = 1'b0;
+  int                       tb_max_passes = 3;
+  int                       ra_passes [NUM_MEMS];
+  bit                       ra_repaired [NUM_MEMS];
+  bit                       ra_unrepairable [NUM_MEMS];
+  bit                       ra_pass_open [NUM_MEMS];
+  bit [67:0]                ra_repair [NUM_MEMS];
+
+  // Bad cells in the macro models' spares: one request at a time, mem -1 clears every spare
+  typedef struct {
+    int mem;
+    bit column_spare;
+    int spare;
+    int position;
+    int column;
+    int io;
+    bit value;
+  } spare_cell_t;
+  spare_cell_t spare_request;
+  event        spare_event;
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned TYPE = mem_type(m / NUM_COLLARS, m % NUM_COLLARS);
@@ -289,10 +309,33 @@ module tb_top;
       .col_fail    (seen_col_fail[m]),
       .first_cycle (first_op_cycle[m]),
       .last_cycle  (last_op_cycle[m]),
-      .test_cycles (test_mode_cycles[m])
+      .test_cycles (test_mode_cycles[m]),
+      .rep_row_en  (mem_rep_row_en[m]),
+      .rep_row     (mem_rep_row[m]),
+      .rep_col_en  (mem_rep_col_en[m]),
+      .rep_col_io  (mem_rep_col_io[m]),
+      .repair_mode (tb_repair_mode),
+      .max_passes  (tb_max_passes),
+      .passes      (ra_passes[m]),
+      .repaired    (ra_repaired[m]),
+      .unrepairable(ra_unrepairable[m]),
+      .pass_open   (ra_pass_open[m]),
+      .repair      (ra_repair[m])
     );
 
     assign sram_errors[m] = sram.errors;
+
+    always @(spare_event) begin
+      if (spare_request.mem < 0) begin
+        sram.clear_spares();
+      end else if (spare_request.mem == m && spare_request.column_spare) begin
+        sram.bad_spare_col_cell(spare_request.spare, spare_request.position, spare_request.column,
+                                spare_request.value);
+      end else if (spare_request.mem == m) begin
+        sram.bad_spare_row_cell(spare_request.spare, spare_request.column, spare_request.io,
+                                spare_request.value);
+      end
+    end
   end
 
   // Checks on every cycle

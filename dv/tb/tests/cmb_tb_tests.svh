@@ -6,6 +6,7 @@
 `include "tests/cmb_tb_tests_perf.svh"
 `include "tests/cmb_tb_tests_log_path.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
+`include "tests/cmb_tb_tests_repair.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -30,6 +31,9 @@ task automatic run_test(input string name, input int seed);
     "issue_efficiency": test_issue_efficiency(seed);
     "log_path":         test_log_path(seed);
     "repair_path":      test_repair_path(seed);
+    "repair_random":    test_repair_random(seed);
+    "repair_cases":     test_repair_cases(seed);
+    "repair_schedule":  test_repair_schedule(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);

@@ -45,6 +45,8 @@ task automatic repair_run(input logic [NUM_MEMS-1:0] enables, input string what,
   repair_faults();
   predict_and_arm(enables, 1'b1);
   monitor_repeats = 1'b1;
+  tb_repair_mode  = 1'b1;
+  tb_max_passes   = 3;
   host_setup(2, enables);
   reg_write(REG_MODE, MODE_REPAIR_3);
   clear_irq();
@@ -107,6 +109,7 @@ task automatic repair_run(input logic [NUM_MEMS-1:0] enables, input string what,
   $display("%s: mem 0 %s after %0d passes, %0d sessions, STATUS %h", what,
            repaired0 ? "repaired" : "unrepairable", passes0, sessions, status);
   monitor_repeats = 1'b0;
+  tb_repair_mode  = 1'b0;
   clear_irq();
 endtask
 
