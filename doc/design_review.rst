@@ -64,21 +64,27 @@ is in the specification and its test is planned.
      - serious
      - A fail under a live spare is a new fail, covered by each sub-analyzer's
        next kind.
-     - ``ra_smoke`` (a live spare row failing at one IO is covered by a spare
-       column); the top-level test waits for the repair passes
+     - ``ra_smoke`` and ``ra_directed_spad`` (a live spare row failing at one
+       IO is covered by a spare column); ``top_one_repair_cases`` and
+       ``top_mix_repair_cases`` (a stuck cell in a live spare row of ta,
+       repaired by a spare column in the third pass); faulty spares in the
+       ``ra_random_*`` maps
    * - R8
      - Must-repair counting covered bits kills every sub-analyzer on a
        repairable map.
      - serious
      - Row must-repair counts uncovered bits only; no column rule.
-     - ``ra_smoke`` (the cache map of this finding, repaired by four rows and
-       columns 10 and 20)
+     - ``ra_smoke`` and ``ra_directed_cache`` (the cache map of this finding,
+       repaired by four rows and columns 10 and 20); ``ra_random_*`` against
+       the model's repairability search
    * - R9
      - Global repair passes make one repaired memory wait for the longest
        pass.
      - serious
      - Per-memory passes with soft repair and re-test.
-     - not built (repair passes)
+     - ``top_mix_repair_schedule`` (a re-test of ta within the longest
+       memory's pass, CYCLES against the longest memory counted with its
+       passes)
    * - R10
      - A cache beside a spad in the word test runs levels it does not have and
        fails on every word.

@@ -82,8 +82,16 @@ collar that captures a cycle early or late sees wrong data. A read and a write
 in the same cycle on a 1R1W macro read the old contents. The model reports a
 single-port macro that sees both enables in one cycle, an unknown enable and
 an address beyond the depth. It ignores ``wr_mask`` on types without a mask.
-The repair-port inputs are taken but not applied: spare rows and columns come
-with the redundancy analysis in later work.
+The macro model applies its repair port. Each spare row has its own storage
+for every column select of the row it replaces, and each spare column has one
+cell per main row and per spare row at every column select, so a cell under
+both a spare row and a spare column is read from the spare column. Where two
+enabled spares of one kind name one address, the higher-numbered one wins.
+A test can make any spare cell stuck at 0 or 1 (``bad_spare_row``,
+``bad_spare_col``). The faults of the model's list stay in the main array. A
+write also reaches the main array under a spare, which is harmless for the
+stuck-at faults that the repair tests use but would let a coupling fault
+whose aggressor has been replaced still fire.
 
 Per-cycle checks
 ~~~~~~~~~~~~~~~~
@@ -233,6 +241,28 @@ with ``cmb_top`` started from a random two-state state.
      - the scheduling figure at budgets 10, 17 and 65,535 (``_tight``: 6 and
        8), with the power-budget check on every cycle
      - R1
+   * - ``repair_random``
+     - one, mix
+     - three rounds of random stuck-at faults and forced rows on every
+       memory, with a stuck cell in a spare row and in a spare column, in
+       repair mode with MAX_PASSES 3; then a second START from the soft
+       repairs
+     -
+   * - ``repair_cases``
+     - one, mix
+     - on ta: two word lines take both spare rows and the spare row holding
+       one of them is stuck at IO 9, so the re-test fails there and a spare
+       column on IO 9 repairs it in three passes; the same map with
+       MAX_PASSES 2 and 0; a must-repair row with a column over three rows;
+       three forced rows that exhaust the spares; ABORT, TRST and system
+       reset in the middle of the re-test
+     - R7
+   * - ``repair_schedule``
+     - mix
+     - ta needs one soft repair while the other memories run once, with
+       budget for everything; CYCLES must stay within 15% of the longest
+       memory counted with its passes
+     - R9
 
 Figures
 ~~~~~~~
@@ -252,6 +282,45 @@ least about 38,400 cycles are needed against 35,190 allowed. At 8 the buf and
 the fifo cannot overlap, so at least 35,840 cycles are needed against about
 26,400 allowed. ``schedule_tight`` therefore fails by design of the table,
 and it stays in the suite with that reason.
+
+In every repair test the op monitor of each memory feeds each failing read
+it sees at the pins, with its physical row, to the model's analysis
+(``cmb_ra_begin``, ``cmb_ra_fail``, ``cmb_ra_end``), starting each pass from
+the repair register it predicts. It then applies the table of the
+specification's "Repair passes" to predict PASSES, REPAIRED, UNREPAIRABLE and
+the next repair register. It checks the repair port against that register at
+the first op of every pass, and the test checks RESULT_STATUS,
+RESULT_REPAIR_ROW, RESULT_REPAIR_COL, STATUS.PASS, STATUS.FAIL and
+GROUP_FAIL at the end.
+
+Redundancy analysis testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ra`` drives ``cmb_ra`` alone through its ports, one lane per
+spare configuration (spad, cache, buf, fifo, ta, tb, tc), and compares every
+pass's ``done`` timing (2C+4 cycles after ``finish``), ``solution``,
+``new_alloc`` and ``unrepairable`` with the model. Fails come one per cycle,
+with gaps of one to three cycles in a fifth of the cycles on three maps out of
+four, and the first and last fail share the cycle of ``start`` and
+``finish`` at random. Inputs carry random values whenever they are not valid.
+
+``ra_directed_*`` run the design review's R7 and R8 maps, the two examples of
+the analysis chapter, a live row retired and replaced, retired spares,
+must-repair rows, exhausted spares, a clean pass, bits above the width, fails
+after ``finish`` and before ``start``, a second ``start`` that abandons a
+pass, reset in a pass and between ``finish`` and ``done``, and 300 random
+passes packed into eight rows and IOs from random starting registers.
+
+``ra_random_<type>`` draw 10,000 fault maps on seed 1 (``doc/model.rst``)
+and take each through up to three passes, as the scheduler's repair passes
+would with MAX_PASSES 3, feeding the stream of failing reads that the march's
+read passes present under the current repair register. A map is repaired
+when a pass sees no fail. Each test prints one line starting ``REPAIR`` with
+the share of the maps that the model's map search proves repairable which
+end repaired, and fails below 99%. Every such map that is not repaired is
+printed with its faults. These tests build without the analyzer's bound
+checker and with an optimized C++ build, because the checker's coverage
+check walks every fail of the pass in every cycle.
 
 Cover points
 ~~~~~~~~~~~~
