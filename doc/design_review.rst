@@ -82,9 +82,8 @@ is in the specification and its test is planned.
        pass.
      - serious
      - Per-memory passes with soft repair and re-test.
-     - ``top_mix_repair_schedule`` (a re-test of ta within the longest
-       memory's pass, CYCLES against the longest memory counted with its
-       passes)
+     - ``top_mix_repair_schedule`` (the buf's re-test beside the fifo's
+       pass, CYCLES against the longest memory counted with its passes)
    * - R10
      - A cache beside a spad in the word test runs levels it does not have and
        fails on every word.

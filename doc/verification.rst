@@ -259,9 +259,11 @@ with ``cmb_top`` started from a random two-state state.
      - R7
    * - ``repair_schedule``
      - mix
-     - ta needs one soft repair while the other memories run once, with
+     - the buf needs one soft repair while the other memories run once, with
        budget for everything; CYCLES must stay within 15% of the longest
-       memory counted with its passes
+       memory counted with its passes (two buf passes, 30,720 ops, against
+       the fifo's 20,480). Re-testing only after every first pass would take
+       about 35,840 cycles, 1.17 times that bound
      - R9
 
 Figures

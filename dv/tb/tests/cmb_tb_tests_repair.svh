@@ -264,34 +264,37 @@ task automatic test_repair_cases(input int seed);
   tb_repair_mode = 1'b0;
 endtask
 
-// Per-memory re-tests: a short memory's re-test runs beside the long memories' first pass
+// Per-memory re-tests: on tb_mix the buf needs one soft repair and its re-test must run beside
+// the fifo's single pass, which is longer than one buf pass but shorter than two
 task automatic test_repair_schedule(input int seed);
   logic [31:0] word;
   longint      cycles;
   longint      bound;
-  longint      longest;
-  int          ta;
+  int          target;
 
-  ta = 0;
-  for (int m = 0; m < NUM_MEMS; m++) if (type_of(m) == TYPE_TA) ta = m;
+  target = -1;
+  for (int m = 0; m < NUM_MEMS; m++) if (type_of(m) == TYPE_BUF) target = m;
+  if (target < 0) begin
+    fail("repair schedule: no buf in this build");
+    return;
+  end
   power_up();
   model_setup(2);
   clear_spare_faults();
-  stuck_word(ta, 3 + seed % 4, 1, 4);
+  stuck_word(target, 100 + seed % 50, 1, 40);
   repair_case_run(ALL_MEMS, 3, "repair schedule");
-  expect_flags(ta, 2, 1'b1, 1'b0, "repair schedule");
+  expect_flags(target, 2, 1'b1, 1'b0, "repair schedule");
   reg_read(REG_CYCLES_LO, word);
   cycles = longint'(word);
 
-  // Bound with budget for everything: the longest memory, counting each pass it ran
-  longest = 0;
+  // With budget for everything the bound is the longest memory, counted with its passes
+  bound = 0;
   for (int m = 0; m < NUM_MEMS; m++) begin
     longint span;
     span = longint'(cmb_model_op_count(m)) * ra_passes[m];
-    if (span > longest) longest = span;
+    if (span > bound) bound = span;
   end
-  bound = longest;
-  $display("repair schedule: %0d cycles, bound %0d, ratio %0.3f, target 1.15", cycles, bound,
+  $display("FIGURE repair-schedule: %0d cycles, bound %0d, ratio %0.3f, target 1.15", cycles, bound,
            real'(cycles) / real'(bound));
   if (real'(cycles) > 1.15 * real'(bound)) fail("repair schedule: more than 15% over the bound");
   tb_repair_mode = 1'b0;
