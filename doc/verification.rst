@@ -324,6 +324,50 @@ printed with its faults. These tests build without the analyzer's bound
 checker and with an optimized C++ build, because the checker's coverage
 check walks every fail of the pass in every cycle.
 
+The last run of ``dv/bin/run_tests ra_random_`` gave the figures below. The
+RTL matched the model on every pass of every map, so the model's own run of
+the same maps gives the same figures. Every map that was not repaired holds a
+faulty spare (doc/known_issues.rst).
+
+.. list-table:: Repair figure, seed 1, 10,000 maps each
+   :header-rows: 1
+
+   * - test
+     - repairable maps
+     - repaired
+     - figure
+   * - ``ra_random_spad``
+     - 6,896
+     - 6,736
+     - 97.68%
+   * - ``ra_random_cache``
+     - 7,072
+     - 6,834
+     - 96.63%
+   * - ``ra_random_buf``
+     - 6,246
+     - 6,122
+     - 98.01%
+   * - ``ra_random_fifo``
+     - 6,294
+     - 6,176
+     - 98.13%
+   * - ``ra_random_ta``
+     - 7,386
+     - 7,208
+     - 97.59%
+   * - ``ra_random_tb``
+     - 6,562
+     - 6,420
+     - 97.84%
+   * - ``ra_random_tc``
+     - 6,173
+     - 6,116
+     - 99.08%
+
+The seven tests took about 19 minutes with two in parallel, most of it in
+``ra_random_cache`` (about 25 million cycles).
+
 Cover points
 ~~~~~~~~~~~~
 
