@@ -124,3 +124,7 @@ reason.
    * - The macro model writes the main array under a spare as well
      - harmless for the stuck-at faults of the repair tests, but a coupling
        fault whose aggressor has been replaced would still fire
+   * - The ``ra_random_*`` tests take about 19 minutes with two in parallel
+     - about 17 of them in ``ra_random_cache``, whose bit-line and IO faults
+       present about 25 million fails over 1,024 rows; this is past the
+       test target's time aim
