@@ -49,10 +49,25 @@ reason.
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
        pass of ta is checked with at most about two fails
-   * - Repair chain and fuse controller
-     - not built; the repair registers' chain inputs are tied off, the eFuse
-       port is idle and ``repair_ready`` rises two cycles after reset; BURN
-       is refused
+   * - Fuse test of a second test insertion with faults whose repairs merge
+       with fused ones, and of a fused spare found faulty and retired by the
+       analysis
+     - not written yet in this tree; the directed tests ``top_*_fuse_path``,
+       ``top_*_fuse_errors`` and ``top_one_fuse_resets`` cover the load, BURN
+       outcomes other than NOT_FOUND, the bad length case, a verify mismatch
+       and both resets in mid-burn, with soft repairs (a retired spare
+       included) written into the repair registers by the testbench
+   * - Fuse load and burn times at chip size
+     - computed (doc/fuse.rst), not measured; the chip build is not simulated
+   * - The eFuse port is undefined from power-on until the first clock edge
+       with ``rst_n`` low
+     - every flop has a synchronous reset, so ``efuse_pgm`` and ``efuse_rd``
+       are unknown until that edge; the eFuse macro must ignore its port while
+       the chip reset is asserted (the testbench model does)
+   * - An array full of marker words makes a load or burn slow
+     - each marker costs a header read, and during a burn an invalid image
+       found in mid-payload costs a full chain rotation (about 23,000 cycles
+       on the chip), so 256 of them would take about 6 million cycles
    * - The testbench's macro model does not apply the repair port yet
      - a re-test sees the same fails as the pass before, so
        ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
@@ -61,9 +76,6 @@ reason.
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only
-   * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
-       that use them (March LR and the conversions)
-     - not built; background sets 8 and 9 read as all zero
    * - Coverage, mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
@@ -91,9 +103,22 @@ reason.
        (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
        both
    * - Passes that no collar takes part in cost about 5 cycles each in the
-       element fetch, so a run of them after a short pass leaves a gap
-     - only seen with the small test types (3 cycles after a 32-cycle pass
-       followed by 6 skipped elements); chip depths are 256 words or more
+       element fetch, so a run of them after a short pass of a small test
+       type leaves a gap
+     - only with the small test types and user programs (3 cycles after a
+       32-cycle pass followed by 6 skipped elements); on chip depths no ROM
+       program leaves a gap (doc/group.rst)
+   * - Mutant M45 (reset value of the context's descriptor pacing flag)
+       survives ``top_one_user_program``
+     - equivalent: the flag is read only in the RUN state, and every launch
+       sets it before RUN, so its reset value is never seen. No waiver is
+       left (dv/mutants/waived.tsv holds two), so it stays listed here
+   * - Issue efficiency on spad and cache under the word-oriented programs is
+       not measured at the top level
+     - these types are only in the chip build, which is too large to simulate
+       for millions of cycles; the fill is made of the plan, launch and drain
+       cycles, which do not depend on the type except for the read latency
+       (cache has latency 3, one more than buf)
    * - ``top_mix_schedule_tight``: scheduling target missed on the tb_mix
        build at budgets 6 (1.259) and 8 (1.566)
      - the weights cannot fill these budgets; the best schedules possible
@@ -102,9 +127,6 @@ reason.
    * - Scheduler proofs are bounded at 50 cycles
      - the unbounded proofs (abc pdr) ran 14 minutes without a result; the
        bounded checks pass (dv/formal/sched/README.rst)
-   * - Refusal of START with NOT_READY is not reached at the top level
-     - with no fuse load, repair_ready rises before the first APB access
-       after reset can complete; the register block's rule is in place
    * - Chip-build lint in Verilator takes about 4.5 minutes and 6.7 GB
      - the 192 collars are elaborated flat; the smaller builds take seconds
    * - ``ra_random_spad``, ``_cache``, ``_buf``, ``_fifo``, ``_ta``,

@@ -123,7 +123,10 @@ module cmb_tb_op_monitor
     pass_open   = 1'b1;
     pass_failed = 1'b0;
     if (SPARES) cmb_ra_begin(MEM, TYPE, repair);
-    check_port($sformatf("pass %0d", passes));
+
+    // Outside the repair tests the register can be loaded from fuses or poked, which this
+    // monitor does not follow
+    if (repair_mode) check_port($sformatf("pass %0d", passes));
   endfunction
 
   function automatic void end_pass();
