@@ -81,6 +81,9 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
 long long cmb_model_ops_per_memory(int mem_type);
 long long cmb_model_schedule_bound(int budget);
 
+/* Physical row and column select of a logical address */
+void cmb_model_coord(int mem_type, int addr, int *row, int *column);
+int cmb_model_address(int mem_type, int row, int column);
 /* Intra-word fault list */
 int cmb_model_word_fault_count(int mem_type, int fault_class);
 int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, int *kind, int *bit, int *aggr_addr,
@@ -131,6 +134,9 @@ void cmb_ra_map_print(int slot);
  *                                                        output bit [255:0] actual);
  *   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+ *   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row,
+ *                                                output int column);
+ *   import "DPI-C" function int cmb_model_address(int mem_type, int row, int column);
  *   import "DPI-C" function int cmb_model_word_fault_count(int mem_type, int fault_class);
  *   import "DPI-C" function int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr,
  *                                                    output int kind, output int bit_index,

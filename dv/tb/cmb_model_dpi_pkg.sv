@@ -59,6 +59,10 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
 
+  // Physical row and column select of a logical address
+  import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row, output int column);
+  import "DPI-C" function int cmb_model_address(int mem_type, int row, int column);
+
   // Intra-word fault list
   import "DPI-C" function int cmb_model_word_fault_count(int mem_type, int fault_class);
   import "DPI-C" function int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr,

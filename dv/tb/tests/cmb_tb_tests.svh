@@ -7,6 +7,7 @@
 `include "tests/cmb_tb_tests_fuse_path.svh"
 `include "tests/cmb_tb_tests_log_path.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
+`include "tests/cmb_tb_tests_repair.svh"
 `include "tests/cmb_tb_tests_timing.svh"
 `include "tests/cmb_tb_tests_word.svh"
 
@@ -38,6 +39,9 @@ task automatic run_test(input string name, input int seed);
     "log_path":         test_log_path(seed);
     "log_fairness":     test_log_fairness(seed);
     "repair_path":      test_repair_path(seed);
+    "repair_random":    test_repair_random(seed);
+    "repair_cases":     test_repair_cases(seed);
+    "repair_schedule":  test_repair_schedule(seed);
     "word_programs":    test_word_programs(seed);
     "word_organization": test_word_organization(seed);
     "word_faults":      test_word_faults(seed);
