@@ -40,6 +40,8 @@ Structure
    * - ``cmb_predict.c``
      - declared memories, fault lists, the prediction, the scheduling bound
        and the storage behind the testbench's macro models
+   * - ``cmb_log.c``
+     - the fail-log prediction and the diagnosis record layout
 
 For each memory type the model expands the selected program once into a list
 of passes. A pass holds its first op number, its walk (order, fast row or
@@ -237,6 +239,31 @@ real block a memory also waits at element barriers, holds and batch launches,
 so tests choose retention thresholds far from every such gap, and the outcome
 cannot depend on the schedule.
 
+Fail log
+~~~~~~~~
+
+The prediction also keeps every failing read of a memory as a diagnosis
+record, in op order: memory number, logical address, element index (the
+element's position in the program, delay elements counted), loop iteration (0
+outside a loop), op index within the element (a hammer op repeats its index),
+and the syndrome of the B data bits, which is the lowest and highest failing
+bit and the failing bit count saturating at 15. ``cmb_model_set_diag_mode``
+takes MODE.DIAG_MODE and decides how many of them the log shows: none in
+go/no-go, the first one in first-fail mode and all of them in full-log mode.
+The mode can be set before or after the prediction.
+
+The session is not a property of the op stream, because it counts batch
+launches and so depends on the schedule. The testbench reads each memory's
+SESSION from the result window and hands it to ``cmb_model_set_session``,
+which puts it into every record of that memory (0 until set). The model runs
+one session per memory. A repair re-test, which launches the memory again
+with its spares in place, is not predicted yet.
+
+For example, a stuck-at-1 at address 10, bit 13 of ta under March C- gives
+three records in full-log mode, at elements 1, 3 and 5 with op index 0, each
+with bit 13 as lowest and highest failing bit and a count of 1. In first-fail
+mode only the one at element 1 remains.
+
 The scheduling bound for a budget is max(longest memory, ceil(sum of weight x
 ops / budget)) over every declared memory, each memory counted as enabled. It
 is -1 where a memory's weight exceeds the budget, since START would then be
@@ -286,6 +313,19 @@ API
      - op count of one memory of the type under the selected program
    * - ``longint cmb_model_schedule_bound(int budget)``
      - the scheduling bound, or -1
+   * - ``void cmb_model_set_diag_mode(int mode)``
+     - 0 go/no-go, 1 first fail, 2 full log; others log nothing
+   * - ``void cmb_model_set_session(int mem, int session)``
+     - the session written into the memory's records
+   * - ``int cmb_model_log_count(int mem)``
+     - number of records the log must show for the memory, or -1 for a
+       memory not declared
+   * - ``int cmb_model_get_log(int mem, int number, output bit [95:0] record)``
+     - record number (0 first) as the three words of LOG_DATA0 to LOG_DATA2
+       (word 0 in bits 31:0); returns its op number, or -1 and a zero record
+       beyond the count
+   * - ``int cmb_model_log_well_formed(input bit [95:0] record)``
+     - 1 when the bits that no record field uses are 0
    * - ``void cmb_mem_clear(int mem)``
      - storage back to zeros, fault list kept
    * - ``void cmb_mem_write(int mem, int addr, input bit [255:0] data, input bit [31:0] mask, input longint cycle)``
@@ -299,8 +339,8 @@ it. The SystemVerilog keywords ``type`` and ``bit`` cannot name an argument,
 hence ``mem_type`` and ``bit_index`` (``bit`` in the C header and in the
 fault table). The import lines are in the header.
 
-The fail-log prediction, the RA solution, the exhaustive repairability search
-and the fuse images are not in the model yet. The header reserves their names.
+The RA solution, the exhaustive repairability search and the fuse images are
+not in the model yet. The header reserves their names.
 
 Self-test
 ---------
@@ -326,7 +366,10 @@ detection properties of the two ROM programs:
   every intra-word state coupling for B = 4, 8 and 16 under March C- run over
   the uCFst levels;
 - retention with and without a long enough delay, results, write masks in the
-  storage, random-fault repeatability and the scheduling bound.
+  storage, random-fault repeatability and the scheduling bound;
+- the fail log in each mode: the three records of a stuck-at cell under
+  March C- with their op numbers and words, a saturated syndrome on rf, and
+  the iterations of a fixed loop.
 
 The enumeration of every intra-word fault class for the converted tests waits
 for those programs.

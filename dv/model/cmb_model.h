@@ -23,6 +23,13 @@ enum cmb_fault_kind {
   CMB_FAULT_KINDS        = 10
 };
 
+/* Diagnosis modes (MODE.DIAG_MODE) */
+enum cmb_diag_mode {
+  CMB_DIAG_GONOGO     = 0,
+  CMB_DIAG_FIRST_FAIL = 1,
+  CMB_DIAG_FULL_LOG   = 2
+};
+
 /* Program select values */
 enum cmb_prog_select {
   CMB_PROG_RAM       = 0,
@@ -54,6 +61,13 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
 long long cmb_model_ops_per_memory(int mem_type);
 long long cmb_model_schedule_bound(int budget);
 
+/* Fail log */
+void cmb_model_set_diag_mode(int mode);
+void cmb_model_set_session(int mem, int session);
+int cmb_model_log_count(int mem);
+int cmb_model_get_log(int mem, int number, svBitVecVal *record);
+int cmb_model_log_well_formed(const svBitVecVal *record);
+
 /* Faulty storage behind the testbench's macro models */
 void cmb_mem_clear(int mem);
 void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal *mask, long long cycle);
@@ -82,6 +96,11 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
  *                                                        output bit [255:0] actual);
  *   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+ *   import "DPI-C" function void cmb_model_set_diag_mode(int mode);
+ *   import "DPI-C" function void cmb_model_set_session(int mem, int session);
+ *   import "DPI-C" function int cmb_model_log_count(int mem);
+ *   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
+ *   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
  *   import "DPI-C" function void cmb_mem_clear(int mem);
  *   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,
  *                                              input bit [31:0] mask, longint cycle);
@@ -90,8 +109,6 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
  *
  * Entry points to come under these names. Each answers -1 while its unit is
  * not built.
- *   int cmb_model_log_count(int mem)              fail-log prediction
- *   int cmb_model_get_log(int mem, int number, output bit [95:0] record)
  *   int cmb_model_repair(int mem)                 RA solution
  *   int cmb_model_repairable(int mem)             exhaustive repairability search
  *   int cmb_model_fuse_image(int number, output bit [31:0] word)

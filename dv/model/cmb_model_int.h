@@ -14,6 +14,7 @@
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
 #define CMB_FAIL_KEEP  16
+#define CMB_LOG_COUNT_MAX 15
 
 /* Organization */
 enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY = 2 };
@@ -196,5 +197,27 @@ void cmb_fmem_clear(struct cmb_fmem *mem);
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
+
+/* Fail log */
+struct cmb_log_record {
+  long long op_number;
+  int mem;
+  int address;
+  int elem;
+  int iteration;
+  int op_index;
+  int low;
+  int high;
+  int count;
+};
+int cmb_model_declared(int mem);
+void cmb_log_forget(void);
+void cmb_log_begin(int mem);
+void cmb_log_fail(int mem, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
+                  const cmb_word *actual);
+int cmb_log_shown(int mem);
+const struct cmb_log_record *cmb_log_get(int mem, int number);
+void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3]);
+void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int *session);
 
 #endif

@@ -32,6 +32,8 @@ static struct memory *declared(int mem)
   return &memories[mem];
 }
 
+int cmb_model_declared(int mem) { return declared(mem) != NULL; }
+
 static int valid_type(int type) { return type >= 0 && type < CMB_NUM_TYPES; }
 
 /* Set-up */
@@ -47,6 +49,7 @@ void cmb_model_reset(void)
   memset(memories, 0, sizeof(memories));
   cmb_prog_clear();
   cmb_stream_forget();
+  cmb_log_forget();
 }
 
 void cmb_model_add_memory(int mem, int mem_type)
@@ -130,8 +133,10 @@ static void predict_one(struct memory *memory)
   struct cmb_fmem work;
   long long cycle = 0;
   long long index = 0;
+  int mem = (int)(memory - memories);
   int p, i;
 
+  cmb_log_begin(mem);
   memory->fail = 0;
   memory->fail_reads = 0;
   cmb_word_zero(&memory->col_fail);
@@ -165,6 +170,7 @@ static void predict_one(struct memory *memory)
       if (!differs)
         continue;
       memory->fail = 1;
+      cmb_log_fail(mem, pass, index, &op, &actual);
       if (memory->fail_reads < CMB_FAIL_KEEP) {
         struct fail_read *record = &memory->first[memory->fail_reads];
 

@@ -4,3 +4,4 @@ cmb_walk.c
 cmb_bg.c
 cmb_fault.c
 cmb_predict.c
+cmb_log.c

@@ -41,6 +41,14 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
 
+  // Fail log
+  // The mode takes MODE.DIAG_MODE (cmb_pkg::diag_mode_e)
+  import "DPI-C" function void cmb_model_set_diag_mode(int mode);
+  import "DPI-C" function void cmb_model_set_session(int mem, int session);
+  import "DPI-C" function int cmb_model_log_count(int mem);
+  import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
+  import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+
   // Faulty storage behind the macro models
   import "DPI-C" function void cmb_mem_clear(int mem);
   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,

@@ -659,6 +659,98 @@ static void test_results(void)
   expect_ll("bound below a weight", cmb_model_schedule_bound(1), -1);
 }
 
+/* Fail log */
+static void log_fields(int mem, int number, int *op, uint32_t words[3])
+{
+  svBitVecVal record[3];
+
+  *op = cmb_model_get_log(mem, number, record);
+  words[0] = record[0];
+  words[1] = record[1];
+  words[2] = record[2];
+}
+
+static void test_log(void)
+{
+  struct elem_spec spec;
+  uint32_t words[3];
+  int op, number, iteration_sum;
+
+  /* stuck-at 1 on ta, address 10 bit 13 (walk index 13), under March C- */
+  detects(CMB_PROG_MARCH_CM, TA, CMB_FAULT_STUCK_AT, 10, 13, 0, 0, 1, 0);
+  cmb_model_set_diag_mode(CMB_DIAG_GONOGO);
+  expect_ll("go/no-go logs nothing", cmb_model_log_count(0), 0);
+  cmb_model_set_diag_mode(CMB_DIAG_FIRST_FAIL);
+  expect_ll("first fail logs one", cmb_model_log_count(0), 1);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  expect_ll("full log logs every failing read", cmb_model_log_count(0), 3);
+  expect_ll("undeclared memory", cmb_model_log_count(1), -1);
+  cmb_model_set_session(0, 5);
+  log_fields(0, 0, &op, words);
+  expect_ll("record 0 op", op, 64 + 2 * 13);
+  expect_ll("record 0 word 0", words[0], 5 | 10 << 18);
+  expect_ll("record 0 word 1 (element 1)", words[1], 1);
+  expect_ll("record 0 word 2 (bit 13 once)", words[2], 13 | 13 << 8 | 1 << 16);
+  log_fields(0, 1, &op, words);
+  expect_ll("record 1 op (element 3 runs down)", op, 64 + 256 + 2 * (63 - 13));
+  expect_ll("record 1 word 1", words[1], 3);
+  log_fields(0, 2, &op, words);
+  expect_ll("record 2 op", op, 64 + 512 + 13);
+  expect_ll("record 2 word 1", words[1], 5);
+  log_fields(0, 3, &op, words);
+  expect_ll("record beyond the log", op, -1);
+  expect_ll("record beyond the log is 0", words[0] | words[1] | words[2], 0);
+
+  /* rf reads the inverse of what was written: every bit fails, count saturates */
+  cmb_model_reset();
+  cmb_model_add_memory(7, RF);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_D), 0);
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_DOWN, 2, R(CMB_SRC_D), R(CMB_SRC_ND));
+  load_elem(1, &spec);
+  load_end(2);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  cmb_model_predict();
+  expect_ll("rf inverse reads", cmb_model_log_count(7), 256);
+  log_fields(7, 0, &op, words);
+  expect_ll("rf first record op", op, 256 + 1);
+  expect_ll("rf first record word 0", words[0], 7 << 10 | 255 << 18);
+  expect_ll("rf first record word 1 (op 1)", words[1], 1 | 1 << 16);
+  expect_ll("rf first record word 2", words[2], 0 | 255 << 8 | 15 << 16);
+
+  /* a fixed loop of three over td: checkerboard read of a solid write */
+  cmb_model_reset();
+  cmb_model_add_memory(0, TD);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_D), 0);
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  spec.bg_set = 1;
+  spec.loop_begin = 1;
+  spec.loop_end = 1;
+  spec.loop_count = 3;
+  load_elem(1, &spec);
+  load_end(2);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  cmb_model_predict();
+  expect_ll("checkerboard on td fails on odd row plus column", cmb_model_log_count(0), 24);
+  iteration_sum = 0;
+  for (number = 0; number < 24; number++) {
+    log_fields(0, number, &op, words);
+    iteration_sum += (int)(words[1] >> 6 & 0x3ff);
+  }
+  expect_ll("iterations 0 to 2, 8 records each", iteration_sum, 8 * (0 + 1 + 2));
+
+  /* with mux 2 every bit of a word lies on the same checkerboard colour */
+  log_fields(0, 0, &op, words);
+  expect_ll("td first failing read is address 1", op, 16 + 1);
+  expect_ll("td checkerboard syndrome", words[2], 0 | 3 << 8 | 4 << 16);
+  expect_ll("td record word 1 (element 1, iteration 0)", words[1], 1);
+  cmb_model_set_diag_mode(CMB_DIAG_FIRST_FAIL);
+  expect_ll("first fail of the loop", cmb_model_log_count(0), 1);
+}
+
 /* A memory without faults passes every program here */
 static void test_fault_free(void)
 {
@@ -711,6 +803,7 @@ int main(void)
   test_intra_word_program();
   test_retention();
   test_results();
+  test_log();
   cmb_model_reset();
 
   printf("%d checks, %d mismatches\n", checks, failures);
