@@ -322,10 +322,10 @@ API
        memory not declared
    * - ``int cmb_model_get_log(int mem, int number, output bit [95:0] record)``
      - record number (0 first) as the three words of LOG_DATA0 to LOG_DATA2
-       (word 0 in bits 31:0); returns its op number, or -1 and a zero record
+       (word 0 in bits 31:0, VALID set); returns its op number, or -1 and a zero record
        beyond the count
    * - ``int cmb_model_log_well_formed(input bit [95:0] record)``
-     - 1 when the bits that no record field uses are 0
+     - 1 when VALID is set and the bits that no record field uses are 0
    * - ``void cmb_mem_clear(int mem)``
      - storage back to zeros, fault list kept
    * - ``void cmb_mem_write(int mem, int addr, input bit [255:0] data, input bit [31:0] mask, input longint cycle)``

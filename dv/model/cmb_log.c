@@ -92,7 +92,7 @@ const struct cmb_log_record *cmb_log_get(int mem, int number)
 void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3])
 {
   words[0] = ((uint32_t)session & 0x3ffu) | ((uint32_t)record->mem & 0xffu) << 10 |
-             ((uint32_t)record->address & 0x1fffu) << 18;
+             ((uint32_t)record->address & 0x1fffu) << 18 | CMB_LOG_VALID;
   words[1] = ((uint32_t)record->elem & 0x3fu) | ((uint32_t)record->iteration & 0x3ffu) << 6 |
              ((uint32_t)record->op_index & 0x7u) << 16;
   words[2] = ((uint32_t)record->low & 0xffu) | ((uint32_t)record->high & 0xffu) << 8 |
@@ -145,5 +145,5 @@ int cmb_model_get_log(int mem, int number, svBitVecVal *record)
 
 int cmb_model_log_well_formed(const svBitVecVal *record)
 {
-  return (record[0] >> 31) == 0 && (record[1] >> 19) == 0 && (record[2] >> 20) == 0;
+  return (record[0] & CMB_LOG_VALID) != 0 && (record[1] >> 19) == 0 && (record[2] >> 20) == 0;
 }

@@ -15,6 +15,7 @@
 #define CMB_MAX_MUX    8
 #define CMB_FAIL_KEEP  16
 #define CMB_LOG_COUNT_MAX 15
+#define CMB_LOG_VALID     0x80000000u
 
 /* Organization */
 enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY = 2 };

@@ -688,7 +688,7 @@ static void test_log(void)
   cmb_model_set_session(0, 5);
   log_fields(0, 0, &op, words);
   expect_ll("record 0 op", op, 64 + 2 * 13);
-  expect_ll("record 0 word 0", words[0], 5 | 10 << 18);
+  expect_ll("record 0 word 0", words[0], CMB_LOG_VALID | 5 | 10 << 18);
   expect_ll("record 0 word 1 (element 1)", words[1], 1);
   expect_ll("record 0 word 2 (bit 13 once)", words[2], 13 | 13 << 8 | 1 << 16);
   log_fields(0, 1, &op, words);
@@ -715,7 +715,7 @@ static void test_log(void)
   expect_ll("rf inverse reads", cmb_model_log_count(7), 256);
   log_fields(7, 0, &op, words);
   expect_ll("rf first record op", op, 256 + 1);
-  expect_ll("rf first record word 0", words[0], 7 << 10 | 255 << 18);
+  expect_ll("rf first record word 0", words[0], CMB_LOG_VALID | 7 << 10 | 255 << 18);
   expect_ll("rf first record word 1 (op 1)", words[1], 1 | 1 << 16);
   expect_ll("rf first record word 2", words[2], 0 | 255 << 8 | 15 << 16);
 
