@@ -39,7 +39,9 @@ module cmb_tb_op_monitor
   output bit [DATA_W-1:0]   col_fail,
   output longint            first_cycle,
   output longint            last_cycle,
-  output longint            test_cycles
+  output longint            test_cycles,
+  output int                fail_reads,
+  output longint            fail_cycle
 );
   timeunit 1ns;
   timeprecision 1ps;
@@ -119,6 +121,8 @@ module cmb_tb_op_monitor
       expected    = enabled ? cmb_model_op_count(MEM) : 0;
       read_fail   = 1'b0;
       col_fail    = '0;
+      fail_reads  = 0;
+      fail_cycle  = -1;
       first_cycle = -1;
       last_cycle  = -1;
       test_cycles = 0;
@@ -167,6 +171,8 @@ module cmb_tb_op_monitor
         end else if (difference != '0) begin
           read_fail = 1'b1;
           col_fail |= difference;
+          fail_reads++;
+          fail_cycle = cycle;
           if (!faulty) begin
             report($sformatf("op %0d: read at %0h returned %h, expected %h", pending[0].index,
                              pending[0].addr, mem_rd_data & WIDTH_MASK, pending[0].data));

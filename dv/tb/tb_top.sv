@@ -25,6 +25,11 @@ module tb_top;
   localparam logic [REG_ADDR_W-1:0] REG_SESSIONS       = 12'h02C;
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_FAIL     = 12'h030;
   localparam logic [REG_ADDR_W-1:0] REG_MEM_EN         = 12'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA0      = 12'h060;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA1      = 12'h064;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA2      = 12'h068;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_STATUS     = 12'h06C;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_POP        = 12'h070;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_SEL     = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_STATUS  = 12'h084;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COLFAIL = 12'h0A0;
@@ -36,6 +41,7 @@ module tb_top;
   localparam int ST_BUSY = 0, ST_DONE = 1, ST_PAUSED = 2, ST_ABORTED = 3, ST_PASS = 4;
   localparam int ST_FAIL = 5, ST_LOG_FULL = 6, ST_REPAIR_READY = 7, ST_FUSE_BUSY = 8;
   localparam int ST_ERROR = 9;
+  localparam int LOG_DRAINED = 8, LOG_IS_FULL = 9;
   localparam int ERR_PROG = 0, ERR_BUDGET = 1, ERR_NOT_READY = 2, ERR_CMD = 3;
   localparam logic [31:0] CMD_START = 32'h01, CMD_ABORT = 32'h02, CMD_PAUSE = 32'h04;
   localparam logic [31:0] CMD_RESUME = 32'h08, CMD_CONTINUE = 32'h10, CMD_BURN = 32'h20;
@@ -199,6 +205,8 @@ module tb_top;
   longint                   first_op_cycle [NUM_MEMS];
   longint                   last_op_cycle [NUM_MEMS];
   longint                   test_mode_cycles [NUM_MEMS];
+  int                       fail_reads [NUM_MEMS];
+  longint                   fail_cycle [NUM_MEMS];
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned TYPE = mem_type(m / NUM_COLLARS, m % NUM_COLLARS);
@@ -287,7 +295,9 @@ module tb_top;
       .col_fail    (seen_col_fail[m]),
       .first_cycle (first_op_cycle[m]),
       .last_cycle  (last_op_cycle[m]),
-      .test_cycles (test_mode_cycles[m])
+      .test_cycles (test_mode_cycles[m]),
+      .fail_reads  (fail_reads[m]),
+      .fail_cycle  (fail_cycle[m])
     );
 
     assign sram_errors[m] = sram.errors;

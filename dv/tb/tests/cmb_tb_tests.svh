@@ -4,6 +4,7 @@
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
+`include "tests/cmb_tb_tests_diag.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -30,6 +31,14 @@ task automatic run_test(input string name, input int seed);
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);
     end
+    "diag_volume_apb":  test_diag_volume(1'b0, seed, ALL_MEMS);
+    "diag_volume_jtag": test_diag_volume(1'b1, seed, NUM_MEMS'(1));
+    "diag_same_cycle":  test_diag_same_cycle(seed);
+    "diag_lat3_full":   test_diag_lat3_full(seed);
+    "diag_last_read":   test_diag_last_read(seed);
+    "diag_faults":      test_diag_faults(seed);
+    "diag_delay":       test_diag_delay(seed);
+    "diag_full_events": test_diag_full_events(seed);
     default: fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
