@@ -42,6 +42,9 @@ Structure
        and the storage behind the testbench's macro models
    * - ``cmb_log.c``
      - the fail-log prediction and the diagnosis record layout
+   * - ``cmb_fuse.c``
+     - the eFuse array, the image encoder, the power-up decoder and the
+       burn delta
 
 For each memory type the model expands the selected program once into a list
 of passes. A pass holds its first op number, its walk (order, fast row or
@@ -264,6 +267,31 @@ three records in full-log mode, at elements 1, 3 and 5 with op index 0, each
 with bit 13 as lowest and highest failing bit and a count of 1. In first-fail
 mode only the one at element 1 remains.
 
+Fuse images
+~~~~~~~~~~~
+
+The fuse part keeps its own copy of the 256-word eFuse array, which only
+``cmb_fuse_clear`` empties, so it outlives ``cmb_model_reset`` the way the
+array outlives a reset. It follows "Repair registers and fuses" in the
+interface specification and takes the repairable memories, their spares and
+address widths from the declared memories. A spare is numbered with the spare
+rows first (0 to R-1) and the spare columns after them (R to R+C-1), and its
+value is passed as one integer, ``address | enable << 16 | retired << 17``.
+
+A test plans an image spare by spare with ``cmb_fuse_plan`` (keep, load with
+an address, retire) and writes it at a chosen word with ``cmb_fuse_encode``,
+which ORs the words into the array, as programming does. ``cmb_fuse_load``
+runs the power-up search and decode over the array. ``cmb_fuse_burn`` takes
+the present values given by ``cmb_fuse_set_present``, decodes the array as
+the burn does, forms the delta image and writes it at the next free word. It
+returns the BURN_RESULT it predicts, GOOD, NOTHING or NO_ROOM. VERIFY and
+NOT_FOUND depend on the eFuse macro's behaviour, which the testbench injects,
+so the test predicts those itself.
+
+For example, the specification's image for ``tb_one`` that loads spare row 1
+of memory 1 with row 19 comes out as ``0xC3A5_5A3C``, ``0xFFF1_000E``,
+``0x0000_04D2`` and ``0x0E88_93C3``.
+
 The scheduling bound for a budget is max(longest memory, ceil(sum of weight x
 ops / budget)) over every declared memory, each memory counted as enabled. It
 is -1 where a memory's weight exceeds the budget, since START would then be
@@ -326,6 +354,28 @@ API
        beyond the count
    * - ``int cmb_model_log_well_formed(input bit [95:0] record)``
      - 1 when VALID is set and the bits that no record field uses are 0
+   * - ``void cmb_fuse_clear()``
+     - empties the array, the fused values and the plan
+   * - ``void cmb_fuse_set_word(int index, int value)``, ``int cmb_fuse_get_word(int index)``
+     - one word of the model's array
+   * - ``int cmb_fuse_plan(int mem, int spare, int action, int address)``
+     - action 0 keep, 1 load, 2 retire for one spare of the next image; -1 for
+       a spare or address that does not exist
+   * - ``int cmb_fuse_encode(int at)``
+     - writes the planned image at word ``at`` and clears the plan; returns
+       its word count, or -1 when it does not fit
+   * - ``int cmb_fuse_load()``
+     - power-up decode of the array; returns the valid images
+   * - ``int cmb_fuse_bad_images()``, ``int cmb_fuse_next_word()``
+     - the invalid images skipped and the next free word of the last load or
+       burn
+   * - ``int cmb_fuse_spare(int mem, int spare)``
+     - the fused value of a spare after ``cmb_fuse_load``, or -1
+   * - ``int cmb_fuse_set_present(int mem, int spare, int value)``
+     - the repair register's value of a spare at BURN
+   * - ``int cmb_fuse_burn()``
+     - the burn's outcome (1 GOOD, 2 NOTHING, 3 NO_ROOM), with the new image
+       in the array for GOOD
    * - ``void cmb_mem_clear(int mem)``
      - storage back to zeros, fault list kept
    * - ``void cmb_mem_write(int mem, int addr, input bit [255:0] data, input bit [31:0] mask, input longint cycle)``
@@ -339,8 +389,8 @@ it. The SystemVerilog keywords ``type`` and ``bit`` cannot name an argument,
 hence ``mem_type`` and ``bit_index`` (``bit`` in the C header and in the
 fault table). The import lines are in the header.
 
-The RA solution, the exhaustive repairability search and the fuse images are
-not in the model yet. The header reserves their names.
+The RA solution and the exhaustive repairability search are not in the model
+yet. The header reserves their names.
 
 Self-test
 ---------
@@ -369,7 +419,12 @@ detection properties of the two ROM programs:
   storage, random-fault repeatability and the scheduling bound;
 - the fail log in each mode: the three records of a stuck-at cell under
   March C- with their op numbers and words, a saturated syndrome on rf, and
-  the iterations of a fixed loop.
+  the iterations of a fixed loop;
+- fuse images: the specification's worked example word for word, the largest
+  ``tb_one`` image (58 bits), the later of two images winning, an image whose
+  LENGTH lost a bit skipped with the one after it loaded, burn deltas
+  (nothing, a retire and a load, a load over a fused retire) and a burn with
+  no room.
 
 The enumeration of every intra-word fault class for the converted tests waits
 for those programs.

@@ -30,6 +30,17 @@ enum cmb_diag_mode {
   CMB_DIAG_FULL_LOG   = 2
 };
 
+/* Fuse spare actions and FUSE_STATUS.BURN_RESULT values */
+enum cmb_fuse_action { CMB_FUSE_KEEP = 0, CMB_FUSE_LOAD = 1, CMB_FUSE_RETIRE = 2 };
+enum cmb_burn_result {
+  CMB_BURN_NONE      = 0,
+  CMB_BURN_GOOD      = 1,
+  CMB_BURN_NOTHING   = 2,
+  CMB_BURN_NO_ROOM   = 3,
+  CMB_BURN_VERIFY    = 4,
+  CMB_BURN_NOT_FOUND = 5
+};
+
 /* Program select values */
 enum cmb_prog_select {
   CMB_PROG_RAM       = 0,
@@ -68,6 +79,19 @@ int cmb_model_log_count(int mem);
 int cmb_model_get_log(int mem, int number, svBitVecVal *record);
 int cmb_model_log_well_formed(const svBitVecVal *record);
 
+/* Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17 */
+void cmb_fuse_clear(void);
+void cmb_fuse_set_word(int index, int value);
+int cmb_fuse_get_word(int index);
+int cmb_fuse_plan(int mem, int spare, int action, int address);
+int cmb_fuse_encode(int at);
+int cmb_fuse_load(void);
+int cmb_fuse_bad_images(void);
+int cmb_fuse_next_word(void);
+int cmb_fuse_spare(int mem, int spare);
+int cmb_fuse_set_present(int mem, int spare, int value);
+int cmb_fuse_burn(void);
+
 /* Faulty storage behind the testbench's macro models */
 void cmb_mem_clear(int mem);
 void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal *mask, long long cycle);
@@ -101,6 +125,17 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
  *   import "DPI-C" function int cmb_model_log_count(int mem);
  *   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
  *   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+ *   import "DPI-C" function void cmb_fuse_clear();
+ *   import "DPI-C" function void cmb_fuse_set_word(int index, int value);
+ *   import "DPI-C" function int cmb_fuse_get_word(int index);
+ *   import "DPI-C" function int cmb_fuse_plan(int mem, int spare, int action, int address);
+ *   import "DPI-C" function int cmb_fuse_encode(int at);
+ *   import "DPI-C" function int cmb_fuse_load();
+ *   import "DPI-C" function int cmb_fuse_bad_images();
+ *   import "DPI-C" function int cmb_fuse_next_word();
+ *   import "DPI-C" function int cmb_fuse_spare(int mem, int spare);
+ *   import "DPI-C" function int cmb_fuse_set_present(int mem, int spare, int value);
+ *   import "DPI-C" function int cmb_fuse_burn();
  *   import "DPI-C" function void cmb_mem_clear(int mem);
  *   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,
  *                                              input bit [31:0] mask, longint cycle);
@@ -111,7 +146,6 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
  * not built.
  *   int cmb_model_repair(int mem)                 RA solution
  *   int cmb_model_repairable(int mem)             exhaustive repairability search
- *   int cmb_model_fuse_image(int number, output bit [31:0] word)
  */
 
 #ifdef __cplusplus

@@ -212,6 +212,7 @@ struct cmb_log_record {
   int count;
 };
 int cmb_model_declared(int mem);
+int cmb_model_type_of(int mem);
 void cmb_log_forget(void);
 void cmb_log_begin(int mem);
 void cmb_log_fail(int mem, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
@@ -220,5 +221,8 @@ int cmb_log_shown(int mem);
 const struct cmb_log_record *cmb_log_get(int mem, int number);
 void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3]);
 void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int *session);
+
+/* Fuse images */
+uint32_t cmb_fuse_check(const uint32_t *words, int count);
 
 #endif

@@ -34,6 +34,8 @@ static struct memory *declared(int mem)
 
 int cmb_model_declared(int mem) { return declared(mem) != NULL; }
 
+int cmb_model_type_of(int mem) { return declared(mem) ? memories[mem].type : -1; }
+
 static int valid_type(int type) { return type >= 0 && type < CMB_NUM_TYPES; }
 
 /* Set-up */

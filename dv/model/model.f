@@ -5,3 +5,4 @@ cmb_bg.c
 cmb_fault.c
 cmb_predict.c
 cmb_log.c
+cmb_fuse.c

@@ -49,6 +49,23 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
 
+  // Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17
+  localparam int MODEL_FUSE_KEEP = 0, MODEL_FUSE_LOAD = 1, MODEL_FUSE_RETIRE = 2;
+  localparam int MODEL_BURN_NONE = 0, MODEL_BURN_GOOD = 1, MODEL_BURN_NOTHING = 2;
+  localparam int MODEL_BURN_NO_ROOM = 3, MODEL_BURN_VERIFY = 4, MODEL_BURN_NOT_FOUND = 5;
+
+  import "DPI-C" function void cmb_fuse_clear();
+  import "DPI-C" function void cmb_fuse_set_word(int index, int value);
+  import "DPI-C" function int cmb_fuse_get_word(int index);
+  import "DPI-C" function int cmb_fuse_plan(int mem, int spare, int action, int address);
+  import "DPI-C" function int cmb_fuse_encode(int at);
+  import "DPI-C" function int cmb_fuse_load();
+  import "DPI-C" function int cmb_fuse_bad_images();
+  import "DPI-C" function int cmb_fuse_next_word();
+  import "DPI-C" function int cmb_fuse_spare(int mem, int spare);
+  import "DPI-C" function int cmb_fuse_set_present(int mem, int spare, int value);
+  import "DPI-C" function int cmb_fuse_burn();
+
   // Faulty storage behind the macro models
   import "DPI-C" function void cmb_mem_clear(int mem);
   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,

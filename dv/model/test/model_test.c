@@ -751,6 +751,85 @@ static void test_log(void)
   expect_ll("first fail of the loop", cmb_model_log_count(0), 1);
 }
 
+/* Fuse images */
+static void test_fuse(void)
+{
+  int m, words, spare;
+
+  cmb_model_reset();
+  for (m = 0; m < 4; m++)
+    cmb_model_add_memory(m, TA + m);
+  cmb_fuse_clear();
+
+  /* the worked example: tb_one, spare row 1 of memory 1 loaded with row 19 */
+  expect_ll("plan", cmb_fuse_plan(1, 1, CMB_FUSE_LOAD, 19), 0);
+  expect_ll("td has no spare", cmb_fuse_plan(3, 0, CMB_FUSE_LOAD, 1), -1);
+  expect_ll("tb row address above 5 bits", cmb_fuse_plan(1, 0, CMB_FUSE_LOAD, 32), -1);
+  words = cmb_fuse_encode(0);
+  expect_ll("example image words", words, 4);
+  expect_ll("marker", (unsigned)cmb_fuse_get_word(0), 0xC3A55A3Cu);
+  expect_ll("header", (unsigned)cmb_fuse_get_word(1), 0xFFF1000Eu);
+  expect_ll("payload", (unsigned)cmb_fuse_get_word(2), 0x4D2u);
+  expect_ll("check word", (unsigned)cmb_fuse_get_word(3), 0x0E8893C3u);
+  expect_ll("one image", cmb_fuse_load(), 1);
+  expect_ll("no bad image", cmb_fuse_bad_images(), 0);
+  expect_ll("next word", cmb_fuse_next_word(), 4);
+  expect_ll("tb row 1", cmb_fuse_spare(1, 1), 19 | 1 << 16);
+  expect_ll("tb row 0 untouched", cmb_fuse_spare(1, 0), 0);
+
+  /* largest tb_one image: 3 + 2 x (2 + 4) + 2 x (2 + 4) + 2 x (2 + 5) + (2 + 3) + (2 + 4) + (2 + 4) = 58 bits */
+  for (m = 0; m < 3; m++)
+    for (spare = 0; spare < 4; spare++)
+      cmb_fuse_plan(m, spare, CMB_FUSE_LOAD, 3);
+  words = cmb_fuse_encode(4);
+  expect_ll("largest tb_one image", words, 5);
+  expect_ll("largest tb_one LENGTH", cmb_fuse_get_word(5) & 0xffff, 58);
+  expect_ll("two images", cmb_fuse_load(), 2);
+  expect_ll("later image wins", cmb_fuse_spare(1, 1), 3 | 1 << 16);
+
+  /* a LENGTH bit that did not blow: the image is skipped, the one after it loads */
+  cmb_fuse_clear();
+  cmb_fuse_plan(0, 2, CMB_FUSE_LOAD, 9);
+  cmb_fuse_encode(0);
+  cmb_fuse_set_word(1, cmb_fuse_get_word(1) & ~0x4);
+  cmb_fuse_plan(2, 0, CMB_FUSE_RETIRE, 0);
+  cmb_fuse_encode(5);
+  expect_ll("short length: one valid image", cmb_fuse_load(), 1);
+  expect_ll("short length: one bad image", cmb_fuse_bad_images(), 1);
+  expect_ll("short length: its spare not loaded", cmb_fuse_spare(0, 2), 0);
+  expect_ll("image after it retires tc row 0", cmb_fuse_spare(2, 0), 1 << 17);
+  expect_ll("next word after the second image", cmb_fuse_next_word(), 5 + 4);
+
+  /* burn: a delta over what is fused */
+  cmb_fuse_clear();
+  cmb_fuse_plan(0, 0, CMB_FUSE_LOAD, 5);
+  cmb_fuse_encode(0);
+  cmb_fuse_set_present(0, 0, 5 | 1 << 16);
+  expect_ll("nothing new to burn", cmb_fuse_burn(), CMB_BURN_NOTHING);
+  cmb_fuse_set_present(0, 0, 1 << 17);
+  cmb_fuse_set_present(1, 2, 6 | 1 << 16);
+  cmb_fuse_set_present(2, 1, 0);
+  expect_ll("burn of a retire and a load", cmb_fuse_burn(), CMB_BURN_GOOD);
+  expect_ll("burn appends after the first image", (unsigned)cmb_fuse_get_word(4), 0xC3A55A3Cu);
+  /* payload: ta 1, row 0 retire 01, row 1 keep, col 0 keep, col 1 keep; tb 1, keep, keep, col 0 load 6; tc 0 */
+  expect_ll("burn payload length", cmb_fuse_get_word(5) & 0xffff, 1 + 8 + 1 + 4 + 5 + 1);
+  cmb_fuse_load();
+  expect_ll("after the burn: ta row 0 retired", cmb_fuse_spare(0, 0), 1 << 17);
+  expect_ll("after the burn: tb column 0", cmb_fuse_spare(1, 2), 6 | 1 << 16);
+  cmb_fuse_set_present(0, 0, 5 | 1 << 16);
+  expect_ll("a load over a fused retire", cmb_fuse_burn(), CMB_BURN_GOOD);
+  cmb_fuse_load();
+  expect_ll("a later load reloads the retired row", cmb_fuse_spare(0, 0), 5 | 1 << 16);
+
+  /* no room */
+  cmb_fuse_clear();
+  cmb_fuse_set_word(253, 1);
+  cmb_fuse_set_present(0, 0, 5 | 1 << 16);
+  expect_ll("no room after word 253", cmb_fuse_burn(), CMB_BURN_NO_ROOM);
+  expect_ll("no room programs nothing", cmb_fuse_get_word(254), 0);
+  cmb_fuse_clear();
+}
+
 /* A memory without faults passes every program here */
 static void test_fault_free(void)
 {
@@ -804,6 +883,7 @@ int main(void)
   test_retention();
   test_results();
   test_log();
+  test_fuse();
   cmb_model_reset();
 
   printf("%d checks, %d mismatches\n", checks, failures);
