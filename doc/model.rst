@@ -369,6 +369,9 @@ API
    * - ``int cmb_fuse_bad_images()``, ``int cmb_fuse_next_word()``
      - the invalid images skipped and the next free word of the last load or
        burn
+   * - ``int cmb_fuse_burn_word()``
+     - the next free word that the last ``cmb_fuse_burn`` found before it
+       wrote, which is where its image starts
    * - ``int cmb_fuse_spare(int mem, int spare)``
      - the fused value of a spare after ``cmb_fuse_load``, or -1
    * - ``int cmb_fuse_set_present(int mem, int spare, int value)``

@@ -24,7 +24,7 @@ static uint32_t array[FUSE_WORDS];
 static struct spare fused[CMB_MAX_MEMS][MAX_SPARES];
 static struct spare present[CMB_MAX_MEMS][MAX_SPARES];
 static struct plan planned[CMB_MAX_MEMS][MAX_SPARES];
-static int images, bad_images, next_word;
+static int images, bad_images, next_word, burn_word;
 
 /* Spares and address widths of a declared memory; 0 spares when it has none */
 static int spares_of(int mem, int *rows)
@@ -238,7 +238,7 @@ void cmb_fuse_clear(void)
   memset(fused, 0, sizeof(fused));
   memset(present, 0, sizeof(present));
   memset(planned, 0, sizeof(planned));
-  images = bad_images = next_word = 0;
+  images = bad_images = next_word = burn_word = 0;
 }
 
 void cmb_fuse_set_word(int index, int value)
@@ -280,6 +280,8 @@ int cmb_fuse_bad_images(void) { return bad_images; }
 
 int cmb_fuse_next_word(void) { return next_word; }
 
+int cmb_fuse_burn_word(void) { return burn_word; }
+
 int cmb_fuse_spare(int mem, int spare)
 {
   int rows;
@@ -307,6 +309,7 @@ int cmb_fuse_burn(void)
   int valid, bad, next, mem, spare, rows, count, any = 0;
 
   search(now_fused, &valid, &bad, &next);
+  burn_word = next;
   memset(delta, 0, sizeof(delta));
   for (mem = 0; mem < CMB_MAX_MEMS; mem++) {
     count = spares_of(mem, &rows);

@@ -62,6 +62,7 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function int cmb_fuse_load();
   import "DPI-C" function int cmb_fuse_bad_images();
   import "DPI-C" function int cmb_fuse_next_word();
+  import "DPI-C" function int cmb_fuse_burn_word();
   import "DPI-C" function int cmb_fuse_spare(int mem, int spare);
   import "DPI-C" function int cmb_fuse_set_present(int mem, int spare, int value);
   import "DPI-C" function int cmb_fuse_burn();

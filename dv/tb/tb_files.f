@@ -4,4 +4,5 @@ cmb_tb_sram.sv
 cmb_tb_op_monitor.sv
 cmb_tb_jtag.sv
 cmb_tb_apb.sv
+cmb_tb_efuse.sv
 tb_top.sv

@@ -176,19 +176,17 @@ module tb_top;
     .pslverr(pslverr)
   );
 
-  // eFuse array, empty in this release
-  logic [31:0] efuse_words [256];
-  logic [31:0] efuse_stage;
-
-  initial begin
-    for (int word = 0; word < 256; word++) efuse_words[word] = '0;
-  end
-
-  always @(posedge clk) begin
-    if (efuse_rd === 1'b1) efuse_stage <= efuse_words[efuse_addr];
-    efuse_rdata <= efuse_stage;
-    if (efuse_pgm === 1'b1) efuse_words[efuse_addr][efuse_bit] <= 1'b1;
-  end
+  // eFuse macro
+  cmb_tb_efuse efuse (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .check_en   (check_en),
+    .efuse_addr (efuse_addr),
+    .efuse_rd   (efuse_rd),
+    .efuse_rdata(efuse_rdata),
+    .efuse_pgm  (efuse_pgm),
+    .efuse_bit  (efuse_bit)
+  );
 
   // Per-memory state seen by the tests
   logic                     monitor_arm = 1'b0;

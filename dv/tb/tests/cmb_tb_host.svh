@@ -380,7 +380,7 @@ endtask
 task automatic wait_repair_ready();
   int count;
   count = 0;
-  while (repair_ready !== 1'b1 && count < 1000) begin
+  while (repair_ready !== 1'b1 && count < 200000) begin
     @(posedge clk);
     count++;
   end

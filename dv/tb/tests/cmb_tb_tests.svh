@@ -5,6 +5,7 @@
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
 `include "tests/cmb_tb_tests_diag.svh"
+`include "tests/cmb_tb_tests_fuse.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -39,6 +40,10 @@ task automatic run_test(input string name, input int seed);
     "diag_faults":      test_diag_faults(seed);
     "diag_delay":       test_diag_delay(seed);
     "diag_full_events": test_diag_full_events(seed);
+    "fuse_load":        test_fuse_load(seed);
+    "fuse_not_ready":   test_fuse_not_ready(seed);
+    "fuse_burn":        test_fuse_burn(seed);
+    "fuse_burn_resets": test_fuse_burn_resets(seed);
     default: fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
@@ -46,10 +51,10 @@ endtask
 task automatic finish_test();
   int total;
   repeat (10) @(posedge clk);
-  total = tb_errors + apb.errors + jtag.errors;
+  total = tb_errors + apb.errors + jtag.errors + efuse.errors;
   for (int m = 0; m < NUM_MEMS; m++) total += monitor_errors[m] + sram_errors[m];
-  $display("errors: testbench %0d, APB %0d, JTAG %0d, total %0d", tb_errors, apb.errors,
-           jtag.errors, total);
+  $display("errors: testbench %0d, APB %0d, JTAG %0d, eFuse %0d, total %0d", tb_errors, apb.errors,
+           jtag.errors, efuse.errors, total);
   if (total == 0) $display("TEST PASSED");
   else $display("TEST FAILED");
   $finish;
