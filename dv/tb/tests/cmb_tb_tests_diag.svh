@@ -1,11 +1,11 @@
 // Diagnosis log: draining over APB and JTAG, log-full holds, records against the model
 
 // Records taken from the log, per memory in the order they came out
-bit [95:0] log_seen [NUM_MEMS][$];
-bit        log_via_jtag = 1'b0;
-int        log_records = 0;
-int        log_fills = 0;
-int        log_bad = 0;
+bit [95:0] diag_seen [NUM_MEMS][$];
+bit        diag_via_jtag = 1'b0;
+int        diag_records = 0;
+int        diag_fills = 0;
+int        diag_bad = 0;
 
 // Cycles in which a latency-1 and a latency-3 memory both saw failing read data
 int        fail_coincidences = 0;
@@ -30,28 +30,28 @@ function automatic string record_text(input bit [95:0] record);
                    record[50:48], record[71:64], record[79:72], record[83:80]);
 endfunction
 
-function automatic void log_forget();
-  for (int m = 0; m < NUM_MEMS; m++) log_seen[m].delete();
-  log_records = 0;
-  log_fills   = 0;
-  log_bad     = 0;
+function automatic void diag_forget();
+  for (int m = 0; m < NUM_MEMS; m++) diag_seen[m].delete();
+  diag_records = 0;
+  diag_fills   = 0;
+  diag_bad     = 0;
 endfunction
 
-function automatic void log_take(input logic [95:0] record);
+function automatic void diag_take(input logic [95:0] record);
   int mem;
-  log_records++;
+  diag_records++;
   if ($isunknown(record)) begin
-    fail($sformatf("log record %0d has unknown bits: %h", log_records, record));
-    log_bad++;
+    fail($sformatf("log record %0d has unknown bits: %h", diag_records, record));
+    diag_bad++;
     return;
   end
   mem = int'(record[17:10]);
   if (mem >= NUM_MEMS) begin
-    fail($sformatf("log record %0d names memory %0d: %s", log_records, mem, record_text(record)));
-    log_bad++;
+    fail($sformatf("log record %0d names memory %0d: %s", diag_records, mem, record_text(record)));
+    diag_bad++;
     return;
   end
-  log_seen[mem].push_back(record);
+  diag_seen[mem].push_back(record);
 endfunction
 
 // JTAG requests run back to back, one scan each. The scan that carries a
@@ -97,10 +97,10 @@ task automatic jtag_burst(input jtag_request_t requests[$], output logic [31:0] 
   jtag.access_busy = 1'b0;
 endtask
 
-task automatic log_status_read(output logic [31:0] value);
+task automatic diag_status_read(output logic [31:0] value);
   jtag_request_t requests[$];
   logic [31:0]   answers[$];
-  if (log_via_jtag) begin
+  if (diag_via_jtag) begin
     requests.push_back('{JCMD_READ, REG_LOG_STATUS, '0});
     jtag_burst(requests, answers);
     value = answers.size() > 0 ? answers[0] : '0;
@@ -113,11 +113,11 @@ task automatic log_status_read(output logic [31:0] value);
 endtask
 
 // Takes count records from the head of the log
-task automatic log_pop(input int count);
+task automatic diag_pop(input int count);
   jtag_request_t requests[$];
   logic [31:0]   answers[$];
   logic [95:0]   record;
-  if (log_via_jtag) begin
+  if (diag_via_jtag) begin
     for (int r = 0; r < count; r++) begin
       requests.push_back('{JCMD_READ, REG_LOG_DATA0, '0});
       requests.push_back('{JCMD_READ, REG_LOG_DATA1, '0});
@@ -126,7 +126,7 @@ task automatic log_pop(input int count);
     end
     jtag_burst(requests, answers);
     for (int r = 0; r < count && 4 * r + 2 < answers.size(); r++) begin
-      log_take({answers[4*r+2], answers[4*r+1], answers[4*r]});
+      diag_take({answers[4*r+2], answers[4*r+1], answers[4*r]});
     end
   end else begin
     for (int r = 0; r < count; r++) begin
@@ -134,7 +134,7 @@ task automatic log_pop(input int count);
       reg_read(REG_LOG_DATA1, record[63:32]);
       reg_read(REG_LOG_DATA2, record[95:64]);
       reg_write(REG_LOG_POP, 32'h1);
-      log_take(record);
+      diag_take(record);
     end
   end
 endtask
@@ -142,21 +142,21 @@ endtask
 // TRST with TCK stopped right after a LOG_POP went out by JTAG: the pop
 // completes once and its answer is lost, and the record it removed was read
 // before it
-task automatic log_trst_after_pop();
+task automatic diag_trst_after_pop();
   jtag_request_t         requests[$];
   logic [31:0]           answers[$];
   logic [31:0]           log_status;
   jtag_status_e          status;
   logic [REG_ADDR_W-1:0] captured;
   logic [31:0]           unused;
-  log_status_read(log_status);
+  diag_status_read(log_status);
   if (log_status[5:0] != 0) begin
     requests.push_back('{JCMD_READ, REG_LOG_DATA0, '0});
     requests.push_back('{JCMD_READ, REG_LOG_DATA1, '0});
     requests.push_back('{JCMD_READ, REG_LOG_DATA2, '0});
     jtag_burst(requests, answers);
     jtag.regacc_scan(JCMD_WRITE, REG_LOG_POP, 32'h1, status, captured, unused);
-    if (answers.size() == 3) log_take({answers[2], answers[1], answers[0]});
+    if (answers.size() == 3) diag_take({answers[2], answers[1], answers[0]});
   end
   #(200.0);
   jtag.pulse_trst(30.0);
@@ -165,13 +165,13 @@ task automatic log_trst_after_pop();
 endtask
 
 // Pops until LOG_STATUS shows everything drained
-task automatic log_drain_now(input string what);
+task automatic diag_drain_now(input string what);
   logic [31:0] log_status;
   longint      start;
   start = cycle;
   forever begin
-    log_status_read(log_status);
-    if (log_status[5:0] != 0) log_pop(int'(log_status[5:0]));
+    diag_status_read(log_status);
+    if (log_status[5:0] != 0) diag_pop(int'(log_status[5:0]));
     else if (log_status[LOG_DRAINED] === 1'b1) break;
     if (cycle - start > 200000) begin
       fail($sformatf("%s: LOG_STATUS %h, not drained", what, log_status));
@@ -180,14 +180,14 @@ task automatic log_drain_now(input string what);
   end
 endtask
 
-task automatic wait_log_full(input longint limit, input string what);
+task automatic diag_wait_full(input longint limit, input string what);
   logic [31:0] status;
   wait_status(ST_LOG_FULL, 1'b1, limit, status, 5);
 endtask
 
 // After ABORT: each memory's records are the model's first ones, one for
 // every failing read seen at the pins
-task automatic log_compare_prefix(input logic [NUM_MEMS-1:0] enables, input string what);
+task automatic diag_compare_prefix(input logic [NUM_MEMS-1:0] enables, input string what);
   logic [31:0]       result;
   logic [DATA_W-1:0] col_fail;
   bit   [95:0]       expected;
@@ -195,15 +195,15 @@ task automatic log_compare_prefix(input logic [NUM_MEMS-1:0] enables, input stri
   for (int m = 0; m < NUM_MEMS; m++) begin
     read_result(m, result, col_fail);
     cmb_model_set_session(m, int'(result[25:16]));
-    if (log_seen[m].size() != (enables[m] ? fail_reads[m] : 0)) begin
+    if (diag_seen[m].size() != (enables[m] ? fail_reads[m] : 0)) begin
       fail($sformatf("%s: mem %0d exported %0d records for %0d failing reads", what, m,
-                     log_seen[m].size(), fail_reads[m]));
+                     diag_seen[m].size(), fail_reads[m]));
     end
-    for (int r = 0; r < log_seen[m].size(); r++) begin
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
       void'(cmb_model_get_log(m, r, expected));
-      if (log_seen[m][r] !== expected) begin
+      if (diag_seen[m][r] !== expected) begin
         fail($sformatf("%s: mem %0d record %0d is %s, model %s", what, m, r,
-                       record_text(log_seen[m][r]), record_text(expected)));
+                       record_text(diag_seen[m][r]), record_text(expected)));
         break;
       end
     end
@@ -215,9 +215,9 @@ endtask
 // written only once LOG_STATUS shows everything drained. With early_continue
 // the first fill also gets a CONTINUE with records still pending, which must
 // leave the engine held.
-bit trst_request = 1'b0;
+bit diag_trst_request = 1'b0;
 
-task automatic log_drain(input longint limit, input bit early_continue, input string what,
+task automatic diag_drain(input longint limit, input bit early_continue, input string what,
                          input bit wait_for_full = 1'b0, input int hold_cycles = 40);
   logic [31:0] log_status;
   logic [31:0] status;
@@ -231,16 +231,16 @@ task automatic log_drain(input longint limit, input bit early_continue, input st
   holding    = 1'b0;
   early_done = !early_continue;
   forever begin
-    if (trst_request) begin
-      log_trst_after_pop();
-      trst_request = 1'b0;
+    if (diag_trst_request) begin
+      diag_trst_after_pop();
+      diag_trst_request = 1'b0;
     end
     reg_read(REG_STATUS, status);
 
     // A fill: let the ops in flight land, then nothing may move
     if (status[ST_LOG_FULL] === 1'b1 && !holding) begin
       holding = 1'b1;
-      log_fills++;
+      diag_fills++;
       repeat (hold_cycles) @(posedge clk);
       for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
       monitor_quiet = 1'b1;
@@ -260,7 +260,7 @@ task automatic log_drain(input longint limit, input bit early_continue, input st
     end
 
     // With wait_for_full nothing is read before the first fill or the end
-    if (wait_for_full && !holding && log_fills == 0 && status[ST_DONE] !== 1'b1) begin
+    if (wait_for_full && !holding && diag_fills == 0 && status[ST_DONE] !== 1'b1) begin
       repeat (10) @(posedge clk);
       if (cycle - start > limit) begin
         fail($sformatf("%s: log never filled in %0d cycles", what, limit));
@@ -269,11 +269,11 @@ task automatic log_drain(input longint limit, input bit early_continue, input st
       continue;
     end
 
-    log_status_read(log_status);
-    if (log_status[5:0] != 0) log_pop(int'(log_status[5:0]));
+    diag_status_read(log_status);
+    if (log_status[5:0] != 0) diag_pop(int'(log_status[5:0]));
 
     if (holding) begin
-      log_status_read(log_status);
+      diag_status_read(log_status);
       if (log_status[LOG_DRAINED] === 1'b1 && log_status[5:0] == 0) begin
         for (int m = 0; m < NUM_MEMS; m++) begin
           if (op_seen[m] != held[m]) begin
@@ -289,7 +289,7 @@ task automatic log_drain(input longint limit, input bit early_continue, input st
     end
 
     if (status[ST_DONE] === 1'b1) begin
-      log_status_read(log_status);
+      diag_status_read(log_status);
       if (log_status[LOG_DRAINED] === 1'b1 && log_status[5:0] == 0) break;
     end
     if (cycle - start > limit) begin
@@ -303,7 +303,7 @@ endtask
 
 // Each memory's records against the model, in order, with the session from
 // the result window
-task automatic log_compare(input logic [NUM_MEMS-1:0] enables, input diag_mode_e mode,
+task automatic diag_compare(input logic [NUM_MEMS-1:0] enables, input diag_mode_e mode,
                            input string what);
   logic [31:0]       result;
   logic [DATA_W-1:0] col_fail;
@@ -319,22 +319,22 @@ task automatic log_compare(input logic [NUM_MEMS-1:0] enables, input diag_mode_e
     cmb_model_set_session(m, int'(result[25:16]));
     count  = enables[m] ? cmb_model_log_count(m) : 0;
     prints = 0;
-    for (int r = 0; r < log_seen[m].size() && r < count; r++) begin
+    for (int r = 0; r < diag_seen[m].size() && r < count; r++) begin
       void'(cmb_model_get_log(m, r, expected));
-      if (log_seen[m][r] !== expected && prints < 5) begin
+      if (diag_seen[m][r] !== expected && prints < 5) begin
         fail($sformatf("%s: mem %0d record %0d is %s, model %s", what, m, r,
-                       record_text(log_seen[m][r]), record_text(expected)));
+                       record_text(diag_seen[m][r]), record_text(expected)));
         prints++;
       end
     end
-    for (int r = 0; r < log_seen[m].size(); r++) begin
-      if (!cmb_model_log_well_formed(log_seen[m][r]) && prints < 5) begin
-        fail($sformatf("%s: mem %0d record %0d has unused bits set: %h", what, m, r, log_seen[m][r]));
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
+      if (!cmb_model_log_well_formed(diag_seen[m][r]) && prints < 5) begin
+        fail($sformatf("%s: mem %0d record %0d has unused bits set: %h", what, m, r, diag_seen[m][r]));
         prints++;
       end
     end
-    if (log_seen[m].size() != count) begin
-      fail($sformatf("%s: mem %0d exported %0d records, model %0d", what, m, log_seen[m].size(),
+    if (diag_seen[m].size() != count) begin
+      fail($sformatf("%s: mem %0d exported %0d records, model %0d", what, m, diag_seen[m].size(),
                      count));
     end
     if (mode == DIAG_FULL_LOG && enables[m] && fail_reads[m] != count) begin
@@ -343,8 +343,8 @@ task automatic log_compare(input logic [NUM_MEMS-1:0] enables, input diag_mode_e
     end
     total += count;
   end
-  $display("%s: %0d records exported, %0d predicted, %0d log fills", what, log_records, total,
-           log_fills);
+  $display("%s: %0d records exported, %0d predicted, %0d log fills", what, diag_records, total,
+           diag_fills);
 endtask
 
 task automatic set_diag_mode(input diag_mode_e mode);
@@ -363,14 +363,14 @@ task automatic run_diag(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
   set_diag_mode(mode);
   clear_irq();
   reg_write(REG_IRQ_STATUS, 32'h2);
-  log_forget();
+  diag_forget();
   reg_write(REG_CTRL, CMD_START);
   limit = 4 * model_total_ops(enables) + 40000;
   for (int m = 0; m < NUM_MEMS; m++) if (enables[m]) limit += 2500 * cmb_model_fail_read_count(m);
-  log_drain(limit, early_continue, what, wait_for_full, hold_cycles);
+  diag_drain(limit, early_continue, what, wait_for_full, hold_cycles);
   reg_read(REG_STATUS, status);
   check_results(enables, 1'b0, what);
-  log_compare(enables, mode, what);
+  diag_compare(enables, mode, what);
   clear_irq();
 endtask
 
@@ -410,7 +410,7 @@ task automatic test_diag_volume(input bit via_jtag, input int seed,
   power_up();
   apb.idle_max = 0;
   if (!$value$plusargs("DIAG_ITER=%d", iterations)) iterations = 23;
-  log_via_jtag = via_jtag;
+  diag_via_jtag = via_jtag;
   build_failing_program(iterations);
   model_setup(0);
   inject_stuck_faults(seed, 3);
@@ -419,13 +419,13 @@ task automatic test_diag_volume(input bit via_jtag, input int seed,
   most     = 0;
   most_mem = 0;
   for (int m = 0; m < NUM_MEMS; m++) begin
-    if (enables[m] && log_seen[m].size() > most) begin
-      most     = log_seen[m].size();
+    if (enables[m] && diag_seen[m].size() > most) begin
+      most     = diag_seen[m].size();
       most_mem = m;
     end
   end
   $display("FIGURE diagnosis: %0d fails in the session of mem %0d, %0d records in all, %0d log fills, exported by %s",
-           most, most_mem, log_records, log_fills, via_jtag ? "JTAG" : "APB");
+           most, most_mem, diag_records, diag_fills, via_jtag ? "JTAG" : "APB");
 endtask
 
 // Memories that fail every read: the latency-1 and latency-3 collars of the
@@ -499,7 +499,7 @@ task automatic test_diag_last_read(input int seed);
       end
       run_diag(0, NUM_MEMS'(1) << m, DIAG_FULL_LOG, $sformatf("mem %0d, %0d fails up to the last read", m, k),
                1'b0, 1'b1);
-      if (log_fills == 0) fail($sformatf("mem %0d, k %0d: the log never filled", m, k));
+      if (diag_fills == 0) fail($sformatf("mem %0d, k %0d: the log never filled", m, k));
     end
   end
 endtask
@@ -583,10 +583,10 @@ task automatic test_diag_delay(input int seed);
   host_setup(0, ALL_MEMS);
   set_diag_mode(DIAG_FULL_LOG);
   clear_irq();
-  log_forget();
+  diag_forget();
   reg_write(REG_CTRL, CMD_START);
   fork
-    log_drain(400000, 1'b0, "PAUSE in a delay");
+    diag_drain(400000, 1'b0, "PAUSE in a delay");
     begin
       wait_in_delay(ALL_MEMS, 2, 100000);
       reg_write(REG_CTRL, CMD_PAUSE);
@@ -603,26 +603,26 @@ task automatic test_diag_delay(input int seed);
     end
   join
   check_results(ALL_MEMS, 1'b0, "PAUSE in a delay");
-  log_compare(ALL_MEMS, DIAG_FULL_LOG, "PAUSE in a delay");
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "PAUSE in a delay");
   clear_irq();
 
   // TRST in the delay while JTAG drains, right after a LOG_POP went out
-  log_via_jtag = 1'b1;
+  diag_via_jtag = 1'b1;
   model_setup(0);
   predict_and_arm(ALL_MEMS, 1'b1);
-  log_forget();
+  diag_forget();
   reg_write(REG_CTRL, CMD_START);
   fork
-    log_drain(2000000, 1'b0, "TRST in a delay");
+    diag_drain(2000000, 1'b0, "TRST in a delay");
     begin
       wait_in_delay(ALL_MEMS, 2, 1000000);
-      trst_request = 1'b1;
+      diag_trst_request = 1'b1;
     end
   join
-  if (trst_request) fail("TRST never happened");
+  if (diag_trst_request) fail("TRST never happened");
   check_results(ALL_MEMS, 1'b0, "TRST in a delay");
-  log_compare(ALL_MEMS, DIAG_FULL_LOG, "TRST in a delay");
-  log_via_jtag = 1'b0;
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "TRST in a delay");
+  diag_via_jtag = 1'b0;
   clear_irq();
 
   // The log fills on the last read before the delay; the delay runs out
@@ -636,7 +636,7 @@ task automatic test_diag_delay(input int seed);
                               0, 1, 0));
   end
   run_diag(0, NUM_MEMS'(1), DIAG_FULL_LOG, "log full before a delay", 1'b0, 1'b1, 5000);
-  if (log_fills == 0) fail("log full before a delay: the log never filled");
+  if (diag_fills == 0) fail("log full before a delay: the log never filled");
 endtask
 
 // LOG_FULL meeting PAUSE, ABORT, the end of the test, START and each reset
@@ -653,12 +653,12 @@ task automatic test_diag_full_events(input int seed);
   host_setup(0, ALL_MEMS);
   set_diag_mode(DIAG_FULL_LOG);
   clear_irq();
-  log_forget();
+  diag_forget();
   reg_write(REG_CTRL, CMD_START);
-  wait_log_full(20000, "PAUSE while full");
+  diag_wait_full(20000, "PAUSE while full");
   reg_write(REG_CTRL, CMD_PAUSE);
   wait_status(ST_PAUSED, 1'b1, 2000, status, 5);
-  log_drain_now("PAUSE while full");
+  diag_drain_now("PAUSE while full");
   for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
   reg_write(REG_CTRL, CMD_CONTINUE);
   reg_read(REG_STATUS, status);
@@ -670,27 +670,27 @@ task automatic test_diag_full_events(input int seed);
     if (op_seen[m] != held[m]) fail($sformatf("mem %0d moved after CONTINUE while paused", m));
   end
   reg_write(REG_CTRL, CMD_RESUME);
-  log_drain(2000000, 1'b0, "PAUSE while full");
+  diag_drain(2000000, 1'b0, "PAUSE while full");
   check_results(ALL_MEMS, 1'b0, "PAUSE while full");
-  log_compare(ALL_MEMS, DIAG_FULL_LOG, "PAUSE while full");
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "PAUSE while full");
   clear_irq();
 
   // ABORT while full: DONE and ABORTED at once, LOG_FULL and the records stay
   model_setup(0);
   predict_and_arm(ALL_MEMS, 1'b1);
-  log_forget();
+  diag_forget();
   reg_write(REG_CTRL, CMD_START);
-  wait_log_full(20000, "ABORT while full");
+  diag_wait_full(20000, "ABORT while full");
   reg_write(REG_CTRL, CMD_ABORT);
   wait_status(ST_DONE, 1'b1, 2000, status, 5);
   if (status[ST_ABORTED] !== 1'b1 || status[ST_LOG_FULL] !== 1'b1) begin
     fail($sformatf("STATUS %h after ABORT while full", status));
   end
-  log_drain_now("ABORT while full");
+  diag_drain_now("ABORT while full");
   reg_write(REG_CTRL, CMD_CONTINUE);
   reg_expect(REG_STATUS, 32'h0, 32'h40, "LOG_FULL after draining an aborted test");
   check_results(ALL_MEMS, 1'b1, "ABORT while full");
-  log_compare_prefix(ALL_MEMS, "ABORT while full");
+  diag_compare_prefix(ALL_MEMS, "ABORT while full");
   clear_irq();
 
   // START clears a full log; IRQ_STATUS.LOG_FULL stays
@@ -698,20 +698,20 @@ task automatic test_diag_full_events(input int seed);
   predict_and_arm(ALL_MEMS, 1'b1);
   reg_write(REG_IRQ_STATUS, 32'h2);
   reg_write(REG_CTRL, CMD_START);
-  wait_log_full(20000, "START after a full log");
+  diag_wait_full(20000, "START after a full log");
   reg_write(REG_CTRL, CMD_ABORT);
   wait_status(ST_DONE, 1'b1, 2000, status, 5);
   model_setup(2);
   predict_and_arm(ALL_MEMS, 1'b0);
   host_program(2);
   reg_write(REG_CTRL, CMD_START);
-  log_status_read(value);
+  diag_status_read(value);
   if (value[5:0] != 0 || value[LOG_IS_FULL] !== 1'b0) fail($sformatf("LOG_STATUS %h after START", value));
   reg_expect(REG_IRQ_STATUS, 32'h2, 32'h2, "IRQ_STATUS.LOG_FULL after START");
-  log_forget();
-  log_drain(400000, 1'b0, "March C- after a full log");
+  diag_forget();
+  diag_drain(400000, 1'b0, "March C- after a full log");
   check_results(ALL_MEMS, 1'b0, "March C- after a full log");
-  log_compare(ALL_MEMS, DIAG_FULL_LOG, "March C- after a full log");
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "March C- after a full log");
   clear_irq();
 
   // The last read of the test fills the log: DONE with LOG_FULL set
@@ -726,15 +726,15 @@ task automatic test_diag_full_events(input int seed);
     predict_and_arm(NUM_MEMS'(1) << m, 1'b1);
     host_setup(0, NUM_MEMS'(1) << m);
     set_diag_mode(DIAG_FULL_LOG);
-    log_forget();
+    diag_forget();
     reg_write(REG_CTRL, CMD_START);
     wait_status(ST_DONE, 1'b1, 5000, status, 5);
     if (status[ST_LOG_FULL] !== 1'b1) fail($sformatf("STATUS %h at the end of a test that fills the log", status));
-    log_drain_now("log full at the end");
+    diag_drain_now("log full at the end");
     reg_write(REG_CTRL, CMD_CONTINUE);
     reg_expect(REG_STATUS, 32'h0, 32'h40, "LOG_FULL after CONTINUE at the end");
     check_results(NUM_MEMS'(1) << m, 1'b0, "log full at the end");
-    log_compare(NUM_MEMS'(1) << m, DIAG_FULL_LOG, "log full at the end");
+    diag_compare(NUM_MEMS'(1) << m, DIAG_FULL_LOG, "log full at the end");
     clear_irq();
     break;
   end
@@ -746,9 +746,9 @@ task automatic test_diag_full_events(input int seed);
   host_setup(0, ALL_MEMS);
   set_diag_mode(DIAG_FULL_LOG);
   clear_irq();
-  log_forget();
+  diag_forget();
   reg_write(REG_CTRL, CMD_START);
-  wait_log_full(20000, "TRST while full");
+  diag_wait_full(20000, "TRST while full");
   repeat (40) @(posedge clk);
   for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
   jtag.pulse_trst(30.0);
@@ -759,12 +759,12 @@ task automatic test_diag_full_events(input int seed);
     if (op_seen[m] != held[m]) fail($sformatf("mem %0d moved after TRST while full", m));
   end
   use_jtag     = 1'b1;
-  log_via_jtag = 1'b1;
-  log_drain(4000000, 1'b0, "TRST while full");
+  diag_via_jtag = 1'b1;
+  diag_drain(4000000, 1'b0, "TRST while full");
   use_jtag     = 1'b0;
-  log_via_jtag = 1'b0;
+  diag_via_jtag = 1'b0;
   check_results(ALL_MEMS, 1'b0, "TRST while full");
-  log_compare(ALL_MEMS, DIAG_FULL_LOG, "TRST while full");
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "TRST while full");
   clear_irq();
 
   // System reset while full: log, LOG_FULL and IRQ_STATUS clear
@@ -774,7 +774,7 @@ task automatic test_diag_full_events(input int seed);
   set_diag_mode(DIAG_FULL_LOG);
   clear_irq();
   reg_write(REG_CTRL, CMD_START);
-  wait_log_full(20000, "system reset while full");
+  diag_wait_full(20000, "system reset while full");
   rst_n = 1'b0;
   repeat (10) @(posedge clk);
   rst_n <= 1'b1;
