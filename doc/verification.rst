@@ -233,6 +233,59 @@ with ``cmb_top`` started from a random two-state state.
      - the scheduling figure at budgets 10, 17 and 65,535 (``_tight``: 6 and
        8), with the power-budget check on every cycle
      - R1
+   * - ``diag_volume_apb``
+     - one, mix
+     - a user program whose loop reads mostly the inverse of what was
+       written, with stuck-at faults, in full-log mode on every memory:
+       records drained over APB while the test runs, CONTINUE after each
+       fill, and at the first fill a CONTINUE with records pending, which
+       must leave the engine held; the diagnosis figure (below)
+     - R12
+   * - ``diag_volume_jtag``
+     - one
+     - the same on memory 0, drained over JTAG with back-to-back scans at
+       50 MHz, so that every access captures pending once and is sent again
+       (``_10k``: 23 iterations with 4 idle TCK between scans, the figure
+       through JTAG)
+     - R12
+   * - ``diag_same_cycle``
+     - one, mix
+     - every memory failing nearly every read: latency-1 and latency-3
+       collars fail in the same cycles (counted, must be above 0)
+     - R12
+   * - ``diag_lat3_full``
+     - one, mix
+     - every read failing on the latency-3 memories, alone and beside memory
+       0, with the host leaving the log full until the first fill
+     - R11, R12
+   * - ``diag_last_read``
+     - one, mix
+     - stuck-at cells on the last k addresses of an element, k = 31, 32 and
+       33, on each memory of 40 words or more alone: the element's last read
+       fills the log, comes just before the fill, or waits in its collar
+       queue
+     - R12
+   * - ``diag_faults``
+     - one, mix
+     - ten rounds of sampled faults of every model under March C-, each run
+       in first-fail and in full-log mode, then go/no-go and the reserved
+       mode (no records)
+     - R12
+   * - ``diag_delay``
+     - one
+     - PAUSE in a retention delay (PAUSED only once the delay has run out),
+       TRST in a delay right after a LOG_POP went out by JTAG (the pop
+       happens once), and a log that fills on the last read before a delay
+       and stays full past the delay's end
+     - R12
+   * - ``diag_full_events``
+     - one
+     - LOG_FULL meeting PAUSE (CONTINUE drops only the log hold), ABORT
+       (DONE at once, records a prefix of the model's, one per failing read
+       at the pins), START (log cleared, IRQ_STATUS kept), the end of the
+       test, TRST (hold kept, drained and continued by JTAG) and system
+       reset (log, LOG_FULL and IRQ_STATUS cleared)
+     - R12
 
 Figures
 ~~~~~~~
@@ -252,6 +305,25 @@ least about 38,400 cycles are needed against 35,190 allowed. At 8 the buf and
 the fifo cannot overlap, so at least 35,840 cycles are needed against about
 26,400 allowed. ``schedule_tight`` therefore fails by design of the table,
 and it stays in the suite with that reason.
+
+Diagnosis tests drain the log through one host and keep each memory's
+records in the order they came out. At the end every memory's records are
+compared one by one with the model's (``cmb_model_get_log``), with the session
+taken from RESULT_STATUS.SESSION: same count, nothing missing or extra, every
+field equal, VALID set and unused bits 0. In full-log mode the count must also
+equal the failing reads that the op monitor saw at the pins. While the log is
+full the op monitors must see no op from 40 cycles after LOG_FULL was read
+until CONTINUE, and every memory's op stream must still be the model's, op by
+op. Retention faults are left out of the full-log runs of ``diag_faults``,
+because a hold keeps a cell unwritten for longer than the model's clock counts
+(doc/model.rst).
+
+``diag_volume_apb`` and ``diag_volume_jtag_10k`` print a line starting
+``FIGURE diagnosis`` with the fails logged in the busiest session (memory 0,
+64 words, 23 iterations of 7 failing reads per word, 10,304 fails plus those
+of its stuck-at cells), the records in all and the number of log fills. The
+requirement (no record lost or duplicated at 10,000 fails per session through
+the 32-entry log) is met when the test passes.
 
 Cover points
 ~~~~~~~~~~~~

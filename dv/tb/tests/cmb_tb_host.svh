@@ -28,9 +28,18 @@ initial begin
   end
 end
 
+// Forked host processes take tickets and are served in their order, so two
+// callers never mix their fields and a busy loop cannot starve the other.
+int host_ticket_next = 0;
+int host_ticket_served = 0;
+
 task automatic host_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
                            input logic [31:0] data, output logic [31:0] rdata,
                            output logic error);
+  int ticket;
+  ticket = host_ticket_next;
+  host_ticket_next++;
+  wait (host_ticket_served == ticket);
   wait (!host_pending);
   host_write   = write;
   host_addr    = addr;
@@ -39,6 +48,7 @@ task automatic host_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
   wait (!host_pending);
   rdata = host_rdata;
   error = host_error;
+  host_ticket_served++;
   if (host_status != JST_OK && host_status != JST_ERR) begin
     fail($sformatf("jtag %s %03h: status %s", write ? "write" : "read", addr, host_status.name()));
   end

@@ -57,6 +57,10 @@ endfunction
 // JTAG requests run back to back, one scan each. The scan that carries a
 // request captures the answer of the one before, and a scan that captured
 // pending started nothing, so its request goes out again in the next scan.
+int diag_jtag_idle = 0;
+int diag_jtag_scans = 0;
+int diag_jtag_pending = 0;
+
 typedef struct {
   jtag_cmd_e             command;
   logic [REG_ADDR_W-1:0] addr;
@@ -83,7 +87,12 @@ task automatic jtag_burst(input jtag_request_t requests[$], output logic [31:0] 
       jtag.regacc_scan(JCMD_NOP, '0, '0, status, captured, read_data);
     end
     scans++;
-    if (status == JST_PENDING) continue;
+    diag_jtag_scans++;
+    if (diag_jtag_idle > 0) jtag.idle(diag_jtag_idle);
+    if (status == JST_PENDING) begin
+      diag_jtag_pending++;
+      continue;
+    end
     if (issued > answers.size()) begin
       if (status != JST_OK || captured !== requests[answers.size()].addr) begin
         fail($sformatf("jtag burst: answer %0d for %03h is %s from %03h", answers.size(),
@@ -366,7 +375,9 @@ task automatic run_diag(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
   diag_forget();
   reg_write(REG_CTRL, CMD_START);
   limit = 4 * model_total_ops(enables) + 40000;
-  for (int m = 0; m < NUM_MEMS; m++) if (enables[m]) limit += 2500 * cmb_model_fail_read_count(m);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (enables[m]) limit += (diag_via_jtag ? 5000 : 2500) * cmb_model_fail_read_count(m);
+  end
   diag_drain(limit, early_continue, what, wait_for_full, hold_cycles);
   reg_read(REG_STATUS, status);
   check_results(enables, 1'b0, what);
@@ -410,6 +421,7 @@ task automatic test_diag_volume(input bit via_jtag, input int seed,
   power_up();
   apb.idle_max = 0;
   if (!$value$plusargs("DIAG_ITER=%d", iterations)) iterations = 23;
+  if (!$value$plusargs("JTAG_IDLE=%d", diag_jtag_idle)) diag_jtag_idle = 0;
   diag_via_jtag = via_jtag;
   build_failing_program(iterations);
   model_setup(0);
@@ -426,6 +438,10 @@ task automatic test_diag_volume(input bit via_jtag, input int seed,
   end
   $display("FIGURE diagnosis: %0d fails in the session of mem %0d, %0d records in all, %0d log fills, exported by %s",
            most, most_mem, diag_records, diag_fills, via_jtag ? "JTAG" : "APB");
+  if (via_jtag) begin
+    $display("JTAG: %0d scans, %0d captured pending, %0d idle TCK after each", diag_jtag_scans,
+             diag_jtag_pending, diag_jtag_idle);
+  end
 endtask
 
 // Memories that fail every read: the latency-1 and latency-3 collars of the
@@ -554,7 +570,7 @@ task automatic wait_in_delay(input logic [NUM_MEMS-1:0] enables, input int ops_b
       end
     end
   end while (!in_delay && cycle - start < limit);
-  if (!in_delay) fail("memories never reached the retention delay");
+  if (!in_delay) fail($sformatf("memories never reached the retention delay, ops %p", op_seen));
 endtask
 
 // PAUSE and TRST during a retention delay with records on their way, and a
@@ -571,7 +587,7 @@ task automatic test_diag_delay(input int seed);
   program_clear();
   program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
   program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_ND)));
-  program_add(delay_elem(3000, 0));
+  program_add(delay_elem(5000, 2));
   program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D),
                          op_w(SRC_ND)));
   program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_ND)));
@@ -590,10 +606,11 @@ task automatic test_diag_delay(input int seed);
     begin
       wait_in_delay(ALL_MEMS, 2, 100000);
       reg_write(REG_CTRL, CMD_PAUSE);
+      $display("PAUSE written at cycle %0d, ops %p", cycle, op_seen);
       repeat (500) @(posedge clk);
       reg_read(REG_STATUS, status);
       if (status[ST_PAUSED] !== 1'b0) fail($sformatf("PAUSED in a delay that has not run out: %h", status));
-      wait_status(ST_PAUSED, 1'b1, 8000, status, 10);
+      wait_status(ST_PAUSED, 1'b1, 30000, status, 10);
       for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
       repeat (300) @(posedge clk);
       for (int m = 0; m < NUM_MEMS; m++) begin
@@ -606,16 +623,25 @@ task automatic test_diag_delay(input int seed);
   diag_compare(ALL_MEMS, DIAG_FULL_LOG, "PAUSE in a delay");
   clear_irq();
 
-  // TRST in the delay while JTAG drains, right after a LOG_POP went out
+  // TRST in the delay while JTAG drains, right after a LOG_POP went out.
+  // Stuck-at cells give a few records, so the log does not fill, and the
+  // drain starts only once every memory sits in the delay.
   diag_via_jtag = 1'b1;
+  program_elems[1] = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
+  program_elems[2] = delay_elem(50000, 3);
   model_setup(0);
+  inject_stuck_faults(seed, 6);
   predict_and_arm(ALL_MEMS, 1'b1);
+  host_program(0);
   diag_forget();
   reg_write(REG_CTRL, CMD_START);
   fork
-    diag_drain(2000000, 1'b0, "TRST in a delay");
     begin
-      wait_in_delay(ALL_MEMS, 2, 1000000);
+      wait (diag_trst_request);
+      diag_drain(4000000, 1'b0, "TRST in a delay");
+    end
+    begin
+      wait_in_delay(ALL_MEMS, 2, 400000);
       diag_trst_request = 1'b1;
     end
   join
@@ -627,7 +653,7 @@ task automatic test_diag_delay(input int seed);
 
   // The log fills on the last read before the delay; the delay runs out
   // during the hold and nothing is issued until CONTINUE
-  program_elems[1] = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
+  program_elems[2] = delay_elem(5000, 2);
   depth = MEM_TYPES[type_of(0)].depth;
   model_setup(0);
   for (int step = int'(depth) - 32; step < int'(depth); step++) begin
@@ -635,15 +661,17 @@ task automatic test_diag_delay(input int seed);
     void'(cmb_model_add_fault(0, FAULT_STUCK_AT, addr, step % int'(MEM_TYPES[type_of(0)].width), 0,
                               0, 1, 0));
   end
-  run_diag(0, NUM_MEMS'(1), DIAG_FULL_LOG, "log full before a delay", 1'b0, 1'b1, 5000);
+  run_diag(0, NUM_MEMS'(1), DIAG_FULL_LOG, "log full before a delay", 1'b0, 1'b1, 25000);
   if (diag_fills == 0) fail("log full before a delay: the log never filled");
 endtask
 
 // LOG_FULL meeting PAUSE, ABORT, the end of the test, START and each reset
 task automatic test_diag_full_events(input int seed);
-  logic [31:0] status;
-  logic [31:0] value;
-  int          held [NUM_MEMS];
+  logic [31:0]         status;
+  logic [31:0]         value;
+  int                  held [NUM_MEMS];
+  logic [NUM_MEMS-1:0] lone;
+  int unsigned         smallest;
   power_up();
   build_failing_program(2);
 
@@ -739,11 +767,19 @@ task automatic test_diag_full_events(input int seed);
     break;
   end
 
-  // TRST while full: the hold stays, JTAG drains and continues
+  // TRST while full: the hold stays, JTAG drains and continues. The
+  // smallest memory alone keeps the JTAG drain short.
+  lone = '0;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (lone == '0 || MEM_TYPES[type_of(m)].depth < smallest) begin
+      lone    = NUM_MEMS'(1) << m;
+      smallest = MEM_TYPES[type_of(m)].depth;
+    end
+  end
   build_failing_program(2);
   model_setup(0);
-  predict_and_arm(ALL_MEMS, 1'b1);
-  host_setup(0, ALL_MEMS);
+  predict_and_arm(lone, 1'b1);
+  host_setup(0, lone);
   set_diag_mode(DIAG_FULL_LOG);
   clear_irq();
   diag_forget();
@@ -758,13 +794,13 @@ task automatic test_diag_full_events(input int seed);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (op_seen[m] != held[m]) fail($sformatf("mem %0d moved after TRST while full", m));
   end
-  use_jtag     = 1'b1;
+  use_jtag      = 1'b1;
   diag_via_jtag = 1'b1;
   diag_drain(4000000, 1'b0, "TRST while full");
-  use_jtag     = 1'b0;
+  use_jtag      = 1'b0;
   diag_via_jtag = 1'b0;
-  check_results(ALL_MEMS, 1'b0, "TRST while full");
-  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "TRST while full");
+  check_results(lone, 1'b0, "TRST while full");
+  diag_compare(lone, DIAG_FULL_LOG, "TRST while full");
   clear_irq();
 
   // System reset while full: log, LOG_FULL and IRQ_STATUS clear
