@@ -64,13 +64,15 @@ is in the specification and its test is planned.
      - serious
      - A fail under a live spare is a new fail, covered by each sub-analyzer's
        next kind.
-     - not built (redundancy analysis)
+     - ``ra_smoke`` (a live spare row failing at one IO is covered by a spare
+       column); the top-level test waits for the repair passes
    * - R8
      - Must-repair counting covered bits kills every sub-analyzer on a
        repairable map.
      - serious
      - Row must-repair counts uncovered bits only; no column rule.
-     - not built (redundancy analysis)
+     - ``ra_smoke`` (the cache map of this finding, repaired by four rows and
+       columns 10 and 20)
    * - R9
      - Global repair passes make one repaired memory wait for the longest
        pass.
@@ -89,13 +91,16 @@ is in the specification and its test is planned.
      - A fail FIFO of about ten entries loses two records with every read
        failing at latency 3 while the log is full.
      - minor
-     - Depth derived from the stage list; an assertion checks for overflow.
-     - not built (diagnosis log)
+     - Depth derived from the stage list (doc/diag.rst); an assertion checks
+       for overflow.
+     - assertion ``a_no_overflow`` in every top-level test; the test with every
+       read failing at latency 3 while the log is full is not written yet
    * - R12
      - A 64-bit record is too narrow for its fields.
      - minor
      - 96-bit records, read as three words.
-     - not built (diagnosis log); format in the specification
+     - ``top_one_log_path``, ``top_mix_log_path`` (record fields against the
+       model)
    * - R13
      - The flop estimate of 350,000 is short of the real count.
      - minor
@@ -126,7 +131,8 @@ is in the specification and its test is planned.
      - A retired spare looks unused to the next pass and to the fuse image.
      - serious
      - A retired bit per spare in the repair register and chain.
-     - not built (repair); rule in the specification
+     - ``ra_smoke`` (a retired spare is never allocated again); chain and fuse
+       not built
    * - S5
      - Back-to-back JTAG scans read a pending access as not done and lose the
        popped data.
