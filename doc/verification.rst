@@ -286,6 +286,15 @@ with ``cmb_top`` started from a random two-state state.
        test, TRST (hold kept, drained and continued by JTAG) and system
        reset (log, LOG_FULL and IRQ_STATUS cleared)
      - R12
+   * - ``diag_repair_sessions``
+     - one, mix
+     - repair mode with stuck-at cells on one IO of the last 36 addresses
+       read, so that a pass ends just after the log fills: the re-test
+       launches while the pass's last fails are still queued, and each
+       pass's records are the model's under that pass's own session, with
+       sessions rising from pass to pass (the macro model leaves the repair
+       port unused, so every re-test fails the same reads)
+     - R12
 
 Figures
 ~~~~~~~

@@ -44,6 +44,7 @@ task automatic run_test(input string name, input int seed);
     "diag_faults":      test_diag_faults(seed);
     "diag_delay":       test_diag_delay(seed);
     "diag_full_events": test_diag_full_events(seed);
+    "diag_repair_sessions": test_diag_repair_sessions(seed);
     "fuse_load":        test_fuse_load(seed);
     "fuse_not_ready":   test_fuse_not_ready(seed);
     "fuse_burn":        test_fuse_burn(seed);

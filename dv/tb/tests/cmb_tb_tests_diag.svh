@@ -824,3 +824,94 @@ task automatic test_diag_full_events(input int seed);
   model_setup(0);
   run_diag(0, ALL_MEMS, DIAG_FULL_LOG, "full log after system reset");
 endtask
+
+// Records still queued when a repair pass relaunches their memory keep their
+// own session. Stuck-at-1 cells on one IO of the last 36 addresses read
+// make a pass end just after the log fills, with fails left in the collar
+// queue, and one spare column covers them. The macro model leaves the repair
+// port unused, so every re-test fails in the same reads, and each pass's
+// records are the model's records under that pass's session.
+task automatic test_diag_repair_sessions(input int seed);
+  localparam int FAILS = 36;
+  logic [NUM_MEMS-1:0] lone;
+  logic [31:0]         result;
+  logic [31:0]         log_status;
+  logic [DATA_W-1:0]   col_fail;
+  bit   [95:0]         expected;
+  int                  target;
+  int unsigned         depth;
+  int                  write;
+  int                  addr;
+  bit [255:0]          data;
+  bit [31:0]           mask;
+  int                  passes;
+  int                  session;
+  int                  previous;
+  power_up();
+  target = -1;
+  for (int m = 0; m < NUM_MEMS && target < 0; m++) begin
+    if (MEM_TYPES[type_of(m)].spare_cols > 0 && MEM_TYPES[type_of(m)].depth >= FAILS + 4) target = m;
+  end
+  lone  = NUM_MEMS'(1) << target;
+  depth = MEM_TYPES[type_of(target)].depth;
+
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
+  program_add(end_elem());
+  model_setup(0);
+  for (int step = int'(depth) - FAILS; step < int'(depth); step++) begin
+    cmb_model_get_op(target, int'(depth) + step, write, addr, data, mask);
+    void'(cmb_model_add_fault(target, FAULT_STUCK_AT, addr, 3, 0, 0, 1, 0));
+  end
+  predict_and_arm(lone, 1'b1);
+  monitor_repeats = 1'b1;
+  host_setup(0, lone);
+  reg_write(REG_MODE, 32'h0000_0310 | 32'(DIAG_FULL_LOG));
+  clear_irq();
+  diag_forget();
+  reg_write(REG_CTRL, CMD_START);
+
+  // The re-test launches while the first pass's last fails are queued
+  diag_wait_full(20000, "repair sessions");
+  repeat (2000) @(posedge clk);
+  reg_write(REG_RESULT_SEL, 32'(target));
+  reg_read(REG_RESULT_STATUS, result);
+  diag_status_read(log_status);
+  $display("repair sessions: at the fill, PASSES %0d SESSION %0d, LOG_STATUS %h", result[7:4],
+           result[25:16], log_status);
+  if (result[7:4] < 2) fail($sformatf("repair sessions: no re-test launched while full (RESULT_STATUS %h)", result));
+  if (log_status[LOG_DRAINED] !== 1'b0) fail("repair sessions: nothing queued behind the full log");
+  diag_drain(400000, 1'b0, "repair sessions");
+
+  // Each pass: the model's records under one session, sessions rising
+  read_result(target, result, col_fail);
+  passes = int'(result[7:4]);
+  cmb_model_set_diag_mode(int'(DIAG_FULL_LOG));
+  if (cmb_model_log_count(target) != FAILS) fail($sformatf("model predicts %0d records", cmb_model_log_count(target)));
+  if (diag_seen[target].size() != passes * FAILS) begin
+    fail($sformatf("repair sessions: %0d records for %0d passes of %0d fails", diag_seen[target].size(),
+                   passes, FAILS));
+  end
+  previous = -1;
+  for (int r = 0; r < diag_seen[target].size() && r < passes * FAILS; r++) begin
+    session = int'(diag_seen[target][r][9:0]);
+    if (r % FAILS == 0) begin
+      if (session <= previous) fail($sformatf("repair sessions: pass %0d has session %0d after %0d", r / FAILS + 1, session, previous));
+      previous = session;
+    end else if (session != previous) begin
+      fail($sformatf("repair sessions: record %0d has session %0d inside pass session %0d", r, session, previous));
+    end
+    cmb_model_set_session(target, session);
+    void'(cmb_model_get_log(target, r % FAILS, expected));
+    if (diag_seen[target][r] !== expected) begin
+      fail($sformatf("repair sessions: record %0d is %s, model %s", r, record_text(diag_seen[target][r]),
+                     record_text(expected)));
+    end
+  end
+  if (previous != int'(result[25:16])) fail($sformatf("repair sessions: last session %0d, SESSION %0d", previous, result[25:16]));
+  $display("repair sessions: mem %0d, %0d passes, %0d records, RESULT_STATUS %h", target, passes,
+           diag_seen[target].size(), result);
+  monitor_repeats = 1'b0;
+  clear_irq();
+endtask
