@@ -9,13 +9,26 @@ reason.
 
    * - item
      - reason
-   * - Diagnosis tests of the specification's cases (10,000 fails per session,
-       JTAG export at full TCK rate, a fail on an element's last read as the
-       log fills, latency-1 and latency-3 fails in one cycle, log full with
-       PAUSE, ABORT, retention delays, repair passes and each reset, R11, R12)
-     - not written yet; only ``top_*_log_path`` runs the log (full log, first
-       fail and go/no-go on March C-, and a dense full-log run of 304 records
-       on tb_one and 4,256 on tb_mix)
+   * - ``top_one_diag_delay``: PAUSED sets while every context is still
+       counting a retention delay
+     - the specification says a context in a delay holds at the first op
+       after it and PAUSED sets once every running context is held; the
+       design sets PAUSED within 500 cycles of a PAUSE written in a
+       20,000-cycle delay. The op stream and the records are right, and the
+       rest of the test (TRST in a delay, a log full across a delay) passes
+   * - Retention faults are left out of the full-log runs of
+       ``top_*_diag_faults``
+     - a log-full hold keeps a cell unwritten for longer than the model's
+       retention clock counts (doc/model.rst); first-fail runs, which never
+       fill the log on the test builds, keep them
+   * - The queued-session case (``top_*_diag_repair_sessions``) runs with a
+       macro model that ignores the repair port
+     - every re-test then fails the same reads, which the model predicts as
+       one pass repeated; re-tests that pass after a real repair are not
+       checked against the log yet
+   * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
+     - 10,304 records at four JTAG scans each; it is the longest test of the
+       suite
    * - ``top_*_log_path`` checks the fields of the first 16 records of each
        memory only, and the count of the rest
      - the model's fail prediction keeps the first 16 failing reads per

@@ -42,6 +42,10 @@ module cmb_tb_efuse (
     end
   endfunction
 
+  function automatic void stick(input int word, input int bit_index);
+    stuck_low[word][bit_index] = 1'b1;
+  endfunction
+
   function automatic void report(input string message);
     errors++;
     $error("efuse: %s", message);

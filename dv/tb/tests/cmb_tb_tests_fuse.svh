@@ -117,7 +117,6 @@ task automatic fuse_burn(input int expected, input string what, input bit compar
   logic [31:0] error;
   longint      start;
   reg_write(REG_FUSE_PULSE, FUSE_PULSE_CYCLES);
-  efuse.floor_word = cmb_fuse_burn_word();
   reg_write(REG_ERROR, 32'h3F);
   reg_write(REG_CTRL, CMD_BURN);
   start = cycle;
@@ -142,7 +141,6 @@ task automatic fuse_burn(input int expected, input string what, input bit compar
       fail($sformatf("%s: NEXT_WORD %0d, model %0d", what, fuse_status[24:16], cmb_fuse_next_word()));
     end
   end
-  efuse.floor_word = 0;
   reg_write(REG_ERROR, 32'h3F);
   reg_write(REG_IRQ_STATUS, 32'h7);
 endtask
@@ -348,7 +346,7 @@ task automatic test_fuse_burn(input int seed);
   header = cmb_fuse_get_word(at + 1);
   for (int b = 0; b < 16; b++) begin
     if (header[b]) begin
-      efuse.stuck_low[at + 1][b] = 1'b1;
+      efuse.stick(at + 1, b);
       header[b] = 1'b0;
       break;
     end
