@@ -32,7 +32,9 @@ Structure
      - host access, program builders, model set-up and result checks
    * - ``dv/tb/tests/cmb_tb_tests_*.svh``
      - the test bodies of one feature area each (march runs, control and
-       resets, performance figures)
+       resets, performance figures, the diagnosis log with its drain and
+       record checks in ``_diag`` and its meeting with delays, commands,
+       resets and re-tests in ``_diag_events``, fuses)
    * - ``dv/tb/cmb_tb_sram.sv``
      - macro model of one memory type, storage and faults in the model
    * - ``dv/tb/cmb_tb_op_monitor.sv``

@@ -7,6 +7,7 @@
 `include "tests/cmb_tb_tests_log_path.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
 `include "tests/cmb_tb_tests_diag.svh"
+`include "tests/cmb_tb_tests_diag_events.svh"
 `include "tests/cmb_tb_tests_fuse.svh"
 
 // Dispatch
