@@ -295,7 +295,8 @@ with ``cmb_top`` started from a random two-state state.
        launches while the pass's last fails are still queued, and each
        pass's records are the model's under that pass's own session, with
        sessions rising from pass to pass (the macro model leaves the repair
-       port unused, so every re-test fails the same reads)
+       port unused, so every re-test fails the same reads); then the same in
+       first-fail mode, one record per pass
      - R12
 
 Figures

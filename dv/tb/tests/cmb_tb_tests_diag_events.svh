@@ -271,12 +271,12 @@ task automatic test_diag_full_events(input int seed);
 endtask
 
 // Records still queued when a repair pass relaunches their memory keep their
-// own session. Stuck-at-1 cells on one IO of the last 36 addresses read
+// own session, and first-fail mode logs one fail per pass. Stuck-at-1 cells on one IO of the last 36 addresses read
 // make a pass end just after the log fills, with fails left in the collar
 // queue, and one spare column covers them. The macro model leaves the repair
 // port unused, so every re-test fails in the same reads, and each pass's
 // records are the model's records under that pass's session.
-task automatic test_diag_repair_sessions(input int seed);
+task automatic diag_repair_run(input diag_mode_e mode);
   localparam int FAILS = 36;
   logic [NUM_MEMS-1:0] lone;
   logic [31:0]         result;
@@ -292,7 +292,7 @@ task automatic test_diag_repair_sessions(input int seed);
   int                  passes;
   int                  session;
   int                  previous;
-  power_up();
+  int                  per_pass;
   target = -1;
   for (int m = 0; m < NUM_MEMS && target < 0; m++) begin
     if (MEM_TYPES[type_of(m)].spare_cols > 0 && MEM_TYPES[type_of(m)].depth >= FAILS + 4) target = m;
@@ -312,51 +312,62 @@ task automatic test_diag_repair_sessions(input int seed);
   predict_and_arm(lone, 1'b1);
   monitor_repeats = 1'b1;
   host_setup(0, lone);
-  reg_write(REG_MODE, 32'h0000_0310 | 32'(DIAG_FULL_LOG));
+  reg_write(REG_MODE, 32'h0000_0310 | 32'(mode));
   clear_irq();
   diag_forget();
   reg_write(REG_CTRL, CMD_START);
+  cmb_model_set_diag_mode(int'(mode));
+  per_pass = cmb_model_log_count(target);
+  if (per_pass != (mode == DIAG_FULL_LOG ? FAILS : 1)) fail($sformatf("model predicts %0d records", per_pass));
 
   // The re-test launches while the first pass's last fails are queued
-  diag_wait_full(20000, "repair sessions");
-  repeat (2000) @(posedge clk);
-  reg_write(REG_RESULT_SEL, 32'(target));
-  reg_read(REG_RESULT_STATUS, result);
-  diag_status_read(log_status);
-  $display("repair sessions: at the fill, PASSES %0d SESSION %0d, LOG_STATUS %h", result[7:4],
-           result[25:16], log_status);
-  if (result[7:4] < 2) fail($sformatf("repair sessions: no re-test launched while full (RESULT_STATUS %h)", result));
-  if (log_status[LOG_DRAINED] !== 1'b0) fail("repair sessions: nothing queued behind the full log");
+  if (mode == DIAG_FULL_LOG) begin
+    diag_wait_full(20000, "repair sessions");
+    repeat (2000) @(posedge clk);
+    reg_write(REG_RESULT_SEL, 32'(target));
+    reg_read(REG_RESULT_STATUS, result);
+    diag_status_read(log_status);
+    $display("repair sessions: at the fill, PASSES %0d SESSION %0d, LOG_STATUS %h", result[7:4],
+             result[25:16], log_status);
+    if (result[7:4] < 2) fail($sformatf("repair sessions: no re-test launched while full (RESULT_STATUS %h)", result));
+    if (log_status[LOG_DRAINED] !== 1'b0) fail("repair sessions: nothing queued behind the full log");
+  end
   diag_drain(400000, 1'b0, "repair sessions");
 
   // Each pass: the model's records under one session, sessions rising
   read_result(target, result, col_fail);
   passes = int'(result[7:4]);
-  cmb_model_set_diag_mode(int'(DIAG_FULL_LOG));
-  if (cmb_model_log_count(target) != FAILS) fail($sformatf("model predicts %0d records", cmb_model_log_count(target)));
-  if (diag_seen[target].size() != passes * FAILS) begin
-    fail($sformatf("repair sessions: %0d records for %0d passes of %0d fails", diag_seen[target].size(),
-                   passes, FAILS));
+  if (passes < 2) fail($sformatf("repair sessions: %0d passes", passes));
+  if (diag_seen[target].size() != passes * per_pass) begin
+    fail($sformatf("repair sessions: %0d records for %0d passes of %0d", diag_seen[target].size(),
+                   passes, per_pass));
   end
   previous = -1;
-  for (int r = 0; r < diag_seen[target].size() && r < passes * FAILS; r++) begin
+  for (int r = 0; r < diag_seen[target].size() && r < passes * per_pass; r++) begin
     session = int'(diag_seen[target][r][9:0]);
-    if (r % FAILS == 0) begin
-      if (session <= previous) fail($sformatf("repair sessions: pass %0d has session %0d after %0d", r / FAILS + 1, session, previous));
+    if (r % per_pass == 0) begin
+      if (session <= previous) fail($sformatf("repair sessions: pass %0d has session %0d after %0d", r / per_pass + 1, session, previous));
       previous = session;
     end else if (session != previous) begin
       fail($sformatf("repair sessions: record %0d has session %0d inside pass session %0d", r, session, previous));
     end
     cmb_model_set_session(target, session);
-    void'(cmb_model_get_log(target, r % FAILS, expected));
+    void'(cmb_model_get_log(target, r % per_pass, expected));
     if (diag_seen[target][r] !== expected) begin
       fail($sformatf("repair sessions: record %0d is %s, model %s", r, record_text(diag_seen[target][r]),
                      record_text(expected)));
     end
   end
   if (previous != int'(result[25:16])) fail($sformatf("repair sessions: last session %0d, SESSION %0d", previous, result[25:16]));
-  $display("repair sessions: mem %0d, %0d passes, %0d records, RESULT_STATUS %h", target, passes,
-           diag_seen[target].size(), result);
+  $display("repair sessions, %s: mem %0d, %0d passes, %0d records, RESULT_STATUS %h", mode.name(),
+           target, passes, diag_seen[target].size(), result);
   monitor_repeats = 1'b0;
   clear_irq();
+endtask
+
+task automatic test_diag_repair_sessions(input int seed);
+  power_up();
+  diag_repair_run(DIAG_FULL_LOG);
+  power_up();
+  diag_repair_run(DIAG_FIRST_FAIL);
 endtask
