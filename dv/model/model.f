@@ -6,3 +6,4 @@ cmb_fault.c
 cmb_predict.c
 cmb_log.c
 cmb_fuse.c
+cmb_ra.c
