@@ -60,10 +60,23 @@ reason.
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
        pass of ta is checked with at most about two fails
-   * - Repair chain and fuse controller
-     - not built; the repair registers' chain inputs are tied off, the eFuse
-       port is idle and ``repair_ready`` rises two cycles after reset; BURN
-       is refused
+   * - Fuse tests of a system reset and of TRST during a burn, and of a
+       second test insertion with faults whose repairs merge with fused ones
+     - not written yet in this tree; the directed tests ``top_*_fuse_path``
+       and ``top_*_fuse_errors`` cover the load, BURN outcomes other than
+       NOT_FOUND, the bad length case and a verify mismatch, with soft
+       repairs written into the repair registers by the testbench
+   * - Fuse load and burn times at chip size
+     - computed (doc/fuse.rst), not measured; the chip build is not simulated
+   * - The eFuse port is undefined from power-on until the first clock edge
+       with ``rst_n`` low
+     - every flop has a synchronous reset, so ``efuse_pgm`` and ``efuse_rd``
+       are unknown until that edge; the eFuse macro must ignore its port while
+       the chip reset is asserted (the testbench model does)
+   * - An array full of marker words makes a load or burn slow
+     - each marker costs a header read, and during a burn an invalid image
+       found in mid-payload costs a full chain rotation (about 23,000 cycles
+       on the chip), so 256 of them would take about 6 million cycles
    * - The testbench's macro model does not apply the repair port yet
      - a re-test sees the same fails as the pass before, so
        ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
@@ -113,9 +126,6 @@ reason.
    * - Scheduler proofs are bounded at 50 cycles
      - the unbounded proofs (abc pdr) ran 14 minutes without a result; the
        bounded checks pass (dv/formal/sched/README.rst)
-   * - Refusal of START with NOT_READY is not reached at the top level
-     - with no fuse load, repair_ready rises before the first APB access
-       after reset can complete; the register block's rule is in place
    * - Chip-build lint in Verilator takes about 4.5 minutes and 6.7 GB
      - the 192 collars are elaborated flat; the smaller builds take seconds
 

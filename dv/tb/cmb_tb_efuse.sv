@@ -1,5 +1,6 @@
 // Behavioral eFuse macro: 256 words of 32 bits, read with two cycles of latency,
-// programmed one bit per pulse
+// programmed one bit per pulse, append-only, with bits that tests can mark as
+// never blowing
 module cmb_tb_efuse (
   input  logic        clk,
   input  logic        rst_n,
@@ -23,6 +24,7 @@ module cmb_tb_efuse (
   int          pulse_required = 16;
   int          floor_word = 0;
   int          pulses = 0;
+  int          short_pulses = 0;
   int          blown = 0;
   int          errors = 0;
 
@@ -37,13 +39,22 @@ module cmb_tb_efuse (
 
   function automatic void clear();
     for (int word = 0; word < WORDS; word++) begin
-      words[word] = '0;
-      stuck_low[word]  = '0;
+      words[word]     = '0;
+      stuck_low[word] = '0;
     end
+  endfunction
+
+  // Test hooks
+  function automatic void preload(input int word, input logic [31:0] value);
+    words[word] = words[word] | value;
   endfunction
 
   function automatic void stick(input int word, input int bit_index);
     stuck_low[word][bit_index] = 1'b1;
+  endfunction
+
+  function automatic logic [31:0] peek(input int word);
+    return words[word];
   endfunction
 
   function automatic void report(input string message);
@@ -51,7 +62,7 @@ module cmb_tb_efuse (
     $error("efuse: %s", message);
   endfunction
 
-  // Reads
+  // Reads: the data is only defined two cycles after the strobe
   always @(posedge clk) begin
     if (efuse_rd === 1'b1) stage <= words[efuse_addr];
     else stage <= $urandom;
@@ -59,7 +70,9 @@ module cmb_tb_efuse (
   end
 
   // Program pulses: the address and bit are set one cycle before the pulse
-  // and held until one cycle after it
+  // and held until one cycle after it. Before the first clock edge of a reset
+  // the controller's outputs are not yet defined, so no pulse starts while
+  // reset is asserted.
   always @(posedge clk) begin
     if (check_en && rst_n) begin
       if ($isunknown({efuse_rd, efuse_pgm})) report("unknown strobe");
@@ -86,7 +99,9 @@ module cmb_tb_efuse (
 
     // A pulse ends when the strobe falls or reset cuts it
     if (last_pgm && (efuse_pgm !== 1'b1 || !rst_n)) begin
-      if (pulse_length >= pulse_required && !stuck_low[pulse_addr][pulse_bit]) begin
+      if (pulse_length < pulse_required) begin
+        short_pulses++;
+      end else if (!stuck_low[pulse_addr][pulse_bit]) begin
         if (!words[pulse_addr][pulse_bit]) blown++;
         words[pulse_addr][pulse_bit] = 1'b1;
       end

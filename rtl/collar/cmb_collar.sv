@@ -14,7 +14,13 @@ module cmb_collar
   cmb_mem_if.slave         func,
   cmb_mem_if.master        mem,
   cmb_fail_if.collar       fail,
-  output logic             test_mode
+  output logic             test_mode,
+  // A type without spares has no repair register to update
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic             chain_update,
+  input  repair_t          chain_value,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output repair_t          repair_value
 );
 
   // Type constants
@@ -138,7 +144,6 @@ module cmb_collar
   logic                  ra_done;
   logic                  ra_new_alloc;
   logic                  ra_unrepairable;
-  repair_t               repair_value;
   logic                  soft_allowed;
   logic [PASS_W-1:0]     pass_limit;
   logic [PASS_W-1:0]     passes;
@@ -467,7 +472,6 @@ module cmb_collar
 
     assign soft_load = ra_done && soft_allowed;
 
-    // The chain inputs stay idle until the repair chain is connected
     cmb_repair_reg #(
       .TYPE(TYPE)
     ) u_repair_reg (
@@ -475,8 +479,8 @@ module cmb_collar
       .rst_n       (rst_n),
       .soft_load   (soft_load),
       .soft_value  (ra_solution),
-      .chain_update(1'b0),
-      .chain_value ('0),
+      .chain_update(chain_update),
+      .chain_value (chain_value),
       .value       (repair_value)
     );
 

@@ -4,6 +4,7 @@
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
 `include "tests/cmb_tb_tests_perf.svh"
+`include "tests/cmb_tb_tests_fuse_path.svh"
 `include "tests/cmb_tb_tests_log_path.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
 `include "tests/cmb_tb_tests_diag.svh"
@@ -31,6 +32,8 @@ task automatic run_test(input string name, input int seed);
     "errors":           test_errors(seed);
     "jtag_slow":        test_jtag_slow(seed);
     "issue_efficiency": test_issue_efficiency(seed);
+    "fuse_path":        test_fuse_path(seed);
+    "fuse_errors":      test_fuse_errors(seed);
     "log_path":         test_log_path(seed);
     "repair_path":      test_repair_path(seed);
     "scheduling": begin
@@ -59,8 +62,8 @@ task automatic finish_test();
   repeat (10) @(posedge clk);
   total = tb_errors + apb.errors + jtag.errors + efuse.errors;
   for (int m = 0; m < NUM_MEMS; m++) total += monitor_errors[m] + sram_errors[m];
-  $display("errors: testbench %0d, APB %0d, JTAG %0d, eFuse %0d, total %0d", tb_errors, apb.errors,
-           jtag.errors, efuse.errors, total);
+  $display("errors: testbench %0d, APB %0d, JTAG %0d, eFuse %0d, total %0d", tb_errors,
+           apb.errors, jtag.errors, efuse.errors, total);
   if (total == 0) $display("TEST PASSED");
   else $display("TEST FAILED");
   $finish;

@@ -1,8 +1,5 @@
 // Repair registers and fuses: power-up load, BURN and their errors and resets
 
-localparam logic [REG_ADDR_W-1:0] REG_FUSE_PULSE  = 12'h0C0;
-localparam logic [REG_ADDR_W-1:0] REG_FUSE_STATUS = 12'h0C4;
-localparam int ERR_BURN = 4, ERR_IMAGE = 5;
 localparam int FUSE_PULSE_CYCLES = 20;
 
 function automatic int spare_count(input int mem);
@@ -234,6 +231,7 @@ task automatic test_fuse_not_ready(input int seed);
   logic [31:0] status;
   logic [31:0] error;
   logic        refused;
+  int          tried;
   power_up();
   model_setup(2);
   cmb_fuse_clear();
@@ -245,20 +243,28 @@ task automatic test_fuse_not_ready(input int seed);
   repeat (5) @(posedge clk);
   rst_n <= 1'b1;
   @(posedge clk);
+  tried = 0;
+  // START by APB and by JTAG early in the load, then BURN by APB, which
+  // does no harm if it lands just after repair_ready
   for (int attempt = 0; attempt < 6 && repair_ready !== 1'b1; attempt++) begin
-    use_jtag = attempt[0];
-    host_access(1'b1, REG_CTRL, attempt[1] ? CMD_BURN : CMD_START, status, refused);
+    use_jtag = (attempt == 1);
+    host_access(1'b1, REG_CTRL, attempt < 2 ? CMD_START : CMD_BURN, status, refused);
+    use_jtag = 1'b0;
     if (repair_ready !== 1'b1) begin
+      tried++;
       if (refused !== 1'b1) fail($sformatf("command %0d accepted before repair_ready", attempt));
       reg_read(REG_ERROR, error);
       if (error[ERR_NOT_READY] !== 1'b1) fail($sformatf("ERROR %h after a refused command", error));
       reg_write(REG_ERROR, 32'h3F);
+      reg_read(REG_STATUS, status);
+      if (status[ST_FUSE_BUSY] !== 1'b1 && repair_ready !== 1'b1) fail($sformatf("STATUS %h during the load", status));
     end
-    repeat ($urandom_range(200)) @(posedge clk);
+    repeat ($urandom_range(60)) @(posedge clk);
   end
-  use_jtag = 1'b0;
-  if (repair_ready === 1'b1) fail("the load ended before the commands were tried");
+  if (tried < 3) fail($sformatf("only %0d commands tried before the load ended", tried));
   wait_repair_ready();
+  wait_status(ST_FUSE_BUSY, 1'b0, 100000, status, 20);
+  reg_write(REG_ERROR, 32'h3F);
   reg_expect(REG_STATUS, 32'h0, 32'h1, "BUSY after refused STARTs");
   repair_compare("after the refused commands");
   run_full(2, ALL_MEMS, 1'b0, "March C- after the load");
@@ -373,15 +379,16 @@ task automatic test_fuse_burn_resets(input int seed);
   efuse.pulse_required = FUSE_PULSE_CYCLES;
   fuse_reset_and_load("empty array");
 
-  // System reset halfway through the pulses: the partial image is skipped
-  // at the next load and the soft repairs are gone
+  // System reset after the marker and header are written, in the payload:
+  // the partial image is skipped at the next load and the soft repairs are
+  // gone
   for (int m = 0; m < NUM_MEMS; m++) begin
     for (int s = 0; s < spare_count(m); s++) void'(cmb_fuse_plan(m, s, MODEL_FUSE_LOAD, 1 + s));
   end
   registers_with_plan("repairs for the reset case");
   reg_write(REG_FUSE_PULSE, FUSE_PULSE_CYCLES);
   reg_write(REG_CTRL, CMD_BURN);
-  wait (efuse.pulses >= 12);
+  wait (efuse.pulses >= 40);
   @(posedge clk);
   rst_n = 1'b0;
   repeat (3) @(posedge clk);
