@@ -337,6 +337,45 @@ the fifo cannot overlap, so at least 35,840 cycles are needed against about
 26,400 allowed. ``schedule_tight`` therefore fails by design of the table,
 and it stays in the suite with that reason.
 
+   * - ``fuse_load``
+     - one, mix
+     - power-up loads of arrays written with the model's encoder: empty,
+       three images with a retire and a later image overriding an earlier
+       one, a LENGTH bit that did not blow followed by a good image, a
+       damaged check word and a stray marker, and four random arrays; the
+       repair ports, FUSE_STATUS and ERROR.IMAGE_ERR against the model's
+       decode; then March C- with the fused repairs in place
+     - R4
+   * - ``fuse_not_ready``
+     - one
+     - START by APB and by JTAG, then BURN, while a six-image load runs:
+       refused with NOT_READY and FUSE_BUSY set; accepted once
+       ``repair_ready`` is high
+     - R3
+   * - ``fuse_burn``
+     - one, mix
+     - BURN with nothing to burn; a first insertion; a second insertion that
+       retires a fused spare row and loads new spares, merged with the first
+       image at the next load; no room; a verify mismatch on a LENGTH bit
+       that does not blow, a retry after it and a load that skips the short
+       image. Every array word, BURN_RESULT, NEXT_WORD and ERROR.BURN_ERR
+       against the model's burn
+     - R4
+   * - ``fuse_burn_resets``
+     - one
+     - system reset in the payload of a burn (the partial image counted bad,
+       the soft repairs gone, the next burn appended after it) and TRST
+       during a burn (it runs to GOOD)
+     -
+
+The fuse tests take every expected array word, decode and burn result from
+the model's encoder and decoder (doc/model.rst), and compare the repair ports
+(enable and address of every spare) after each load. To give BURN repairs
+that the fuses do not hold yet, they load an array with an extra image and
+then put the array back to its earlier words, which only the testbench's
+eFuse model can do, so these tests run the burn on repairs set up that way
+and not on repairs found by a test in repair mode.
+
 Diagnosis tests drain the log through one host and keep each memory's
 records in the order they came out. At the end every memory's records are
 compared one by one with the model's (``cmb_model_get_log``), with the session
