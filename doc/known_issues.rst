@@ -21,11 +21,10 @@ reason.
      - a log-full hold keeps a cell unwritten for longer than the model's
        retention clock counts (doc/model.rst); first-fail runs, which never
        fill the log on the test builds, keep them
-   * - The queued-session case (``top_*_diag_repair_sessions``) runs with a
-       macro model that ignores the repair port
-     - every re-test then fails the same reads, which the model predicts as
-       one pass repeated; re-tests that pass after a real repair are not
-       checked against the log yet
+   * - The fail-log prediction covers one pass per memory
+     - a repair re-test that still fails after soft repair is not predicted;
+       ``top_*_diag_repair_sessions`` uses faults that one spare column
+       repairs, so the re-test is clean
    * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
      - 10,304 records at four JTAG scans each; it is the longest test of the
        suite
@@ -77,11 +76,6 @@ reason.
      - each marker costs a header read, and during a burn an invalid image
        found in mid-payload costs a full chain rotation (about 23,000 cycles
        on the chip), so 256 of them would take about 6 million cycles
-   * - The testbench's macro model does not apply the repair port yet
-     - a re-test sees the same fails as the pass before, so
-       ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
-       memory that soft repair would fix; the test accepts both outcomes the
-       repair rules allow
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only

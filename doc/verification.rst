@@ -88,8 +88,12 @@ collar that captures a cycle early or late sees wrong data. A read and a write
 in the same cycle on a 1R1W macro read the old contents. The model reports a
 single-port macro that sees both enables in one cycle, an unknown enable and
 an address beyond the depth. It ignores ``wr_mask`` on types without a mask.
-The repair-port inputs are taken but not applied: spare rows and columns come
-with the redundancy analysis in later work.
+It applies the repair port as the specification's macro rules say: an
+enabled spare row takes every access to its physical row, an enabled spare
+column takes its IO in every row, spare rows included, and the
+higher-numbered of two spares naming one row or IO wins. Spare cells are
+fault-free unless a test makes one spare row IO or one spare column stuck.
+Spare contents clear whenever a test clears the macro storage.
 
 Per-cycle checks
 ~~~~~~~~~~~~~~~~
@@ -313,9 +317,9 @@ with ``cmb_top`` started from a random two-state state.
        read, so that a pass ends just after the log fills: the re-test
        launches while the pass's last fails are still queued, and each
        pass's records are the model's under that pass's own session, with
-       sessions rising from pass to pass (the macro model leaves the repair
-       port unused, so every re-test fails the same reads); then the same in
-       first-fail mode, one record per pass
+       sessions rising from pass to pass; one spare column covers the cells,
+       so the re-test is clean and the memory ends REPAIRED; then the same in
+       first-fail mode
      - R12
 
 Figures
@@ -361,6 +365,16 @@ and it stays in the suite with that reason.
        image. Every array word, BURN_RESULT, NEXT_WORD and ERROR.BURN_ERR
        against the model's burn
      - R4
+   * - ``fuse_flow``
+     - one
+     - two test insertions on memory 0: a stuck cell, March C- in repair
+       mode (REPAIRED after two passes), BURN of the registers read through
+       RESULT_REPAIR_ROW and RESULT_REPAIR_COL against the model, system
+       reset, load and a clean March C- with the fused repair; then a new
+       stuck cell and the fused spare made faulty in the macro model,
+       repaired again, burnt as a delta, and after the next reset both
+       images loaded and March C- clean
+     - R4, R7
    * - ``fuse_burn_resets``
      - one
      - system reset in the payload of a burn (the partial image counted bad,
@@ -374,7 +388,7 @@ the model's encoder and decoder (doc/model.rst), and compare the repair ports
 that the fuses do not hold yet, they load an array with an extra image and
 then put the array back to its earlier words, which only the testbench's
 eFuse model can do, so these tests run the burn on repairs set up that way
-and not on repairs found by a test in repair mode.
+and not on repairs found by a test in repair mode, except ``fuse_flow``.
 
 Diagnosis tests drain the log through one host and keep each memory's
 records in the order they came out. At the end every memory's records are

@@ -198,6 +198,7 @@ module tb_top;
   logic                     monitor_repeats = 1'b0;
   logic                     monitor_quiet = 1'b0;
   bit                       func_random = 1'b0;
+  int                       storage_epoch = 0;
   bit                       soft_poke [NUM_MEMS];
   repair_t                  soft_poke_value [NUM_MEMS];
   int                       op_seen [NUM_MEMS];
@@ -259,6 +260,7 @@ module tb_top;
       .wr_data   (mem_wr_data[m]),
       .wr_mask   (mem_wr_mask[m]),
       .rd_data   (mem_rd_data[m]),
+      .epoch     (storage_epoch),
       .rep_row_en(mem_rep_row_en[m]),
       .rep_row   (mem_rep_row[m]),
       .rep_col_en(mem_rep_col_en[m]),

@@ -182,6 +182,7 @@ endtask
 task automatic predict_and_arm(input logic [NUM_MEMS-1:0] enables, input bit faulty);
   cmb_model_predict();
   for (int m = 0; m < NUM_MEMS; m++) cmb_mem_clear(m);
+  storage_epoch++;
   monitor_enabled = enables;
   monitor_faulty  = faulty;
   @(posedge clk);

@@ -53,6 +53,7 @@ task automatic run_test(input string name, input int seed);
     "fuse_not_ready":   test_fuse_not_ready(seed);
     "fuse_burn":        test_fuse_burn(seed);
     "fuse_burn_resets": test_fuse_burn_resets(seed);
+    "fuse_flow":        test_fuse_flow(seed);
     default: fail($sformatf("unknown test '%s'", name));
   endcase
 endtask

@@ -271,11 +271,10 @@ task automatic test_diag_full_events(input int seed);
 endtask
 
 // Records still queued when a repair pass relaunches their memory keep their
-// own session, and first-fail mode logs one fail per pass. Stuck-at-1 cells on one IO of the last 36 addresses read
-// make a pass end just after the log fills, with fails left in the collar
-// queue, and one spare column covers them. The macro model leaves the repair
-// port unused, so every re-test fails in the same reads, and each pass's
-// records are the model's records under that pass's session.
+// own session, and first-fail mode logs one fail per pass. Stuck-at-1 cells
+// on one IO of the last 36 addresses read make a pass end just after the log
+// fills, with fails left in the collar queue, and one spare column covers
+// them, so the re-test is clean.
 task automatic diag_repair_run(input diag_mode_e mode);
   localparam int FAILS = 36;
   logic [NUM_MEMS-1:0] lone;
@@ -293,6 +292,7 @@ task automatic diag_repair_run(input diag_mode_e mode);
   int                  session;
   int                  previous;
   int                  per_pass;
+  int                  failing;
   target = -1;
   for (int m = 0; m < NUM_MEMS && target < 0; m++) begin
     if (MEM_TYPES[type_of(m)].spare_cols > 0 && MEM_TYPES[type_of(m)].depth >= FAILS + 4) target = m;
@@ -337,13 +337,16 @@ task automatic diag_repair_run(input diag_mode_e mode);
   // Each pass: the model's records under one session, sessions rising
   read_result(target, result, col_fail);
   passes = int'(result[7:4]);
+  // A repaired memory's last pass is clean, and every other pass fails the
+  // same reads, since the spares take effect only after the pass that chose them
+  failing = passes - int'(result[2]);
   if (passes < 2) fail($sformatf("repair sessions: %0d passes", passes));
-  if (diag_seen[target].size() != passes * per_pass) begin
-    fail($sformatf("repair sessions: %0d records for %0d passes of %0d", diag_seen[target].size(),
-                   passes, per_pass));
+  if (diag_seen[target].size() != failing * per_pass) begin
+    fail($sformatf("repair sessions: %0d records for %0d failing passes of %0d", diag_seen[target].size(),
+                   failing, per_pass));
   end
   previous = -1;
-  for (int r = 0; r < diag_seen[target].size() && r < passes * per_pass; r++) begin
+  for (int r = 0; r < diag_seen[target].size() && r < failing * per_pass; r++) begin
     session = int'(diag_seen[target][r][9:0]);
     if (r % per_pass == 0) begin
       if (session <= previous) fail($sformatf("repair sessions: pass %0d has session %0d after %0d", r / per_pass + 1, session, previous));
@@ -358,7 +361,10 @@ task automatic diag_repair_run(input diag_mode_e mode);
                      record_text(expected)));
     end
   end
-  if (previous != int'(result[25:16])) fail($sformatf("repair sessions: last session %0d, SESSION %0d", previous, result[25:16]));
+  if (result[2] ? previous >= int'(result[25:16]) : previous != int'(result[25:16])) begin
+    fail($sformatf("repair sessions: last logged session %0d, SESSION %0d, REPAIRED %b", previous,
+                   result[25:16], result[2]));
+  end
   $display("repair sessions, %s: mem %0d, %0d passes, %0d records, RESULT_STATUS %h", mode.name(),
            target, passes, diag_seen[target].size(), result);
   monitor_repeats = 1'b0;

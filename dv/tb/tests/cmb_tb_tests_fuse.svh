@@ -424,3 +424,111 @@ task automatic test_fuse_burn_resets(input int seed);
   fuse_reset_and_load("after TRST in a burn");
   efuse.clear();
 endtask
+
+// The repair registers as RESULT_REPAIR_ROW and RESULT_REPAIR_COL show them,
+// handed to the model as the values a BURN must preserve
+task automatic present_from_results();
+  logic [31:0] rows [2];
+  logic [31:0] cols;
+  logic [11:0] field;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (spare_count(m) == 0) continue;
+    reg_write(REG_RESULT_SEL, 32'(m));
+    reg_read(12'h088, rows[0]);
+    reg_read(12'h08C, rows[1]);
+    reg_read(12'h090, cols);
+    for (int s = 0; s < int'(MEM_TYPES[type_of(m)].spare_rows); s++) begin
+      field = rows[s / 2][16 * (s % 2) +: 12];
+      void'(cmb_fuse_set_present(m, s, int'(field[9:0]) | int'(field[10]) << 16 | int'(field[11]) << 17));
+    end
+    for (int s = 0; s < int'(MEM_TYPES[type_of(m)].spare_cols); s++) begin
+      field = 12'(cols[16 * s +: 10]);
+      void'(cmb_fuse_set_present(m, int'(MEM_TYPES[type_of(m)].spare_rows) + s,
+                                 int'(field[7:0]) | int'(field[8]) << 16 | int'(field[9]) << 17));
+    end
+  end
+endtask
+
+// One March C- run in repair mode; memory 0 must end repaired
+task automatic fuse_repair_run(input string what);
+  logic [31:0] status;
+  logic [31:0] result;
+  logic [DATA_W-1:0] col_fail;
+  predict_and_arm(ALL_MEMS, 1'b1);
+  monitor_repeats = 1'b1;
+  host_setup(2, ALL_MEMS);
+  reg_write(REG_MODE, 32'h0000_0310);
+  clear_irq();
+  reg_write(REG_CTRL, CMD_START);
+  wait_done(4 * 3 * model_total_ops(ALL_MEMS) + 20000, status);
+  monitor_repeats = 1'b0;
+  read_result(0, result, col_fail);
+  $display("%s: mem 0 RESULT_STATUS %h, STATUS %h", what, result, status);
+  if (result[3:0] !== 4'b0111) fail($sformatf("%s: mem 0 not repaired (RESULT_STATUS %h)", what, result));
+  reg_write(REG_MODE, 32'h0000_0300);
+  clear_irq();
+endtask
+
+// March C- without repair mode: memory 0 must pass with the fused spares
+task automatic fuse_clean_run(input string what);
+  logic [31:0] status;
+  logic [31:0] result;
+  logic [DATA_W-1:0] col_fail;
+  predict_and_arm(ALL_MEMS, 1'b1);
+  host_setup(2, ALL_MEMS);
+  clear_irq();
+  reg_write(REG_CTRL, CMD_START);
+  wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
+  read_result(0, result, col_fail);
+  $display("%s: mem 0 RESULT_STATUS %h", what, result);
+  if (result[1:0] !== 2'b01) fail($sformatf("%s: mem 0 fails with its fused repairs (RESULT_STATUS %h)", what, result));
+  clear_irq();
+endtask
+
+// Test insertions on memory 0 (ta on tb_one): faults, repair passes, BURN,
+// system reset, load and a clean run; then a second insertion with new
+// faults and a faulty fused spare, whose repairs merge with the first
+task automatic test_fuse_flow(input int seed);
+  int result;
+  power_up();
+  cmb_fuse_clear();
+  efuse.clear();
+  efuse.pulse_required = FUSE_PULSE_CYCLES;
+  model_setup(2);
+  fuse_reset_and_load("empty array");
+
+  // First insertion: one stuck cell
+  void'(cmb_model_add_fault(0, FAULT_STUCK_AT, 5, 3, 0, 0, 1, 0));
+  fuse_repair_run("first insertion");
+  present_from_results();
+  result = cmb_fuse_burn();
+  if (result != MODEL_BURN_GOOD) fail($sformatf("first insertion: model burn gives %0d", result));
+  fuse_burn(result, "first insertion burn");
+  fuse_reset_and_load("first insertion, reloaded");
+  fuse_clean_run("first insertion, clean run");
+
+  // Second insertion: a new stuck cell elsewhere, and the fused spare of
+  // the first insertion goes bad
+  for (int s = 0; s < int'(MEM_TYPES[type_of(0)].spare_rows); s++) begin
+    if (mem_rep_row_en[0][s] === 1'b1) g_mem[0].sram.bad_row_spare = s;
+  end
+  if (g_mem[0].sram.bad_row_spare < 0) begin
+    for (int s = 0; s < int'(MEM_TYPES[type_of(0)].spare_cols); s++) begin
+      if (mem_rep_col_en[0][s] === 1'b1) g_mem[0].sram.bad_col_spare = s;
+    end
+  end
+  g_mem[0].sram.bad_row_io = 7;
+  $display("second insertion: spare row %0d, spare column %0d made faulty",
+           g_mem[0].sram.bad_row_spare, g_mem[0].sram.bad_col_spare);
+  void'(cmb_model_add_fault(0, FAULT_STUCK_AT, 40, 12, 0, 0, 0, 0));
+  fuse_repair_run("second insertion");
+  present_from_results();
+  result = cmb_fuse_burn();
+  if (result != MODEL_BURN_GOOD) fail($sformatf("second insertion: model burn gives %0d", result));
+  fuse_burn(result, "second insertion burn");
+  fuse_reset_and_load("second insertion, reloaded with both images");
+  if (cmb_fuse_load() != 2) fail("second insertion: the model does not see two images");
+  fuse_clean_run("second insertion, clean run");
+  g_mem[0].sram.bad_row_spare = -1;
+  g_mem[0].sram.bad_col_spare = -1;
+endtask
