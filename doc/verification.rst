@@ -384,7 +384,8 @@ and it stays in the suite with that reason.
 
 The fuse tests take every expected array word, decode and burn result from
 the model's encoder and decoder (doc/model.rst), and compare the repair ports
-(enable and address of every spare) after each load. To give BURN repairs
+(enable and address of every spare) and RESULT_REPAIR_ROW and
+RESULT_REPAIR_COL (with the retired bits) after each load. To give BURN repairs
 that the fuses do not hold yet, they load an array with an extra image and
 then put the array back to its earlier words, which only the testbench's
 eFuse model can do, so these tests run the burn on repairs set up that way

@@ -62,6 +62,39 @@ endfunction
 
 // System reset, then the load: FUSE_BUSY until repair_ready, then the
 // results against the model's decode of the same array
+// RESULT_REPAIR_ROW and RESULT_REPAIR_COL hold the live repair registers, so
+// they show the fused spares with their retired bits after a load
+task automatic repair_results_compare(input string what);
+  logic [31:0] rows [2];
+  logic [31:0] cols;
+  logic [11:0] field;
+  int          value;
+  int          expected;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (spare_count(m) == 0) continue;
+    reg_write(REG_RESULT_SEL, 32'(m));
+    reg_read(12'h088, rows[0]);
+    reg_read(12'h08C, rows[1]);
+    reg_read(12'h090, cols);
+    for (int s = 0; s < spare_count(m); s++) begin
+      bit is_row;
+      is_row = s < int'(MEM_TYPES[type_of(m)].spare_rows);
+      if (is_row) begin
+        field = rows[s / 2][16 * (s % 2) +: 12];
+        value = int'(field[9:0]) | int'(field[10]) << 16 | int'(field[11]) << 17;
+      end else begin
+        field = 12'(cols[16 * (s - int'(MEM_TYPES[type_of(m)].spare_rows)) +: 10]);
+        value = int'(field[7:0]) | int'(field[8]) << 16 | int'(field[9]) << 17;
+      end
+      expected = cmb_fuse_spare(m, s);
+      if (value != expected) begin
+        fail($sformatf("%s: mem %0d spare %0d reads %h in the result window, model %h", what, m, s,
+                       value, expected));
+      end
+    end
+  end
+endtask
+
 task automatic fuse_reset_and_load(input string what);
   logic [31:0] status;
   logic [31:0] fuse_status;
@@ -96,6 +129,7 @@ task automatic fuse_reset_and_load(input string what);
     fail($sformatf("%s: ERROR %h with %0d bad images", what, error, cmb_fuse_bad_images()));
   end
   repair_compare(what);
+  repair_results_compare(what);
   reg_write(REG_ERROR, 32'h3F);
   reg_write(REG_IRQ_STATUS, 32'h7);
 endtask
