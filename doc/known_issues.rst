@@ -25,6 +25,13 @@ reason.
      - a repair re-test that still fails after soft repair is not predicted;
        ``top_*_diag_repair_sessions`` uses faults that one spare column
        repairs, so the re-test is clean
+   * - The Verilator build of the ``tb_one`` testbench on this branch was
+       killed by the machine's out-of-memory killer at 12 GB, so the
+       ``top_one_*_vl`` tests report a build failure
+     - seen once, while other builds shared the machine; the same build
+       passed an hour earlier with the diagnosis tests in it, and the cause
+       (the fuse merge, the fuse tests or the macro model's spares) is not
+       isolated yet. The four-state simulator runs every test
    * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
      - 10,304 records at four JTAG scans each; it is the longest test of the
        suite
