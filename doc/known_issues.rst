@@ -47,11 +47,13 @@ reason.
        context of the collar that raised it
      - simpler hold path; it costs test time only in full-log runs with many
        fails
-   * - Mutant M65 (collector round-robin pointer skips a requester) survives
-       ``top_mix_log_path``
-     - the round-robin bound assertion (``cmb_diag_rr_checker``) did not fire
-       in the dense run, and why is not yet known; the diag unit stays out of
-       MUTANT_UNITS until M65 is killed
+   * - ``top_mix_log_fairness``: no cycle with three fail queues of group 0
+       holding entries
+     - the group's memories held fail entries one after another (in a probe
+       run of the all-collars phase alone, tb's queue in cycles 339 to 1,754,
+       rf's in 2,915 to 18,224 and buf's in 18,475 to 116,098), so the
+       collector's round robin is tested under contention on tb_one only; why
+       the three memories did not overlap has not been looked into
    * - Two hosts draining the log at once can tear a record
      - a pop by one master between another master's reads of LOG_DATA0 to
        LOG_DATA2; the specification asks for one draining host at a time
@@ -66,12 +68,14 @@ reason.
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
        pass of ta is checked with at most about two fails
-   * - Fuse tests of a system reset and of TRST during a burn, and of a
-       second test insertion with faults whose repairs merge with fused ones
-     - not written yet in this tree; the directed tests ``top_*_fuse_path``
-       and ``top_*_fuse_errors`` cover the load, BURN outcomes other than
-       NOT_FOUND, the bad length case and a verify mismatch, with soft
-       repairs written into the repair registers by the testbench
+   * - Fuse test of a second test insertion with faults whose repairs merge
+       with fused ones, and of a fused spare found faulty and retired by the
+       analysis
+     - not written yet in this tree; the directed tests ``top_*_fuse_path``,
+       ``top_*_fuse_errors`` and ``top_one_fuse_resets`` cover the load, BURN
+       outcomes other than NOT_FOUND, the bad length case, a verify mismatch
+       and both resets in mid-burn, with soft repairs (a retired spare
+       included) written into the repair registers by the testbench
    * - Fuse load and burn times at chip size
      - computed (doc/fuse.rst), not measured; the chip build is not simulated
    * - The eFuse port is undefined from power-on until the first clock edge
@@ -86,9 +90,6 @@ reason.
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only
-   * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
-       that use them (March LR and the conversions)
-     - not built; background sets 8 and 9 read as all zero
    * - Coverage, mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
@@ -116,9 +117,22 @@ reason.
        (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
        both
    * - Passes that no collar takes part in cost about 5 cycles each in the
-       element fetch, so a run of them after a short pass leaves a gap
-     - only seen with the small test types (3 cycles after a 32-cycle pass
-       followed by 6 skipped elements); chip depths are 256 words or more
+       element fetch, so a run of them after a short pass of a small test
+       type leaves a gap
+     - only with the small test types and user programs (3 cycles after a
+       32-cycle pass followed by 6 skipped elements); on chip depths no ROM
+       program leaves a gap (doc/group.rst)
+   * - Mutant M45 (reset value of the context's descriptor pacing flag)
+       survives ``top_one_user_program``
+     - equivalent: the flag is read only in the RUN state, and every launch
+       sets it before RUN, so its reset value is never seen. No waiver is
+       left (dv/mutants/waived.tsv holds two), so it stays listed here
+   * - Issue efficiency on spad and cache under the word-oriented programs is
+       not measured at the top level
+     - these types are only in the chip build, which is too large to simulate
+       for millions of cycles; the fill is made of the plan, launch and drain
+       cycles, which do not depend on the type except for the read latency
+       (cache has latency 3, one more than buf)
    * - ``top_mix_schedule_tight``: scheduling target missed on the tb_mix
        build at budgets 6 (1.259) and 8 (1.566)
      - the weights cannot fill these budgets; the best schedules possible

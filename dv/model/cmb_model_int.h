@@ -10,6 +10,7 @@
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
 #define CMB_NUM_TYPES  9
+#define CMB_SIM_TYPES  10
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
@@ -52,7 +53,8 @@ struct cmb_type {
   int odd_mirror;
 };
 
-extern const struct cmb_type cmb_types[CMB_NUM_TYPES];
+/* The chip's types, then a 16-bit adjacent type that only the fault simulator uses */
+extern const struct cmb_type cmb_types[CMB_SIM_TYPES];
 
 struct cmb_op_field {
   int write;
@@ -71,6 +73,7 @@ struct cmb_elem {
   int bg_mode;
   int bg_index;
   int intra;
+  int invert;
   int loop_begin;
   int loop_end;
   int loop_mode;
@@ -252,5 +255,17 @@ void cmb_ra_map_start(int slot, struct cmb_repair *repair);
 long long cmb_ra_map_stream(int slot, const struct cmb_repair *repair);
 int cmb_ra_map_fail(int slot, long long number, cmb_word *vector);
 int cmb_ra_map_clean(int slot, const struct cmb_repair *repair);
+
+/* Intra-word fault simulator */
+struct cmb_word_ops {
+  int count;
+  struct cmb_op *op;
+};
+const char *cmb_word_class_name(int fault_class);
+int cmb_word_fault_count(const struct cmb_type *type, int fault_class);
+int cmb_word_fault(const struct cmb_type *type, int fault_class, int number, int addr, struct cmb_fault *fault);
+void cmb_word_ops_at(int type, int address, struct cmb_word_ops *ops);
+void cmb_word_ops_free(struct cmb_word_ops *ops);
+int cmb_word_first_fail(int type, const struct cmb_word_ops *ops, const struct cmb_fault *fault);
 
 #endif

@@ -7,3 +7,4 @@ cmb_predict.c
 cmb_log.c
 cmb_fuse.c
 cmb_ra.c
+cmb_fsim.c

@@ -12,6 +12,7 @@ module cmb_seq_context
     input logic clk,
     input logic rst_n,
 
+    input logic                   test_start,
     input logic                   start,
     input logic [NUM_COLLARS-1:0] start_collars,
     input logic                   hold,
@@ -56,8 +57,7 @@ module cmb_seq_context
   typedef enum logic [1:0] {
     CTX_IDLE,
     CTX_RUN,
-    CTX_DRAIN,
-    CTX_RELEASE
+    CTX_DRAIN
   } ctx_state_e;
 
   typedef enum logic [2:0] {
@@ -65,7 +65,9 @@ module cmb_seq_context
     WALK_WAIT,
     WALK_EVAL,
     WALK_PLAN,
-    WALK_STOP
+    WALK_STOP,
+    WALK_READY,
+    WALK_REPLAY
   } walk_state_e;
 
   // One planned pass, a delay or the end of the program
@@ -190,6 +192,12 @@ module cmb_seq_context
   logic [TEST_SETTLE_W-1:0] test_wait;
   logic batch_busy;
   logic batch_test;
+  logic prefetching;
+  logic replay;
+  // Only the class and the ops of an arriving element are read before it is registered
+  /* verilator lint_off UNUSEDSIGNAL */
+  elem_t arrival;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic drained;
   logic released;
 
@@ -226,16 +234,19 @@ module cmb_seq_context
     end
 
     // Take part in a fresh element. The count flag may lag by a cycle because in_loop and
-    // iteration settle at least two cycles before the element arrives.
+    // iteration settle at least two cycles before the element arrives. A launch clears the
+    // loop, so the flag is set at once for an element taken from the prefetch.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        in_count[t] <= 1'b1;
+      end else if (launch_now) begin
         in_count[t] <= 1'b1;
       end else begin
         in_count[t] <= !in_loop || (iteration < type_limit[t]);
       end
     end
 
-    assign fresh_runs[t] = intra_runs(t, elem.intra);
+    assign fresh_runs[t] = intra_runs(t, arrival.intra, arrival.intra_invert);
     assign fresh_part[t] = present[t] && in_count[t] && fresh_runs[t] && (HAS_MASK || !fresh_mask);
 
     // Count flags of the first and the next iteration of a loop
@@ -278,7 +289,7 @@ module cmb_seq_context
   always_comb begin
     fresh_mask = 1'b0;
     for (int unsigned k = 0; k < MAX_OPS; k++) begin
-      fresh_mask |= (k < elem.op_count) && elem.ops[k].mask;
+      fresh_mask |= (k < arrival.op_count) && arrival.ops[k].mask;
     end
   end
 
@@ -298,6 +309,7 @@ module cmb_seq_context
     plan.desc.bg_mode = work_elem.bg_mode;
     plan.desc.bg_index = work_elem.bg_index;
     plan.desc.intra = work_elem.intra;
+    plan.desc.intra_invert = work_elem.intra_invert;
     plan.desc.loop_mode = plan_loop_mode;
     plan.desc.loop_count = plan_loop_count;
     plan.desc.has_mask = has_mask;
@@ -324,7 +336,11 @@ module cmb_seq_context
   assign enter_loop = !in_loop && work_elem.loop_begin
       && (work_elem.kind == KIND_MARCH || work_elem.kind == KIND_DELAY);
 
-  assign fetch_req = (state == CTX_RUN) && (walk_state == WALK_FETCH) && !stopping;
+  // The first element is fetched at START while the context is idle, and kept until the launch
+  assign prefetching = (state == CTX_IDLE) && !launch_now;
+  assign replay = (walk_state == WALK_REPLAY);
+  assign arrival = replay ? work_elem : elem;
+  assign fetch_req = (((state == CTX_RUN) && !stopping) || prefetching) && (walk_state == WALK_FETCH);
   assign fetch_index = work_index;
 
   // Walker
@@ -343,11 +359,40 @@ module cmb_seq_context
       takes_part <= '0;
       loop_part <= '0;
     end else if (launch_now) begin
-      walk_state <= WALK_FETCH;
-      work_index <= '0;
       in_loop <= 1'b0;
       iteration <= '0;
       iteration_active <= 1'b0;
+      if (walk_state == WALK_READY) begin
+        walk_state <= WALK_REPLAY;
+      end else if ((walk_state == WALK_WAIT) && elem_valid) begin
+        work_elem  <= elem;
+        walk_state <= WALK_REPLAY;
+      end else if ((walk_state == WALK_WAIT) || ((walk_state == WALK_FETCH) && fetch_take)) begin
+        walk_state <= WALK_WAIT;
+      end else begin
+        walk_state <= WALK_FETCH;
+        work_index <= '0;
+      end
+    end else if (prefetching && test_start) begin
+      walk_state <= WALK_FETCH;
+      work_index <= '0;
+    end else if (prefetching) begin
+      case (walk_state)
+        WALK_FETCH: begin
+          if (fetch_take) begin
+            walk_state <= WALK_WAIT;
+          end
+        end
+
+        WALK_WAIT: begin
+          if (elem_valid) begin
+            work_elem  <= elem;
+            walk_state <= WALK_READY;
+          end
+        end
+
+        default: ;
+      endcase
     end else begin
       case (walk_state)
         WALK_FETCH: begin
@@ -369,6 +414,18 @@ module cmb_seq_context
             end else begin
               walk_state <= WALK_PLAN;
             end
+          end
+        end
+
+        // The prefetched element, taken as if it had just arrived
+        WALK_REPLAY: begin
+          takes_part <= fresh_part;
+          if (stopping) begin
+            walk_state <= WALK_STOP;
+          end else if (!in_loop && work_elem.loop_begin) begin
+            walk_state <= WALK_EVAL;
+          end else begin
+            walk_state <= WALK_PLAN;
           end
         end
 
@@ -493,17 +550,21 @@ module cmb_seq_context
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot <= '0;
       slot_valid <= '0;
       slot_described <= '0;
     end else if (launch_now) begin
       slot_valid <= '0;
       slot_described <= '0;
     end else begin
-      slot <= slot_next;
       slot_valid <= slot_valid_next;
       slot_described <= slot_described_next;
     end
+  end
+
+  // The slots are data qualified by slot_valid, so they take no reset, which keeps the reset
+  // tree off the whole pass queue
+  always_ff @(posedge clk) begin
+    slot <= slot_next;
   end
 
   // Issue counters
@@ -630,24 +691,20 @@ module cmb_seq_context
 
         CTX_RUN: begin
           abort_seen <= abort_seen || abort_req;
+          // The last op has already passed the collars' test_en gate when test_active drops,
+          // and each collar keeps its macro until its own ops have completed.
           if (stopping || head_end) begin
             state <= CTX_DRAIN;
-          end
-        end
-
-        CTX_DRAIN: begin
-          if (drained) begin
-            state <= CTX_RELEASE;
             test_active <= 1'b0;
             test_wait <= '0;
           end
         end
 
-        CTX_RELEASE: begin
+        CTX_DRAIN: begin
           if (test_wait != TEST_SETTLE_W'(TEST_SETTLE)) begin
             test_wait <= test_wait + TEST_SETTLE_W'(1);
           end
-          if (released) begin
+          if (drained && released) begin
             state <= CTX_IDLE;
             batch <= '0;
             busy  <= 1'b0;
@@ -661,7 +718,7 @@ module cmb_seq_context
   end
 
   // Held: stopped by hold (or in a delay, or finishing) with the last op settled.
-  // Not while releasing, because the collars' repair analysis starts as test_en drops.
-  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && (state != CTX_RELEASE));
+  // Not once test_active has fallen, because the collars' repair analysis follows.
+  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && test_active);
 
 endmodule

@@ -10,6 +10,8 @@
 `include "tests/cmb_tb_tests_diag.svh"
 `include "tests/cmb_tb_tests_diag_events.svh"
 `include "tests/cmb_tb_tests_fuse.svh"
+`include "tests/cmb_tb_tests_timing.svh"
+`include "tests/cmb_tb_tests_word.svh"
 
 // Dispatch
 task automatic run_test(input string name, input int seed);
@@ -34,8 +36,15 @@ task automatic run_test(input string name, input int seed);
     "issue_efficiency": test_issue_efficiency(seed);
     "fuse_path":        test_fuse_path(seed);
     "fuse_errors":      test_fuse_errors(seed);
+    "fuse_resets":      test_fuse_resets(seed);
+    "delay_gap":        test_delay_gap(seed);
     "log_path":         test_log_path(seed);
+    "log_fairness":     test_log_fairness(seed);
     "repair_path":      test_repair_path(seed);
+    "word_programs":    test_word_programs(seed);
+    "word_organization": test_word_organization(seed);
+    "word_faults":      test_word_faults(seed);
+    "word_efficiency":  test_word_efficiency(seed);
     "scheduling": begin
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);
