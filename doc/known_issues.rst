@@ -57,12 +57,13 @@ reason.
    * - Two hosts draining the log at once can tear a record
      - a pop by one master between another master's reads of LOG_DATA0 to
        LOG_DATA2; the specification asks for one draining host at a time
-   * - Mutants M53 and M55 (analyzer) survive ``ra_random_short``, so the
-       analyzer is not in the CI mutant run
-     - both change a reset value that no pass can see: a sub-analyzer's alive
-       flag and a pick stage's valid flag are overwritten or masked by the
-       pass window before the first ``start`` reaches the sub-analyzers; no
-       test or waiver is in place for them yet
+   * - Mutants M53 and M55 (analyzer) are killed only by the reset-state
+       assertions of ``cmb_ra_checker`` (``a_reset_state``,
+       ``a_stage_flags``), not by any result at the ports
+     - both change a reset value that no pass can see, because the first
+       ``start`` makes every sub-analyzer alive and the pass window masks the
+       pick stages; the reset state is specified in doc/ra.rst and checked
+       inside the analyzer
    * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
        cycles
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
@@ -122,6 +123,13 @@ reason.
      - only with the small test types and user programs (3 cycles after a
        32-cycle pass followed by 6 skipped elements); on chip depths no ROM
        program leaves a gap (doc/group.rst)
+   * - ``make synth-unit UNIT=cmb_group PARAMS=GROUP=0`` misses by 27.2 ps
+       on a path from the ``rst_n`` port to a context's issue counters
+     - the unit constraint puts the group's reset at a port with 30% input
+       delay behind one BUFx2; in the chip it comes from the reset
+       synchronizer. ``make synth BUILD=chip`` with the repair analysis in the
+       collars was stopped after 9 minutes at about two thirds of the
+       machine's memory, so the chip figure is not measured (syn/README.rst)
    * - Mutant M45 (reset value of the context's descriptor pacing flag)
        survives ``top_one_user_program``
      - equivalent: the flag is read only in the RUN state, and every launch
