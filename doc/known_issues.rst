@@ -28,10 +28,12 @@ reason.
    * - The Verilator build of the ``tb_one`` testbench on this branch was
        killed by the machine's out-of-memory killer at 12 GB, so the
        ``top_one_*_vl`` tests report a build failure
-     - seen once, while other builds shared the machine; the same build
-       passed an hour earlier with the diagnosis tests in it, and the cause
-       (the fuse merge, the fuse tests or the macro model's spares) is not
-       isolated yet. The four-state simulator runs every test
+     - seen once, while other builds shared the machine; a second attempt
+       capped at 9 GB was still converting the design to C++ after 17 minutes
+       (at 0.45 GB) when it was stopped. The same build passed earlier with
+       the diagnosis tests in it (in about 28 minutes on the shared machine),
+       and the cause (the fuse merge, the fuse tests or the macro model's
+       spares) is not isolated yet. The four-state simulator runs every test
    * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
      - 10,304 records at four JTAG scans each; it is the longest test of the
        suite
