@@ -9,13 +9,34 @@ reason.
 
    * - item
      - reason
-   * - Diagnosis tests of the specification's cases (10,000 fails per session,
-       JTAG export at full TCK rate, a fail on an element's last read as the
-       log fills, latency-1 and latency-3 fails in one cycle, log full with
-       PAUSE, ABORT, retention delays, repair passes and each reset, R11, R12)
-     - not written yet; only ``top_*_log_path`` runs the log (full log, first
-       fail and go/no-go on March C-, and a dense full-log run of 304 records
-       on tb_one and 4,256 on tb_mix)
+   * - ``top_one_diag_delay``: PAUSED sets while every context is still
+       counting a retention delay
+     - the specification says a context in a delay holds at the first op
+       after it and PAUSED sets once every running context is held; the
+       design sets PAUSED within 500 cycles of a PAUSE written in a
+       20,000-cycle delay. The op stream and the records are right, and the
+       rest of the test (TRST in a delay, a log full across a delay) passes
+   * - Retention faults are left out of the full-log runs of
+       ``top_*_diag_faults``
+     - a log-full hold keeps a cell unwritten for longer than the model's
+       retention clock counts (doc/model.rst); first-fail runs, which never
+       fill the log on the test builds, keep them
+   * - The fail-log prediction covers one pass per memory
+     - a repair re-test that still fails after soft repair is not predicted;
+       ``top_*_diag_repair_sessions`` uses faults that one spare column
+       repairs, so the re-test is clean
+   * - The Verilator build of the ``tb_one`` testbench on this branch was
+       killed by the machine's out-of-memory killer at 12 GB, so the
+       ``top_one_*_vl`` tests report a build failure
+     - seen once, while other builds shared the machine; a second attempt
+       capped at 9 GB was still converting the design to C++ after 17 minutes
+       (at 0.45 GB) when it was stopped. The same build passed earlier with
+       the diagnosis tests in it (in about 28 minutes on the shared machine),
+       and the cause (the fuse merge, the fuse tests or the macro model's
+       spares) is not isolated yet. The four-state simulator runs every test
+   * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
+     - 10,304 records at four JTAG scans each; it is the longest test of the
+       suite
    * - ``top_*_log_path`` checks the fields of the first 16 records of each
        memory only, and the count of the rest
      - the model's fail prediction keeps the first 16 failing reads per
@@ -69,11 +90,6 @@ reason.
      - each marker costs a header read, and during a burn an invalid image
        found in mid-payload costs a full chain rotation (about 23,000 cycles
        on the chip), so 256 of them would take about 6 million cycles
-   * - The testbench's macro model does not apply the repair port yet
-     - a re-test sees the same fails as the pass before, so
-       ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
-       memory that soft repair would fix; the test accepts both outcomes the
-       repair rules allow
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only

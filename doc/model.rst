@@ -40,6 +40,11 @@ Structure
    * - ``cmb_predict.c``
      - declared memories, fault lists, the prediction, the scheduling bound
        and the storage behind the testbench's macro models
+   * - ``cmb_log.c``
+     - the fail-log prediction and the diagnosis record layout
+   * - ``cmb_fuse.c``
+     - the eFuse array, the image encoder, the power-up decoder and the
+       burn delta
    * - ``cmb_fsim.c``
      - the intra-word fault lists and the one-word fault simulator
    * - ``cmb_ra.c``
@@ -264,6 +269,56 @@ real block a memory also waits at element barriers, holds and batch launches,
 so tests choose retention thresholds far from every such gap, and the outcome
 cannot depend on the schedule.
 
+Fail log
+~~~~~~~~
+
+The prediction also keeps every failing read of a memory as a diagnosis
+record, in op order: memory number, logical address, element index (the
+element's position in the program, delay elements counted), loop iteration (0
+outside a loop), op index within the element (a hammer op repeats its index),
+and the syndrome of the B data bits, which is the lowest and highest failing
+bit and the failing bit count saturating at 15. ``cmb_model_set_diag_mode``
+takes MODE.DIAG_MODE and decides how many of them the log shows: none in
+go/no-go, the first one in first-fail mode and all of them in full-log mode.
+The mode can be set before or after the prediction.
+
+The session is not a property of the op stream, because it counts batch
+launches and so depends on the schedule. The testbench reads each memory's
+SESSION from the result window and hands it to ``cmb_model_set_session``,
+which puts it into every record of that memory (0 until set). The model runs
+one session per memory. A repair re-test, which launches the memory again
+with its spares in place, is not predicted yet.
+
+For example, a stuck-at-1 at address 10, bit 13 of ta under March C- gives
+three records in full-log mode, at elements 1, 3 and 5 with op index 0, each
+with bit 13 as lowest and highest failing bit and a count of 1. In first-fail
+mode only the one at element 1 remains.
+
+Fuse images
+~~~~~~~~~~~
+
+The fuse part keeps its own copy of the 256-word eFuse array, which only
+``cmb_fuse_clear`` empties, so it outlives ``cmb_model_reset`` the way the
+array outlives a reset. It follows "Repair registers and fuses" in the
+interface specification and takes the repairable memories, their spares and
+address widths from the declared memories. A spare is numbered with the spare
+rows first (0 to R-1) and the spare columns after them (R to R+C-1), and its
+value is passed as one integer, ``address | enable << 16 | retired << 17``.
+
+A test plans an image spare by spare with ``cmb_fuse_plan`` (keep, load with
+an address, retire) and writes it at a chosen word with ``cmb_fuse_encode``,
+which ORs the words into the array, as programming does. ``cmb_fuse_load``
+runs the power-up search and decode over the array. ``cmb_fuse_burn`` takes
+the present values given by ``cmb_fuse_set_present``, decodes the array as
+the burn does, forms the delta image and writes it at the next free word. It
+returns the BURN_RESULT it predicts, GOOD, NOTHING or NO_ROOM. VERIFY and
+NOT_FOUND depend on the eFuse macro's behaviour, which the testbench injects,
+so the test predicts those itself.
+
+For example, the specification's image for ``tb_one`` that loads spare row 1
+of memory 1 with row 19 comes out as ``0xC3A5_5A3C``, ``0xFFF1_000E``,
+``0x0000_04D2`` and ``0x0E88_93C3``.
+
 The scheduling bound for a budget is max(longest memory, ceil(sum of weight x
 ops / budget)) over every declared memory, each memory counted as enabled. It
 is -1 where a memory's weight exceeds the budget, since START would then be
@@ -313,6 +368,44 @@ API
      - op count of one memory of the type under the selected program
    * - ``longint cmb_model_schedule_bound(int budget)``
      - the scheduling bound, or -1
+   * - ``void cmb_model_set_diag_mode(int mode)``
+     - 0 go/no-go, 1 first fail, 2 full log; others log nothing
+   * - ``void cmb_model_set_session(int mem, int session)``
+     - the session written into the memory's records
+   * - ``int cmb_model_log_count(int mem)``
+     - number of records the log must show for the memory, or -1 for a
+       memory not declared
+   * - ``int cmb_model_get_log(int mem, int number, output bit [95:0] record)``
+     - record number (0 first) as the three words of LOG_DATA0 to LOG_DATA2
+       (word 0 in bits 31:0, VALID set); returns its op number, or -1 and a zero record
+       beyond the count
+   * - ``int cmb_model_log_well_formed(input bit [95:0] record)``
+     - 1 when VALID is set and the bits that no record field uses are 0
+   * - ``void cmb_fuse_clear()``
+     - empties the array, the fused values and the plan
+   * - ``void cmb_fuse_set_word(int index, int value)``, ``int cmb_fuse_get_word(int index)``
+     - one word of the model's array
+   * - ``int cmb_fuse_plan(int mem, int spare, int action, int address)``
+     - action 0 keep, 1 load, 2 retire for one spare of the next image; -1 for
+       a spare or address that does not exist
+   * - ``int cmb_fuse_encode(int at)``
+     - writes the planned image at word ``at`` and clears the plan; returns
+       its word count, or -1 when it does not fit
+   * - ``int cmb_fuse_load()``
+     - power-up decode of the array; returns the valid images
+   * - ``int cmb_fuse_bad_images()``, ``int cmb_fuse_next_word()``
+     - the invalid images skipped and the next free word of the last load or
+       burn
+   * - ``int cmb_fuse_burn_word()``
+     - the next free word that the last ``cmb_fuse_burn`` found before it
+       wrote, which is where its image starts
+   * - ``int cmb_fuse_spare(int mem, int spare)``
+     - the fused value of a spare after ``cmb_fuse_load``, or -1
+   * - ``int cmb_fuse_set_present(int mem, int spare, int value)``
+     - the repair register's value of a spare at BURN
+   * - ``int cmb_fuse_burn()``
+     - the burn's outcome (1 GOOD, 2 NOTHING, 3 NO_ROOM), with the new image
+       in the array for GOOD
    * - ``int cmb_model_word_fault_count(int mem_type, int fault_class)``
      - size of the intra-word fault list of a class on a type, or -1
    * - ``int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, output int kind, output int bit_index, output int aggr_addr, output int aggr_bit, output int value, output int param)``
@@ -330,9 +423,6 @@ Note that a DPI import needs ``input`` written before ``longint cycle`` in
 it. The SystemVerilog keywords ``type`` and ``bit`` cannot name an argument,
 hence ``mem_type`` and ``bit_index`` (``bit`` in the C header and in the
 fault table). The import lines are in the header.
-
-The fail-log prediction and the fuse images are not in the model yet. The
-header reserves their names.
 
 Redundancy analysis
 -------------------
@@ -423,6 +513,14 @@ detection properties of MATS+ and March C-:
   the uCFst levels;
 - retention with and without a long enough delay, results, write masks in the
   storage, random-fault repeatability and the scheduling bound;
+- the fail log in each mode: the three records of a stuck-at cell under
+  March C- with their op numbers and words, a saturated syndrome on rf, and
+  the iterations of a fixed loop;
+- fuse images: the specification's worked example word for word, the largest
+  ``tb_one`` image (58 bits), the later of two images winning, an image whose
+  LENGTH lost a bit skipped with the one after it loaded, burn deltas
+  (nothing, a retire and a load, a load over a fused retire) and a burn with
+  no room;
 - the patterns of sets 8 and 9, every ROM program accepted by the program
   check and its ops per word on spad, cache, buf, fifo, rf and B = 4, 8 and
   16 against the specification's table;

@@ -32,7 +32,9 @@ Structure
      - host access, program builders, model set-up and result checks
    * - ``dv/tb/tests/cmb_tb_tests_*.svh``
      - the test bodies of one feature area each (march runs, control and
-       resets, performance figures)
+       resets, performance figures, the diagnosis log with its drain and
+       record checks in ``_diag`` and its meeting with delays, commands,
+       resets and re-tests in ``_diag_events``, fuses)
    * - ``dv/tb/cmb_tb_sram.sv``
      - macro model of one memory type, storage and faults in the model
    * - ``dv/tb/cmb_tb_efuse.sv``
@@ -95,7 +97,9 @@ A test can make any spare cell stuck at 0 or 1 (``bad_spare_row``,
 ``bad_spare_col``). The faults of the model's list stay in the main array. A
 write also reaches the main array under a spare, which is harmless for the
 stuck-at faults that the repair tests use but would let a coupling fault
-whose aggressor has been replaced still fire.
+whose aggressor has been replaced still fire. A test can also make one IO of
+a whole spare row, or a whole spare column, read a fixed value, and spare
+contents clear whenever a test clears the macro storage.
 
 Per-cycle checks
 ~~~~~~~~~~~~~~~~
@@ -325,6 +329,69 @@ with ``cmb_top`` started from a random two-state state.
        the fifo's 20,480). Re-testing only after every first pass would take
        about 35,840 cycles, 1.17 times that bound
      - R9
+   * - ``diag_volume_apb``
+     - one, mix
+     - a user program whose loop reads mostly the inverse of what was
+       written, with stuck-at faults, in full-log mode on every memory:
+       records drained over APB while the test runs, CONTINUE after each
+       fill, and at the first fill a CONTINUE with records pending, which
+       must leave the engine held; the diagnosis figure (below)
+     - R12
+   * - ``diag_volume_jtag``
+     - one
+     - the same on memory 0, drained over JTAG with back-to-back scans at
+       50 MHz, so that every access captures pending once and is sent again
+       (``_10k``: 23 iterations with 4 idle TCK between scans, the figure
+       through JTAG)
+     - R12
+   * - ``diag_same_cycle``
+     - one, mix
+     - every memory failing nearly every read: latency-1 and latency-3
+       collars fail in the same cycles (counted, must be above 0)
+     - R12
+   * - ``diag_lat3_full``
+     - one, mix
+     - every read failing on the latency-3 memories, alone and beside memory
+       0, with the host leaving the log full until the first fill
+     - R11, R12
+   * - ``diag_last_read``
+     - one, mix
+     - stuck-at cells on the last k addresses of an element, k = 31, 32 and
+       33, on each memory of 40 words or more alone: the element's last read
+       fills the log, comes just before the fill, or waits in its collar
+       queue
+     - R12
+   * - ``diag_faults``
+     - one, mix
+     - ten rounds of sampled faults of every model under March C-, each run
+       in first-fail and in full-log mode, then go/no-go and the reserved
+       mode (no records)
+     - R12
+   * - ``diag_delay``
+     - one
+     - PAUSE in a retention delay (PAUSED only once the delay has run out),
+       TRST in a delay right after a LOG_POP went out by JTAG (the pop
+       happens once), and a log that fills on the last read before a delay
+       and stays full past the delay's end
+     - R12
+   * - ``diag_full_events``
+     - one
+     - LOG_FULL meeting PAUSE (CONTINUE drops only the log hold), ABORT
+       (DONE at once, records a prefix of the model's, one per failing read
+       at the pins), START (log cleared, IRQ_STATUS kept), the end of the
+       test, TRST (hold kept, drained and continued by JTAG) and system
+       reset (log, LOG_FULL and IRQ_STATUS cleared)
+     - R12
+   * - ``diag_repair_sessions``
+     - one, mix
+     - repair mode with stuck-at cells on one IO of the last 36 addresses
+       read, so that a pass ends just after the log fills: the re-test
+       launches while the pass's last fails are still queued, and each
+       pass's records are the model's under that pass's own session, with
+       sessions rising from pass to pass; one spare column covers the cells,
+       so the re-test is clean and the memory ends REPAIRED; then the same in
+       first-fail mode
+     - R12
 
 Figures
 ~~~~~~~
@@ -443,6 +510,74 @@ faulty spare (doc/known_issues.rst).
 
 The seven tests took about 19 minutes with two in parallel, most of it in
 ``ra_random_cache`` (about 25 million cycles).
+   * - ``fuse_load``
+     - one, mix
+     - power-up loads of arrays written with the model's encoder: empty,
+       three images with a retire and a later image overriding an earlier
+       one, a LENGTH bit that did not blow followed by a good image, a
+       damaged check word and a stray marker, and four random arrays; the
+       repair ports, FUSE_STATUS and ERROR.IMAGE_ERR against the model's
+       decode; then March C- with the fused repairs in place
+     - R4
+   * - ``fuse_not_ready``
+     - one
+     - START by APB and by JTAG, then BURN, while a six-image load runs:
+       refused with NOT_READY and FUSE_BUSY set; accepted once
+       ``repair_ready`` is high
+     - R3
+   * - ``fuse_burn``
+     - one, mix
+     - BURN with nothing to burn; a first insertion; a second insertion that
+       retires a fused spare row and loads new spares, merged with the first
+       image at the next load; no room; a verify mismatch on a LENGTH bit
+       that does not blow, a retry after it and a load that skips the short
+       image. Every array word, BURN_RESULT, NEXT_WORD and ERROR.BURN_ERR
+       against the model's burn
+     - R4
+   * - ``fuse_flow``
+     - one
+     - two test insertions on memory 0: a stuck cell, March C- in repair
+       mode (REPAIRED after two passes), BURN of the registers read through
+       RESULT_REPAIR_ROW and RESULT_REPAIR_COL against the model, system
+       reset, load and a clean March C- with the fused repair; then a new
+       stuck cell and the fused spare made faulty in the macro model,
+       repaired again, burnt as a delta, and after the next reset both
+       images loaded and March C- clean
+     - R4, R7
+   * - ``fuse_burn_resets``
+     - one
+     - system reset in the payload of a burn (the partial image counted bad,
+       the soft repairs gone, the next burn appended after it) and TRST
+       during a burn (it runs to GOOD)
+     -
+
+The fuse tests take every expected array word, decode and burn result from
+the model's encoder and decoder (doc/model.rst), and compare the repair ports
+(enable and address of every spare) and RESULT_REPAIR_ROW and
+RESULT_REPAIR_COL (with the retired bits) after each load. To give BURN repairs
+that the fuses do not hold yet, they load an array with an extra image and
+then put the array back to its earlier words, which only the testbench's
+eFuse model can do, so these tests run the burn on repairs set up that way
+and not on repairs found by a test in repair mode, except ``fuse_flow``.
+
+Diagnosis tests drain the log through one host and keep each memory's
+records in the order they came out. At the end every memory's records are
+compared one by one with the model's (``cmb_model_get_log``), with the session
+taken from RESULT_STATUS.SESSION: same count, nothing missing or extra, every
+field equal, VALID set and unused bits 0. In full-log mode the count must also
+equal the failing reads that the op monitor saw at the pins. While the log is
+full the op monitors must see no op from 40 cycles after LOG_FULL was read
+until CONTINUE, and every memory's op stream must still be the model's, op by
+op. Retention faults are left out of the full-log runs of ``diag_faults``,
+because a hold keeps a cell unwritten for longer than the model's clock counts
+(doc/model.rst).
+
+``diag_volume_apb`` and ``diag_volume_jtag_10k`` print a line starting
+``FIGURE diagnosis`` with the fails logged in the busiest session (memory 0,
+64 words, 23 iterations of 7 failing reads per word, 10,304 fails plus those
+of its stuck-at cells), the records in all and the number of log fills. The
+requirement (no record lost or duplicated at 10,000 fails per session through
+the 32-entry log) is met when the test passes.
 
 Cover points
 ~~~~~~~~~~~~

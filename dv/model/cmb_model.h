@@ -43,6 +43,24 @@ enum cmb_word_class {
   CMB_WC_CLASSES = 12
 };
 
+/* Diagnosis modes (MODE.DIAG_MODE) */
+enum cmb_diag_mode {
+  CMB_DIAG_GONOGO     = 0,
+  CMB_DIAG_FIRST_FAIL = 1,
+  CMB_DIAG_FULL_LOG   = 2
+};
+
+/* Fuse spare actions and FUSE_STATUS.BURN_RESULT values */
+enum cmb_fuse_action { CMB_FUSE_KEEP = 0, CMB_FUSE_LOAD = 1, CMB_FUSE_RETIRE = 2 };
+enum cmb_burn_result {
+  CMB_BURN_NONE      = 0,
+  CMB_BURN_GOOD      = 1,
+  CMB_BURN_NOTHING   = 2,
+  CMB_BURN_NO_ROOM   = 3,
+  CMB_BURN_VERIFY    = 4,
+  CMB_BURN_NOT_FOUND = 5
+};
+
 /* Program select values */
 enum cmb_prog_select {
   CMB_PROG_RAM       = 0,
@@ -84,6 +102,27 @@ long long cmb_model_schedule_bound(int budget);
 /* Physical row and column select of a logical address */
 void cmb_model_coord(int mem_type, int addr, int *row, int *column);
 int cmb_model_address(int mem_type, int row, int column);
+/* Fail log */
+void cmb_model_set_diag_mode(int mode);
+void cmb_model_set_session(int mem, int session);
+int cmb_model_log_count(int mem);
+int cmb_model_get_log(int mem, int number, svBitVecVal *record);
+int cmb_model_log_well_formed(const svBitVecVal *record);
+
+/* Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17 */
+void cmb_fuse_clear(void);
+void cmb_fuse_set_word(int index, int value);
+int cmb_fuse_get_word(int index);
+int cmb_fuse_plan(int mem, int spare, int action, int address);
+int cmb_fuse_encode(int at);
+int cmb_fuse_load(void);
+int cmb_fuse_bad_images(void);
+int cmb_fuse_next_word(void);
+int cmb_fuse_burn_word(void);
+int cmb_fuse_spare(int mem, int spare);
+int cmb_fuse_set_present(int mem, int spare, int value);
+int cmb_fuse_burn(void);
+
 /* Intra-word fault list */
 int cmb_model_word_fault_count(int mem_type, int fault_class);
 int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, int *kind, int *bit, int *aggr_addr,
@@ -137,6 +176,23 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row,
  *                                                output int column);
  *   import "DPI-C" function int cmb_model_address(int mem_type, int row, int column);
+ *   import "DPI-C" function void cmb_model_set_diag_mode(int mode);
+ *   import "DPI-C" function void cmb_model_set_session(int mem, int session);
+ *   import "DPI-C" function int cmb_model_log_count(int mem);
+ *   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
+ *   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+ *   import "DPI-C" function void cmb_fuse_clear();
+ *   import "DPI-C" function void cmb_fuse_set_word(int index, int value);
+ *   import "DPI-C" function int cmb_fuse_get_word(int index);
+ *   import "DPI-C" function int cmb_fuse_plan(int mem, int spare, int action, int address);
+ *   import "DPI-C" function int cmb_fuse_encode(int at);
+ *   import "DPI-C" function int cmb_fuse_load();
+ *   import "DPI-C" function int cmb_fuse_bad_images();
+ *   import "DPI-C" function int cmb_fuse_next_word();
+ *   import "DPI-C" function int cmb_fuse_burn_word();
+ *   import "DPI-C" function int cmb_fuse_spare(int mem, int spare);
+ *   import "DPI-C" function int cmb_fuse_set_present(int mem, int spare, int value);
+ *   import "DPI-C" function int cmb_fuse_burn();
  *   import "DPI-C" function int cmb_model_word_fault_count(int mem_type, int fault_class);
  *   import "DPI-C" function int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr,
  *                                                    output int kind, output int bit_index,
@@ -163,12 +219,6 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function int cmb_ra_map_check(int slot, input bit [67:0] repair);
  *   import "DPI-C" function int cmb_ra_map_repairable(int slot);
  *   import "DPI-C" function void cmb_ra_map_print(int slot);
- *
- * Entry points to come under these names. Each answers -1 while its unit is
- * not built.
- *   int cmb_model_log_count(int mem)              fail-log prediction
- *   int cmb_model_get_log(int mem, int number, output bit [95:0] record)
- *   int cmb_model_fuse_image(int number, output bit [31:0] word)
  */
 
 #ifdef __cplusplus

@@ -15,6 +15,8 @@
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
 #define CMB_FAIL_KEEP  16
+#define CMB_LOG_COUNT_MAX 15
+#define CMB_LOG_VALID     0x80000000u
 #define CMB_MAX_SPARE_ROWS 4
 #define CMB_MAX_SPARE_COLS 2
 
@@ -202,6 +204,31 @@ void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uin
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
 
+/* Fail log */
+struct cmb_log_record {
+  long long op_number;
+  int mem;
+  int address;
+  int elem;
+  int iteration;
+  int op_index;
+  int low;
+  int high;
+  int count;
+};
+int cmb_model_declared(int mem);
+int cmb_model_type_of(int mem);
+void cmb_log_forget(void);
+void cmb_log_begin(int mem);
+void cmb_log_fail(int mem, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
+                  const cmb_word *actual);
+int cmb_log_shown(int mem);
+const struct cmb_log_record *cmb_log_get(int mem, int number);
+void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3]);
+void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int *session);
+
+/* Fuse images */
+uint32_t cmb_fuse_check(const uint32_t *words, int count);
 /* Repair register: address is a physical row or an IO */
 struct cmb_spare {
   int enable;

@@ -55,7 +55,9 @@ module cmb_tb_op_monitor
   output bit                repaired,
   output bit                unrepairable,
   output bit                pass_open,
-  output bit [67:0]         repair
+  output bit [67:0]         repair,
+  output int                fail_reads,
+  output longint            fail_cycle
 );
   timeunit 1ns;
   timeprecision 1ps;
@@ -197,6 +199,8 @@ module cmb_tb_op_monitor
       expected    = enabled ? cmb_model_op_count(MEM) : 0;
       read_fail   = 1'b0;
       col_fail    = '0;
+      fail_reads  = 0;
+      fail_cycle  = -1;
       first_cycle = -1;
       last_cycle  = -1;
       test_cycles = 0;
@@ -258,6 +262,8 @@ module cmb_tb_op_monitor
           pass_failed = 1'b1;
           cmb_model_coord(TYPE, pending[0].addr, row, column);
           if (SPARES && pass_open) cmb_ra_fail(MEM, row, difference);
+          fail_reads++;
+          fail_cycle = cycle;
           if (!faulty) begin
             report($sformatf("op %0d: read at %0h returned %h, expected %h", pending[0].index,
                              pending[0].addr, mem_rd_data & WIDTH_MASK, pending[0].data));

@@ -16,6 +16,7 @@ module cmb_tb_sram
   input  logic [DATA_W-1:0]                       wr_data,
   input  logic [MASK_W-1:0]                       wr_mask,
   output logic [DATA_W-1:0]                       rd_data,
+  input  int                                      epoch,
   // Repair port
   input  logic [MAX_SPARE_ROWS-1:0]               rep_row_en,
   input  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0]    rep_row,
@@ -71,6 +72,14 @@ module cmb_tb_sram
 
   initial clear_spares();
 
+  // Whole faulty spares set by tests: one IO of a spare row, or a whole spare
+  // column, reads bad_value wherever the spare serves
+  int seen_epoch = -1;
+  int bad_row_spare = -1;
+  int bad_row_io = 0;
+  int bad_col_spare = -1;
+  bit bad_value = 1'b1;
+
   // Enabled spares; where two name one address the higher-numbered one wins
   function automatic int row_winner(int row);
     for (int k = int'(SPARE_R) - 1; k >= 0; k--)
@@ -99,6 +108,9 @@ module cmb_tb_sram
       else if (spare_row >= 0)
         data[io] = spare_row_bad[spare_row][column][io] ? spare_row_stuck[spare_row][column][io]
                                                         : spare_row_data[spare_row][column][io];
+      if (spare_col >= 0 && spare_col == bad_col_spare) data[io] = bad_value;
+      else if (spare_col < 0 && spare_row >= 0 && spare_row == bad_row_spare && io == bad_row_io)
+        data[io] = bad_value;
     end
   endfunction
 
@@ -160,6 +172,11 @@ module cmb_tb_sram
       pipe_data[stage]  = pipe_data[stage-1];
     end
     pipe_valid[0] = 1'b0;
+
+    if (epoch != seen_epoch) begin
+      clear_spares();
+      seen_epoch = epoch;
+    end
 
     if (rd_en === 1'b1 && !$isunknown(rd_addr) && rd_addr < KIND.depth) begin
       cmb_mem_read(MEM, int'(rd_addr), data, cycle);

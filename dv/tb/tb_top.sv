@@ -25,6 +25,11 @@ module tb_top;
   localparam logic [REG_ADDR_W-1:0] REG_SESSIONS       = 12'h02C;
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_FAIL     = 12'h030;
   localparam logic [REG_ADDR_W-1:0] REG_MEM_EN         = 12'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA0      = 12'h060;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA1      = 12'h064;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA2      = 12'h068;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_STATUS     = 12'h06C;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_POP        = 12'h070;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_SEL     = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_STATUS  = 12'h084;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COLFAIL = 12'h0A0;
@@ -38,6 +43,7 @@ module tb_top;
   localparam int ST_BUSY = 0, ST_DONE = 1, ST_PAUSED = 2, ST_ABORTED = 3, ST_PASS = 4;
   localparam int ST_FAIL = 5, ST_LOG_FULL = 6, ST_REPAIR_READY = 7, ST_FUSE_BUSY = 8;
   localparam int ST_ERROR = 9;
+  localparam int LOG_DRAINED = 8, LOG_IS_FULL = 9;
   localparam int ERR_PROG = 0, ERR_BUDGET = 1, ERR_NOT_READY = 2, ERR_CMD = 3;
   localparam int ERR_BURN = 4, ERR_IMAGE = 5;
   localparam logic [31:0] CMD_START = 32'h01, CMD_ABORT = 32'h02, CMD_PAUSE = 32'h04;
@@ -192,6 +198,7 @@ module tb_top;
   logic                     monitor_repeats = 1'b0;
   logic                     monitor_quiet = 1'b0;
   bit                       func_random = 1'b0;
+  int                       storage_epoch = 0;
   bit                       soft_poke [NUM_MEMS];
   repair_t                  soft_poke_value [NUM_MEMS];
   int                       op_seen [NUM_MEMS];
@@ -223,6 +230,8 @@ module tb_top;
   } spare_cell_t;
   spare_cell_t spare_request;
   event        spare_event;
+  int                       fail_reads [NUM_MEMS];
+  longint                   fail_cycle [NUM_MEMS];
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned TYPE = mem_type(m / NUM_COLLARS, m % NUM_COLLARS);
@@ -271,6 +280,7 @@ module tb_top;
       .wr_data   (mem_wr_data[m]),
       .wr_mask   (mem_wr_mask[m]),
       .rd_data   (mem_rd_data[m]),
+      .epoch     (storage_epoch),
       .rep_row_en(mem_rep_row_en[m]),
       .rep_row   (mem_rep_row[m]),
       .rep_col_en(mem_rep_col_en[m]),
@@ -323,7 +333,9 @@ module tb_top;
       .repaired    (ra_repaired[m]),
       .unrepairable(ra_unrepairable[m]),
       .pass_open   (ra_pass_open[m]),
-      .repair      (ra_repair[m])
+      .repair      (ra_repair[m]),
+      .fail_reads  (fail_reads[m]),
+      .fail_cycle  (fail_cycle[m])
     );
 
     assign sram_errors[m] = sram.errors;

@@ -8,6 +8,9 @@
 `include "tests/cmb_tb_tests_log_path.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
 `include "tests/cmb_tb_tests_repair.svh"
+`include "tests/cmb_tb_tests_diag.svh"
+`include "tests/cmb_tb_tests_diag_events.svh"
+`include "tests/cmb_tb_tests_fuse.svh"
 `include "tests/cmb_tb_tests_timing.svh"
 `include "tests/cmb_tb_tests_word.svh"
 
@@ -50,6 +53,20 @@ task automatic run_test(input string name, input int seed);
       if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
       test_scheduling(seed, budgets);
     end
+    "diag_volume_apb":  test_diag_volume(1'b0, seed, ALL_MEMS);
+    "diag_volume_jtag": test_diag_volume(1'b1, seed, NUM_MEMS'(1));
+    "diag_same_cycle":  test_diag_same_cycle(seed);
+    "diag_lat3_full":   test_diag_lat3_full(seed);
+    "diag_last_read":   test_diag_last_read(seed);
+    "diag_faults":      test_diag_faults(seed);
+    "diag_delay":       test_diag_delay(seed);
+    "diag_full_events": test_diag_full_events(seed);
+    "diag_repair_sessions": test_diag_repair_sessions(seed);
+    "fuse_load":        test_fuse_load(seed);
+    "fuse_not_ready":   test_fuse_not_ready(seed);
+    "fuse_burn":        test_fuse_burn(seed);
+    "fuse_burn_resets": test_fuse_burn_resets(seed);
+    "fuse_flow":        test_fuse_flow(seed);
     default: fail($sformatf("unknown test '%s'", name));
   endcase
 endtask
