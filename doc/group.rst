@@ -276,8 +276,14 @@ contexts on the OR of three sources: the scheduler's hold (PAUSE and ABORT),
 the diagnosis log's hold (LOG_FULL, registered once in the group) and the
 threshold flags of the group's fail queues (see doc/diag.rst).
 
-A context counts as held when it is idle, or when hold is high and four
-cycles have passed since its last op. ``held`` is the registered AND of this
+A context counts as held when it is idle, or when hold is high, four cycles
+have passed since its last op and the head of its queue is a march pass, so
+that it is stopped in front of an op. A context whose head is a retention
+delay is not held, because the delay is still counting, and neither is one
+whose queue is empty, because the walker may still plan a delay there. For
+example, a PAUSE written while every context counts a delay of 20,000 cycles
+leaves ``held`` low until the last of those delays has run out and its
+context has reached the pass after it. ``held`` is the registered AND of this
 over the four contexts, with no collar of the group busy.
 
 ``abort`` stops issue in the same way and also stops the walker; a fetch
@@ -328,3 +334,7 @@ from the descriptor and the type table, equal step lengths within a pass, one
 op per cycle inside a pass unless held or aborted, and no op while held. The
 number of ops per step (with hammer repeats) is not known to the checker and
 is checked by the top-level tests against the reference model.
+
+A second checker, ``cmb_seq_context_checker``, is bound inside each context.
+It checks that a busy context whose head is a retention delay never reports
+held.

@@ -2,6 +2,7 @@ cmb_access_checker.sv
 cmb_addr_gen_checker.sv
 cmb_collar_checker.sv
 cmb_group_checker.sv
+cmb_seq_context_checker.sv
 cmb_prog_store_checker.sv
 cmb_ra_checker.sv
 cmb_regs_checker.sv

@@ -717,8 +717,9 @@ module cmb_seq_context
     end
   end
 
-  // Held: stopped by hold (or in a delay, or finishing) with the last op settled.
+  // Held: stopped by hold at an op of a march pass, with the last op settled. A delay at the
+  // head keeps counting under hold, and an empty head may still turn into one, so neither counts.
   // Not once test_active has fallen, because the collars' repair analysis follows.
-  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && test_active);
+  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && test_active && head_march);
 
 endmodule

@@ -25,6 +25,7 @@ task automatic run_test(input string name, input int seed);
     "descending":       test_descending(seed);
     "abort":            test_abort(seed);
     "pause":            test_pause(seed);
+    "pause_delay":      test_pause_delay(seed);
     "system_reset":     test_system_reset(seed);
     "start_after_reset": test_start_after_reset(seed);
     "trst":             test_trst(seed);

@@ -82,6 +82,87 @@ task automatic test_pause(input int seed);
   check_results(ALL_MEMS, 1'b0, "March C- with pauses");
 endtask
 
+// PAUSE while every memory sits in a retention delay. The delays keep counting,
+// so PAUSED stays clear until the last of them has run out, and every memory
+// then holds at its first op after the delay.
+task automatic test_pause_delay(input int seed);
+  localparam int DelayCount = 5000;
+  localparam int DelayShift = 2;
+  localparam int Delay = DelayCount << DelayShift;
+  // Cycles between a context's last op and the same op at the pins, with room to spare
+  localparam int PinLatency = 50;
+  logic   [31:0] status;
+  bit            in_delay;
+  longint        delay_over;
+  longint        paused_at;
+  int            held       [NUM_MEMS];
+  power_up();
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
+  program_add(delay_elem(DelayCount, DelayShift));
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D),
+                         op_w(SRC_ND)));
+  program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_ND)));
+  program_add(end_elem());
+  model_setup(0);
+  predict_and_arm(ALL_MEMS, 1'b0);
+  host_setup(0, ALL_MEMS);
+  clear_irq();
+  reg_write(REG_CTRL, CMD_START);
+
+  // Every memory has run its first two elements
+  in_delay = 1'b0;
+  for (int tries = 0; tries < 20000 && !in_delay; tries++) begin
+    @(posedge clk);
+    in_delay = 1'b1;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (op_seen[m] != 2 * int'(MEM_TYPES[type_of(m)].depth)) in_delay = 1'b0;
+    end
+  end
+  if (!in_delay) fail("memories never reached the retention delay");
+  delay_over = 0;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (last_op_cycle[m] + Delay > delay_over) delay_over = last_op_cycle[m] + Delay;
+  end
+  repeat (50 + seed % 200) @(posedge clk);
+  reg_write(REG_CTRL, CMD_PAUSE);
+  $display("PAUSE at cycle %0d, last delay over at about cycle %0d", cycle, delay_over);
+
+  // Pausing while the delays count
+  paused_at = -1;
+  while (paused_at < 0 && cycle < delay_over + 2000) begin
+    repeat (20) @(posedge clk);
+    reg_read(REG_STATUS, status);
+    if (status[ST_PAUSED] === 1'b1) paused_at = cycle;
+    if (status[ST_BUSY] !== 1'b1) fail($sformatf("STATUS %h while pausing", status));
+  end
+  if (paused_at < 0) begin
+    fail($sformatf("PAUSED not set by cycle %0d, delays over at about %0d", cycle, delay_over));
+  end else if (paused_at < delay_over - PinLatency) begin
+    fail($sformatf("PAUSED at cycle %0d while a retention delay counts until about %0d",
+                   paused_at, delay_over));
+  end else begin
+    $display("PAUSED at cycle %0d", paused_at);
+  end
+
+  // Held at the first op after the delay
+  monitor_quiet = 1'b1;
+  for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
+  repeat (300) @(posedge clk);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (held[m] != 2 * int'(MEM_TYPES[type_of(m)].depth)) begin
+      fail($sformatf("mem %0d at op %0d when paused, not at the first op after the delay", m,
+                     held[m]));
+    end
+    if (op_seen[m] != held[m]) fail($sformatf("mem %0d moved while paused", m));
+  end
+  monitor_quiet = 1'b0;
+  reg_write(REG_CTRL, CMD_RESUME);
+  wait_done(100000, status);
+  check_results(ALL_MEMS, 1'b0, "retention test paused in its delay");
+endtask
+
 // System reset alone in mid-test, with a JTAG access in flight and another
 // started during reset, then accesses in the first cycle after reset
 task automatic test_system_reset(input int seed);
