@@ -291,6 +291,37 @@ already granted is allowed to return. The context then drains and releases
 its collars as at END and pulses ``ctx_done``. An abort while the context is
 idle has no effect.
 
+Reset
+-----
+
+Every control register of a context is reset, and the pass queue's slots,
+which are read only under their valid flags, are not. From reset until its
+first launch a context holds this state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - state until the first launch
+   * - context
+     - IDLE, ``ctx_busy`` and ``ctx_done`` low, ``test_active`` low, no batch,
+       no abort seen, counts as held
+   * - outputs
+     - op word and descriptor all zero, ``desc_valid`` low
+   * - walker
+     - outside any loop, iteration 0, no collar type present
+   * - pass queue
+     - empty, with nothing described
+   * - issuer
+     - step, op index, repeat and delay counters at 0, no pass started, and
+       no descriptor allowed
+
+The walker itself is not idle over this whole time. It stays stopped until
+the first START, then fetches element 0 and keeps it for the launch (see
+"Walking the program"). The launch sets the descriptor flag before the
+context can read it, so a wrong reset value there could not be seen at the
+ports. The bound checker holds the context to the table above instead.
+
 Group outputs
 -------------
 
@@ -337,4 +368,5 @@ is checked by the top-level tests against the reference model.
 
 A second checker, ``cmb_seq_context_checker``, is bound inside each context.
 It checks that a busy context whose head is a retention delay never reports
-held.
+held, and that the context keeps the reset state in the table above from the
+first cycle after reset up to and including the cycle of its first launch.

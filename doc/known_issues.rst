@@ -116,11 +116,6 @@ reason.
        synchronizer. ``make synth BUILD=chip`` with the repair analysis in the
        collars was stopped after 9 minutes at about two thirds of the
        machine's memory, so the chip figure is not measured (syn/README.rst)
-   * - Mutant M45 (reset value of the context's descriptor pacing flag)
-       survives ``top_one_user_program``
-     - equivalent: the flag is read only in the RUN state, and every launch
-       sets it before RUN, so its reset value is never seen. No waiver is
-       left (dv/mutants/waived.tsv holds two), so it stays listed here
    * - Issue efficiency on spad and cache under the word-oriented programs is
        not measured at the top level
      - these types are only in the chip build, which is too large to simulate

@@ -1,11 +1,38 @@
-// Bound assertions inside one sequencer context
-module cmb_seq_context_checker (
+// Bound assertions inside one sequencer context: held flag in a retention delay, reset state
+module cmb_seq_context_checker
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+#(
+    parameter int unsigned SLOTS   = 3,
+    parameter int unsigned ISSUE_W = 1,
+    parameter int unsigned DELAY_W = 1
+) (
     input logic clk,
     input logic rst_n,
 
+    input logic start,
     input logic busy,
+    input logic done,
     input logic held,
-    input logic head_delay
+    input logic test_active,
+    input op_word_t op,
+    input logic desc_valid,
+    input desc_t desc,
+
+    // Context internals
+    input logic                   idle,
+    input logic                   head_delay,
+    input logic [NUM_COLLARS-1:0] batch,
+    input logic [  NUM_TYPES-1:0] present,
+    input logic                   abort_seen,
+    input logic                   in_loop,
+    input logic [     ITER_W-1:0] iteration,
+    input logic [      SLOTS-1:0] slot_valid,
+    input logic [      SLOTS-1:0] slot_described,
+    input logic [    ISSUE_W-1:0] issue_count,
+    input logic [    DELAY_W-1:0] delay_count,
+    input logic                   pass_started,
+    input logic                   desc_allowed
 );
 
   default clocking cb @(posedge clk);
@@ -18,12 +45,67 @@ module cmb_seq_context_checker (
   assert property (busy && head_delay |-> !held)
   else $error("context reports held while a retention delay counts");
 
+  // Reset state, from the first cycle after reset up to and including the first start
+  logic launched;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launched <= 1'b0;
+    end else if (start) begin
+      launched <= 1'b1;
+    end
+  end
+
+  a_reset_idle :
+  assert property (!launched |-> idle && !busy && !done && held && !test_active && !abort_seen
+                   && batch == '0 && present == '0)
+  else $error("context not idle before its first launch");
+
+  a_reset_outputs :
+  assert property (!launched |-> op == '0 && !desc_valid && desc == '0)
+  else $error("context drives an op or descriptor before its first launch");
+
+  a_reset_walker :
+  assert property (!launched |-> !in_loop && iteration == '0)
+  else $error("context walker inside a loop before its first launch");
+
+  a_reset_queue :
+  assert property (!launched |-> slot_valid == '0 && slot_described == '0)
+  else $error("context pass queue not empty before its first launch");
+
+  a_reset_issuer :
+  assert property (!launched |-> issue_count == '0 && delay_count == '0 && !pass_started
+                   && !desc_allowed)
+  else $error("context issuer not cleared before its first launch");
+
 endmodule
 
-bind cmb_seq_context cmb_seq_context_checker u_context_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .busy      (busy),
-    .held      (held),
-    .head_delay(head_delay)
+bind cmb_seq_context cmb_seq_context_checker #(
+    .SLOTS  (SLOTS),
+    .ISSUE_W(ADDR_W + OP_INDEX_W + REPEAT_W),
+    .DELAY_W(DELAY_W + TICK_W)
+) u_context_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (start),
+    .busy          (busy),
+    .done          (done),
+    .held          (held),
+    .test_active   (test_active),
+    .op            (op),
+    .desc_valid    (desc_valid),
+    .desc          (desc),
+    .idle          (state == CTX_IDLE),
+    .head_delay    (head_delay),
+    .batch         (batch),
+    .present       (present),
+    .abort_seen    (abort_seen),
+    .in_loop       (in_loop),
+    .iteration     (iteration),
+    .slot_valid    (slot_valid),
+    .slot_described(slot_described),
+    .issue_count   ({step, op_index, repeat_count}),
+    .delay_count   ({delay_units, delay_ticks}),
+    .pass_started  (pass_started),
+    .desc_allowed  (desc_allowed)
 );
