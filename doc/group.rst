@@ -294,6 +294,15 @@ idle has no effect.
 Reset
 -----
 
+The sequencer takes its reset through one register in ``cmb_group``, so the
+group's reset port drives a single flop. The sequencer therefore enters and
+leaves reset one cycle after the collars and the rest of the group. This
+cannot be seen outside the group. While reset is asserted the collars, the
+scheduler and the program store are in reset themselves, so an op or request
+that the sequencer sends in its extra cycle is not taken, and after reset no
+launch can come before the power-up repair load has ended, because START is
+refused until then.
+
 Every control register of a context is reset, and the pass queue's slots,
 which are read only under their valid flags, are not. From reset until its
 first launch a context holds this state:

@@ -410,7 +410,9 @@ signals beside it, and they sit behind ``cmb_sync`` wrappers.
 System reset alone (``rst_n`` low)
    Every register returns to its reset value, every test stops and every
    memory returns to functional mode at the first rising edge of ``clk`` with
-   reset asserted. A macro op already at the pins completes at that edge. ``pready``
+   reset asserted. A macro op already at the pins completes at that edge. The
+   group sequencers take their reset through one register and follow an edge
+   later, which cannot be seen at the ports (doc/group.rst). ``pready``
    is low while reset is asserted, so no APB transfer completes. Every repair
    register returns to all spares off, so soft repairs and the pass counts of
    a repair run are lost, and the power-up repair load then restores the fused

@@ -109,13 +109,11 @@ reason.
      - only with the small test types and user programs (3 cycles after a
        32-cycle pass followed by 6 skipped elements); on chip depths no ROM
        program leaves a gap (doc/group.rst)
-   * - ``make synth-unit UNIT=cmb_group PARAMS=GROUP=0`` misses by 27.2 ps
-       on a path from the ``rst_n`` port to a context's issue counters
-     - the unit constraint puts the group's reset at a port with 30% input
-       delay behind one BUFx2; in the chip it comes from the reset
-       synchronizer. ``make synth BUILD=chip`` with the repair analysis in the
-       collars was stopped after 9 minutes at about two thirds of the
-       machine's memory, so the chip figure is not measured (syn/README.rst)
+   * - The chip build's synthesis figures in syn/README.rst are from before
+       the repair analysis in the collars and the sequencer's reset register
+     - ``make synth BUILD=chip`` with the repair analysis in the collars was
+       stopped after 9 minutes at about two thirds of the machine's memory,
+       so the chip figure is not measured with them
    * - Issue efficiency on spad and cache under the word-oriented programs is
        not measured at the top level
      - these types are only in the chip build, which is too large to simulate

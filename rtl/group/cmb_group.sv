@@ -116,6 +116,14 @@ module cmb_group
       .log_hold (log_hold)
   );
 
+  // The sequencer takes its reset through a register of its own, so the reset port drives a
+  // single flop and the sequencer enters and leaves reset one cycle after the rest of the group.
+  logic seq_rst_n;
+
+  always_ff @(posedge clk) begin
+    seq_rst_n <= rst_n;
+  end
+
   // Hold sources
   assign ctx_hold = {NUM_CONTEXTS{launch.hold || log_hold || fail_threshold}};
 
@@ -123,7 +131,7 @@ module cmb_group
       .GROUP(GROUP)
   ) u_seq (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (seq_rst_n),
       .test_start    (clear),
       .launch        (launch.launch),
       .launch_ctx    (launch.launch_ctx),
