@@ -138,10 +138,11 @@ when the log stops taking records. The memory number is
 ``GROUP x NUM_COLLARS + collar``, a constant per input.
 
 The group's ``pending`` flag, registered, is the OR of: a collar queue not
-empty, a grant or an entry in the output queue, and the sequencer's ``held``
-being low. ``held`` covers every op between a context and the fail result,
-and it is low for two cycles after the last collar went idle, so a fail
-leaving stage 6 is counted by ``held`` until it is in its queue.
+empty, a grant or an entry in the output queue, and the sequencer's
+``stopped`` flag being low (doc/group.rst). ``stopped`` covers every op
+between a context and the fail result, and it is low for two cycles after the
+last collar went idle, so a fail leaving stage 6 is counted by ``stopped``
+until it is in its queue.
 
 Central log
 -----------

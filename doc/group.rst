@@ -284,7 +284,15 @@ whose queue is empty, because the walker may still plan a delay there. For
 example, a PAUSE written while every context counts a delay of 20,000 cycles
 leaves ``held`` low until the last of those delays has run out and its
 context has reached the pass after it. ``held`` is the registered AND of this
-over the four contexts, with no collar of the group busy.
+over the four contexts, with no collar of the group busy, and it goes to the
+scheduler for PAUSED.
+
+The group also forms ``stopped`` in the same way, but there a context under
+hold counts once four cycles have passed since its last op, whatever is at
+the head of its queue. A context that counts a delay under hold cannot issue
+before the hold drops, so no new fail can come from it. The diagnosis log
+uses ``stopped`` for LOG_STATUS.DRAINED, and the host can therefore write
+CONTINUE while a delay is still counting.
 
 ``abort`` stops issue in the same way and also stops the walker; a fetch
 already granted is allowed to return. The context then drains and releases
@@ -341,7 +349,7 @@ Group outputs
      - timing
    * - ``ctx_busy[k]``
      - high from the cycle after ``launch`` until the ``ctx_done[k]`` pulse
-   * - ``held``
+   * - ``held``, ``stopped``
      - registered, see above; high after reset
    * - ``any_fail``
      - OR of the collars' fail flags, one register

@@ -1522,8 +1522,9 @@ scans at full TCK rate neither lose nor repeat a record.
 
 LOG_STATUS.DRAINED is set when the log is empty, no record is queued anywhere
 between the collars and the log, and no group has an op in flight or a
-context that is running and not held. While a test runs unheld DRAINED is
-therefore low.
+context that is running and not held. Here a context that counts a retention
+delay under a hold counts as held, because it cannot issue an op before the
+hold is released. While a test runs unheld DRAINED is therefore low.
 
 Log full and CONTINUE
 ~~~~~~~~~~~~~~~~~~~~~

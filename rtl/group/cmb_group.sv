@@ -100,6 +100,7 @@ module cmb_group
   // Diagnosis log: fail collector, log hold and queue thresholds
   cmb_fail_if fail_bus[NC] ();
   logic seq_held;
+  logic seq_stopped;
   logic log_hold;
   logic fail_threshold;
 
@@ -109,7 +110,7 @@ module cmb_group
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .held     (seq_held),
+      .held     (seq_stopped),
       .fail     (fail_bus),
       .log      (log),
       .threshold(fail_threshold),
@@ -147,7 +148,8 @@ module cmb_group
       .ctx_test      (ctx_test),
       .ctx_busy      (launch.ctx_busy),
       .ctx_done      (ctx_done),
-      .held          (seq_held)
+      .held          (seq_held),
+      .stopped       (seq_stopped)
   );
 
   assign launch.held = seq_held;

@@ -30,7 +30,8 @@ module cmb_group_seq
     output logic     [NUM_CONTEXTS-1:0] ctx_test,
     output logic     [NUM_CONTEXTS-1:0] ctx_busy,
     output logic     [NUM_CONTEXTS-1:0] ctx_done,
-    output logic                        held
+    output logic                        held,
+    output logic                        stopped
 );
 
   logic launch_q;
@@ -47,6 +48,7 @@ module cmb_group_seq
   logic [NUM_CONTEXTS-1:0][ELEM_IDX_W-1:0] fetch_index;
   logic [NUM_CONTEXTS-1:0] fetch_take;
   logic [NUM_CONTEXTS-1:0] ctx_held;
+  logic [NUM_CONTEXTS-1:0] ctx_stopped;
 
   logic port_req;
   logic [ELEM_IDX_W-1:0] port_index;
@@ -112,7 +114,8 @@ module cmb_group_seq
         .test_active  (ctx_test[k]),
         .busy         (ctx_running[k]),
         .done         (ctx_done[k]),
-        .held         (ctx_held[k])
+        .held         (ctx_held[k]),
+        .stopped      (ctx_stopped[k])
     );
   end
 
@@ -161,12 +164,15 @@ module cmb_group_seq
   assign prog.index = port_index;
   assign prog.tag   = port_tag;
 
-  // Held once every context is stopped and no collar has an op in flight
+  // Held once every context waits at an op and no collar has an op in flight. Stopped is the
+  // same with contexts that still count a retention delay under hold, which issue nothing either.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= 1'b1;
+      stopped <= 1'b1;
     end else begin
       held <= (&ctx_held) && (collar_busy_q == '0);
+      stopped <= (&ctx_stopped) && (collar_busy_q == '0);
     end
   end
 

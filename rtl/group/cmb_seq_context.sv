@@ -34,7 +34,8 @@ module cmb_seq_context
 
     output logic busy,
     output logic done,
-    output logic held
+    output logic held,
+    output logic stopped
 );
 
   localparam int unsigned OP_INDEX_W = $clog2(MAX_OPS);
@@ -717,9 +718,12 @@ module cmb_seq_context
     end
   end
 
-  // Held: stopped by hold at an op of a march pass, with the last op settled. A delay at the
-  // head keeps counting under hold, and an empty head may still turn into one, so neither counts.
-  // Not once test_active has fallen, because the collars' repair analysis follows.
-  assign held = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && test_active && head_march);
+  // Stopped: no op can leave before hold drops, and the last one has settled. Not once
+  // test_active has fallen, because the collars' repair analysis follows.
+  assign stopped = !busy || (hold && (quiet == SETTLE_W'(SETTLE)) && test_active);
+
+  // Held: stopped at an op of a march pass. A delay at the head keeps counting under hold, and
+  // an empty head may still turn into one, so neither counts.
+  assign held = stopped && (!busy || head_march);
 
 endmodule
