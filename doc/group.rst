@@ -276,14 +276,68 @@ contexts on the OR of three sources: the scheduler's hold (PAUSE and ABORT),
 the diagnosis log's hold (LOG_FULL, registered once in the group) and the
 threshold flags of the group's fail queues (see doc/diag.rst).
 
-A context counts as held when it is idle, or when hold is high and four
-cycles have passed since its last op. ``held`` is the registered AND of this
-over the four contexts, with no collar of the group busy.
+A context counts as held when it is idle, or when hold is high, four cycles
+have passed since its last op and the head of its queue is a march pass, so
+that it is stopped in front of an op. A context whose head is a retention
+delay is not held, because the delay is still counting, and neither is one
+whose queue is empty, because the walker may still plan a delay there. For
+example, a PAUSE written while every context counts a delay of 20,000 cycles
+leaves ``held`` low until the last of those delays has run out and its
+context has reached the pass after it. ``held`` is the registered AND of this
+over the four contexts, with no collar of the group busy, and it goes to the
+scheduler for PAUSED.
+
+The group also forms ``stopped`` in the same way, but there a context under
+hold counts once four cycles have passed since its last op, whatever is at
+the head of its queue. A context that counts a delay under hold cannot issue
+before the hold drops, so no new fail can come from it. The diagnosis log
+uses ``stopped`` for LOG_STATUS.DRAINED, and the host can therefore write
+CONTINUE while a delay is still counting.
 
 ``abort`` stops issue in the same way and also stops the walker; a fetch
 already granted is allowed to return. The context then drains and releases
 its collars as at END and pulses ``ctx_done``. An abort while the context is
 idle has no effect.
+
+Reset
+-----
+
+The sequencer takes its reset through one register in ``cmb_group``, so the
+group's reset port drives a single flop. The sequencer therefore enters and
+leaves reset one cycle after the collars and the rest of the group. This
+cannot be seen outside the group. While reset is asserted the collars, the
+scheduler and the program store are in reset themselves, so an op or request
+that the sequencer sends in its extra cycle is not taken, and after reset no
+launch can come before the power-up repair load has ended, because START is
+refused until then.
+
+Every control register of a context is reset, and the pass queue's slots,
+which are read only under their valid flags, are not. From reset until its
+first launch a context holds this state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - state until the first launch
+   * - context
+     - IDLE, ``ctx_busy`` and ``ctx_done`` low, ``test_active`` low, no batch,
+       no abort seen, counts as held
+   * - outputs
+     - op word and descriptor all zero, ``desc_valid`` low
+   * - walker
+     - outside any loop, iteration 0, no collar type present
+   * - pass queue
+     - empty, with nothing described
+   * - issuer
+     - step, op index, repeat and delay counters at 0, no pass started, and
+       no descriptor allowed
+
+The walker itself is not idle over this whole time. It stays stopped until
+the first START, then fetches element 0 and keeps it for the launch (see
+"Walking the program"). The launch sets the descriptor flag before the
+context can read it, so a wrong reset value there could not be seen at the
+ports. The bound checker holds the context to the table above instead.
 
 Group outputs
 -------------
@@ -295,7 +349,7 @@ Group outputs
      - timing
    * - ``ctx_busy[k]``
      - high from the cycle after ``launch`` until the ``ctx_done[k]`` pulse
-   * - ``held``
+   * - ``held``, ``stopped``
      - registered, see above; high after reset
    * - ``any_fail``
      - OR of the collars' fail flags, one register
@@ -328,3 +382,8 @@ from the descriptor and the type table, equal step lengths within a pass, one
 op per cycle inside a pass unless held or aborted, and no op while held. The
 number of ops per step (with hammer repeats) is not known to the checker and
 is checked by the top-level tests against the reference model.
+
+A second checker, ``cmb_seq_context_checker``, is bound inside each context.
+It checks that a busy context whose head is a retention delay never reports
+held, and that the context keeps the reset state in the table above from the
+first cycle after reset up to and including the cycle of its first launch.

@@ -410,7 +410,9 @@ signals beside it, and they sit behind ``cmb_sync`` wrappers.
 System reset alone (``rst_n`` low)
    Every register returns to its reset value, every test stops and every
    memory returns to functional mode at the first rising edge of ``clk`` with
-   reset asserted. A macro op already at the pins completes at that edge. ``pready``
+   reset asserted. A macro op already at the pins completes at that edge. The
+   group sequencers take their reset through one register and follow an edge
+   later, which cannot be seen at the ports (doc/group.rst). ``pready``
    is low while reset is asserted, so no APB transfer completes. Every repair
    register returns to all spares off, so soft repairs and the pass counts of
    a repair run are lost, and the power-up repair load then restores the fused
@@ -1520,8 +1522,9 @@ scans at full TCK rate neither lose nor repeat a record.
 
 LOG_STATUS.DRAINED is set when the log is empty, no record is queued anywhere
 between the collars and the log, and no group has an op in flight or a
-context that is running and not held. While a test runs unheld DRAINED is
-therefore low.
+context that is running and not held. Here a context that counts a retention
+delay under a hold counts as held, because it cannot issue an op before the
+hold is released. While a test runs unheld DRAINED is therefore low.
 
 Log full and CONTINUE
 ~~~~~~~~~~~~~~~~~~~~~

@@ -100,6 +100,7 @@ module cmb_group
   // Diagnosis log: fail collector, log hold and queue thresholds
   cmb_fail_if fail_bus[NC] ();
   logic seq_held;
+  logic seq_stopped;
   logic log_hold;
   logic fail_threshold;
 
@@ -109,12 +110,20 @@ module cmb_group
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .held     (seq_held),
+      .held     (seq_stopped),
       .fail     (fail_bus),
       .log      (log),
       .threshold(fail_threshold),
       .log_hold (log_hold)
   );
+
+  // The sequencer takes its reset through a register of its own, so the reset port drives a
+  // single flop and the sequencer enters and leaves reset one cycle after the rest of the group.
+  logic seq_rst_n;
+
+  always_ff @(posedge clk) begin
+    seq_rst_n <= rst_n;
+  end
 
   // Hold sources
   assign ctx_hold = {NUM_CONTEXTS{launch.hold || log_hold || fail_threshold}};
@@ -123,7 +132,7 @@ module cmb_group
       .GROUP(GROUP)
   ) u_seq (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (seq_rst_n),
       .test_start    (clear),
       .launch        (launch.launch),
       .launch_ctx    (launch.launch_ctx),
@@ -139,7 +148,8 @@ module cmb_group
       .ctx_test      (ctx_test),
       .ctx_busy      (launch.ctx_busy),
       .ctx_done      (ctx_done),
-      .held          (seq_held)
+      .held          (seq_held),
+      .stopped       (seq_stopped)
   );
 
   assign launch.held = seq_held;
