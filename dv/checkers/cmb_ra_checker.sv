@@ -21,7 +21,7 @@ module cmb_ra_checker
   localparam int unsigned WIDTH = MEM_TYPES[TYPE].width;
   localparam int unsigned SPARE_ROWS = MEM_TYPES[TYPE].spare_rows;
   localparam int unsigned SPARE_COLS = MEM_TYPES[TYPE].spare_cols;
-  localparam int unsigned LATENCY = 2 * SPARE_COLS + 4;
+  localparam int unsigned LATENCY = 2 * SPARE_COLS + 5;
 
   // Fails of the open pass, and of the pass waiting for its result
   logic                 pass_open;

@@ -1,8 +1,8 @@
 // Redundancy analysis of one repairable memory. Each failing read passes
 // through a short pipeline that takes out its lowest failing IOs, then every
 // sub-analyzer updates its own spare allocation in one cycle with equality
-// compares only. After the pass ends, the first sub-analyzer still alive is
-// merged into the live repair register as the solution.
+// compares only. After the pass ends, the live sub-analyzer that needs the
+// fewest new spares is merged into the live repair register as the solution.
 module cmb_ra
   import cmb_pkg::*;
 #(
@@ -31,6 +31,7 @@ module cmb_ra
   localparam int unsigned PICKS = 2 * SPARE_COLS;
   localparam int unsigned ROW_CNT_W = 3;
   localparam int unsigned COL_CNT_W = 2;
+  localparam int unsigned SPARES_W = 3;
 
   function automatic int unsigned binomial(input int unsigned n, input int unsigned k);
     int unsigned result;
@@ -212,7 +213,87 @@ module cmb_ra
     );
   end
 
-  // First sub-analyzer still alive
+  // New spares of each sub-analyzer: the free spares it takes and the live
+  // spares on the addresses it takes, which the solution retires
+  logic [SPARE_ROWS-1:0] sub_row_retires[ORDERS];
+  logic [SPARE_COLS-1:0] sub_col_retires[ORDERS];
+  logic [  SPARES_W-1:0] sub_new_spares [ORDERS];
+
+  always_comb begin
+    for (int unsigned s = 0; s < ORDERS; s++) begin
+      for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+        sub_row_retires[s][i] = 1'b0;
+        for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
+          if (ROW_CNT_W'(k) < sub_rows_taken[s] && sub_new_rows[s][k] == live_q.rows[i].row)
+            sub_row_retires[s][i] = live_q.rows[i].enable && !live_q.rows[i].retired;
+        end
+      end
+      for (int unsigned j = 0; j < SPARE_COLS; j++) begin
+        sub_col_retires[s][j] = 1'b0;
+        for (int unsigned k = 0; k < SPARE_COLS; k++) begin
+          if (COL_CNT_W'(k) < sub_cols_taken[s] && sub_new_cols[s][k] == live_q.cols[j].io)
+            sub_col_retires[s][j] = live_q.cols[j].enable && !live_q.cols[j].retired;
+        end
+      end
+
+      sub_new_spares[s] = SPARES_W'(sub_rows_taken[s]) + SPARES_W'(sub_cols_taken[s]);
+      for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+        sub_new_spares[s] += SPARES_W'(sub_row_retires[s][i]);
+      end
+      for (int unsigned j = 0; j < SPARE_COLS; j++) begin
+        sub_new_spares[s] += SPARES_W'(sub_col_retires[s][j]);
+      end
+    end
+  end
+
+  // Ranking keys, taken once the last fail has been handled. A dead
+  // sub-analyzer sorts after every live one.
+  localparam int unsigned KEY_W = SPARES_W + 1;
+
+  logic             rank_valid;
+  logic [KEY_W-1:0] rank_key   [ORDERS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_valid <= 1'b0;
+      for (int unsigned s = 0; s < ORDERS; s++) rank_key[s] <= '0;
+    end else begin
+      rank_valid <= finish_seen;
+      if (finish_seen) begin
+        for (int unsigned s = 0; s < ORDERS; s++) rank_key[s] <= {!sub_alive[s], sub_new_spares[s]};
+      end
+    end
+  end
+
+  // Lowest key wins; a tie keeps the left node, which holds the lower order
+  localparam int unsigned LEAVES = 1 << $clog2(ORDERS);
+  localparam int unsigned INDEX_W = $clog2(LEAVES);
+
+  logic [  KEY_W-1:0] node_key  [2*LEAVES];
+  logic [INDEX_W-1:0] node_index[2*LEAVES];
+
+  always_comb begin
+    for (int unsigned n = 0; n < 2 * LEAVES; n++) begin
+      node_key[n]   = '1;
+      node_index[n] = '0;
+    end
+    for (int unsigned s = 0; s < ORDERS; s++) begin
+      node_key[LEAVES+s]   = rank_key[s];
+      node_index[LEAVES+s] = INDEX_W'(s);
+    end
+    for (int unsigned n = LEAVES - 1; n >= 1; n--) begin
+      if (node_key[2*n+1] < node_key[2*n]) begin
+        node_key[n]   = node_key[2*n+1];
+        node_index[n] = node_index[2*n+1];
+      end else begin
+        node_key[n]   = node_key[2*n];
+        node_index[n] = node_index[2*n];
+      end
+    end
+  end
+
+  // Spares of the winner. They are read from the sub-analyzers a cycle after
+  // the ranking, which is safe because no start may reach them before done.
   logic                 pick_found;
   logic [ROW_CNT_W-1:0] pick_rows_taken;
   logic [COL_CNT_W-1:0] pick_cols_taken;
@@ -220,18 +301,17 @@ module cmb_ra
   logic [     IO_W-1:0] pick_new_cols   [SPARE_COLS];
 
   always_comb begin
-    pick_found = 1'b0;
+    pick_found = !node_key[1][KEY_W-1];
     pick_rows_taken = '0;
     pick_cols_taken = '0;
     pick_new_rows = sub_new_rows[0];
     pick_new_cols = sub_new_cols[0];
-    for (int s = ORDERS - 1; s >= 0; s--) begin
-      if (sub_alive[s]) begin
-        pick_found = 1'b1;
+    for (int unsigned s = 0; s < ORDERS; s++) begin
+      if (node_index[1] == INDEX_W'(s)) begin
         pick_rows_taken = sub_rows_taken[s];
         pick_cols_taken = sub_cols_taken[s];
-        pick_new_rows = sub_new_rows[s];
-        pick_new_cols = sub_new_cols[s];
+        pick_new_rows   = sub_new_rows[s];
+        pick_new_cols   = sub_new_cols[s];
       end
     end
   end
@@ -250,8 +330,8 @@ module cmb_ra
       win_rows_taken <= '0;
       win_cols_taken <= '0;
     end else begin
-      win_valid <= finish_seen;
-      if (finish_seen) begin
+      win_valid <= rank_valid;
+      if (rank_valid) begin
         win_found <= pick_found;
         win_rows_taken <= pick_rows_taken;
         win_cols_taken <= pick_cols_taken;
@@ -260,7 +340,7 @@ module cmb_ra
   end
 
   always_ff @(posedge clk) begin
-    if (finish_seen) begin
+    if (rank_valid) begin
       win_new_rows <= pick_new_rows;
       win_new_cols <= pick_new_cols;
     end

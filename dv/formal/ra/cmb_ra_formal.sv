@@ -20,7 +20,7 @@ module cmb_ra_formal
   localparam int unsigned ROWS = MEM_TYPES[TYPE].rows;
   localparam int unsigned SPARE_ROWS = MEM_TYPES[TYPE].spare_rows;
   localparam int unsigned SPARE_COLS = MEM_TYPES[TYPE].spare_cols;
-  localparam int unsigned LATENCY = 2 * SPARE_COLS + 4;
+  localparam int unsigned LATENCY = 2 * SPARE_COLS + 5;
 
   // Reset in the first cycle, and wherever the environment asks
   logic started = 1'b0;

@@ -17,7 +17,7 @@ module tb_ra_lane
   localparam mem_type_t KIND      = MEM_TYPES[TYPE];
   localparam int        WIDTH     = KIND.width;
   localparam int        ROWS      = KIND.rows;
-  localparam int        DONE_DELAY = 2 * KIND.spare_cols + 4;
+  localparam int        DONE_DELAY = 2 * KIND.spare_cols + 5;
   localparam int        MAX_PASSES = 3;
 
   logic              rst_n;
