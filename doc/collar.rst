@@ -288,7 +288,7 @@ rises in the cycle after an accepted op is at the collar input and falls in
 the cycle in which the last result is visible. The context must not read
 ``busy`` in the cycle of its own last op, and drops ``test_en`` only after it
 has seen ``busy`` low. ``busy`` rises again in the cycle in which ``test_en``
-falls and stays high until the analysis has ended (2C + 5 cycles for C spare
+falls and stays high until the analysis has ended (2C + 6 cycles for C spare
 columns, one cycle without spares), so ``test_mode`` and the context's
 ``ctx_done`` follow any soft repair.
 

@@ -176,8 +176,8 @@ ignored. A second ``start`` before ``finish`` abandons the open pass and
 begins a new one. ``start`` must not be asserted after ``finish`` until
 ``done`` has been seen, because ``live`` is held in one register.
 
-``done`` is asserted exactly 2C + 4 cycles after the cycle of a ``finish``
-that ends a pass (8 for spad, cache and ta, 6 for buf, fifo, tb and tc). A
+``done`` is asserted exactly 2C + 5 cycles after the cycle of a ``finish``
+that ends a pass (9 for spad, cache and ta, 7 for buf, fifo, tb and tc). A
 ``finish`` outside a pass is ignored and gives no ``done``. ``solution``,
 ``new_alloc`` and ``unrepairable`` change only in the cycle of ``done`` and
 hold until the next ``done``. After reset they are 0.
@@ -263,9 +263,15 @@ order in the list already tries every choice.
 End of the pass
 ~~~~~~~~~~~~~~~
 
-At ``finish`` (once its last fail has been handled) the first sub-analyzer
-in the order above that is still alive gives the solution. If none is alive,
-``unrepairable`` is 1, ``new_alloc`` is 0 and ``solution`` equals ``live``.
+At ``finish`` (once its last fail has been handled) the sub-analyzers that
+are still alive are compared by the number of new spares they need. The new
+spares of a sub-analyzer are the spares that its solution enables or retires
+and that ``live`` did not hold in that state. These are the n\ :sub:`R` +
+n\ :sub:`C` free spares it takes, plus every live spare that its solution
+retires (below), so the count is at most R + C. The live sub-analyzer with the
+fewest new spares gives the solution. Where several share the fewest, the
+first of them in the order above wins. If none is alive, ``unrepairable`` is
+1, ``new_alloc`` is 0 and ``solution`` equals ``live``.
 
 Otherwise ``unrepairable`` is 0 and ``solution`` starts as a copy of ``live``,
 to which the winning sub-analyzer's allocations are applied:
@@ -293,6 +299,9 @@ free in ``live``. When such a spare shares its address with a live spare of
 the same kind, the live one is retired, so the new spare is the one the macro
 uses.
 
+We take the fewest new spares because every spare left free is one more
+chance in the re-test, where a new spare can itself turn out faulty.
+
 Faulty spares
 ~~~~~~~~~~~~~
 
@@ -309,7 +318,7 @@ failing row moves the read to a spare-row cell of the same spare column.
 Examples
 --------
 
-Both examples use type ta (R = 2, C = 2, 16 bits), whose sub-analyzers are
+The examples use type ta (R = 2, C = 2, 16 bits), whose sub-analyzers are
 0 RRCC, 1 RCRC, 2 RCCR, 3 CRRC, 4 CRCR and 5 CCRR. A fail is written as
 (row: failing IOs), in the order presented.
 
@@ -326,7 +335,7 @@ Fresh memory
      - (3: 5)
      - (9: 5)
      - (12: 1, 2, 3)
-     - end
+     - new spares
    * - 0 RRCC
      - row 3
      - row 9
@@ -336,32 +345,33 @@ Fresh memory
      - row 3
      - column 5
      - 3 uncovered > 1 free column: row 12
-     - alive
+     - 3
    * - 2 RCCR
      - row 3
      - column 5
      - row 12 by must-repair
-     - alive
+     - 3
    * - 3 CRRC
      - column 5
      - covered
      - 3 > 1: row 12
-     - alive
+     - 2
    * - 4 CRCR
      - column 5
      - covered
      - 3 > 1: row 12
-     - alive
+     - 2
    * - 5 CCRR
      - column 5
      - covered
      - 3 > 1: row 12
-     - alive
+     - 2
 
-Sub-analyzer 1 wins. The solution has spare row 0 on row 3, spare row 1 on
-row 12 and spare column 0 on IO 5, all enabled, spare column 1 free,
-``new_alloc`` 1 and ``unrepairable`` 0. Row 3 is not needed once column 5 is
-in, but the first live sub-analyzer is taken as it stands.
+Sub-analyzers 3, 4 and 5 need two new spares each, and sub-analyzer 3 comes
+first, so it wins. The solution has spare row 0 on row 12 and spare column 0
+on IO 5, both enabled, spare row 1 and spare column 1 free, ``new_alloc`` 1
+and ``unrepairable`` 0. Sub-analyzers 1 and 2 cover the same fails, but they
+also spend a row on row 3, which column 5 covers anyway.
 
 Faulty live spares
 ~~~~~~~~~~~~~~~~~~
@@ -373,8 +383,10 @@ fails at (4: 2, 7, 8), which is spare row 0 failing in three bits, and then at
 
 Sub-analyzer 0 meets three uncovered bits with one free column and takes a row
 on 4 by must-repair. At (10: 6) it has no free row left (n\ :sub:`R` =
-F\ :sub:`R` = 1), so its next kind is a column, on IO 6. It is alive and wins.
-The solution is:
+F\ :sub:`R` = 1), so its next kind is a column, on IO 6. Every other
+sub-analyzer is forced into the same two spares, so all six need four new
+spares (two taken, two retired) and sub-analyzer 0 wins the tie. The solution
+is:
 
 .. list-table::
    :header-rows: 1
@@ -401,3 +413,14 @@ The solution is:
      - IO 6
 
 ``new_alloc`` is 1. The next re-test runs on spare row 1 and spare column 1.
+
+Retired spares count
+~~~~~~~~~~~~~~~~~~~~
+
+``live`` has spare row 0 live on row 4 and every other spare free
+(F\ :sub:`R` = 1, F\ :sub:`C` = 2). The re-test fails once, at (4: 2), which
+is spare row 0 failing in IO 2. Sub-analyzers 0, 1 and 2 take a row on 4 for
+it, and their solutions retire spare row 0, so each needs two new spares.
+Sub-analyzers 3, 4 and 5 take a column on IO 2 and need one. Sub-analyzer 3
+wins. Its solution enables spare column 0 on IO 2, which also covers the bad
+cell of spare row 0, and keeps spare row 0 live on row 4.

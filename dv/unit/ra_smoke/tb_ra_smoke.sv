@@ -1,4 +1,4 @@
-// Directed passes: the chapter's two examples, a faulty spare row, must-repair
+// Directed passes: the chapter's examples, a faulty spare row, must-repair
 // on uncovered bits, retired spares and the repair register's writes
 module tb_ra_smoke;
   import cmb_pkg::*;
@@ -92,10 +92,9 @@ module tb_ra_smoke;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // Fresh memory: sub-analyzer 1 (RCRC) wins
+    // Fresh memory: sub-analyzer 3 (CRRC) wins with two new spares
     expected = '0;
-    expected.rows[0] = row_spare(1, 0, 3);
-    expected.rows[1] = row_spare(1, 0, 12);
+    expected.rows[0] = row_spare(1, 0, 12);
     expected.cols[0] = col_spare(1, 0, 5);
     u_ta.begin_pass('0);
     u_ta.fail(3, bits(5));
@@ -127,6 +126,16 @@ module tb_ra_smoke;
     u_ta.begin_pass(expected);
     u_ta.end_pass("clean_retest", 0, 0, expected);
 
+    // A row on a live spare row's address retires it, so it costs two new
+    // spares against one for the column: sub-analyzer 3 (CRRC) wins
+    live = '0;
+    live.rows[0] = row_spare(1, 0, 4);
+    expected = live;
+    expected.cols[0] = col_spare(1, 0, 2);
+    u_ta.begin_pass(live);
+    u_ta.fail(4, bits(2));
+    u_ta.end_pass("example_retired_spares_count", 1, 0, expected);
+
     // Spad with both spare rows live; spare row 1 stuck at IO 9 in every
     // column select: a spare column on IO 9 covers it
     live = '0;
@@ -154,9 +163,8 @@ module tb_ra_smoke;
     u_spad.end_pass("retired_spare_skipped", 1, 0, expected);
 
     // Cache: IO 10 fails in every word, IO 20 in rows 100 to 105. Counting
-    // only uncovered bits, RRRRCC takes rows 0 to 3 and columns 10 and 20.
+    // only uncovered bits, CCRRRR takes columns 10 and 20 and no row.
     expected = '0;
-    for (int i = 0; i < 4; i++) expected.rows[i] = row_spare(1, 0, i);
     expected.cols[0] = col_spare(1, 0, 10);
     expected.cols[1] = col_spare(1, 0, 20);
     u_cache.begin_pass('0);
