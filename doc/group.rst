@@ -41,13 +41,12 @@ Context states
        descriptors
      - the END record reaches the head of the queue, or abort
    * - DRAIN
-     - no issue; we wait for every op to leave the batch's collars
-     - four cycles after the last op, no collar of the batch busy, and no
-       element fetch outstanding
-   * - RELEASE
-     - ``test_active`` is low, so the batch's ``test_en`` drops and the
-       collars run their repair analysis; the context does not report held
-     - five cycles later and every collar of the batch out of test mode
+     - no issue; ``test_active`` is low, so the batch's ``test_en`` drops and
+       the collars run their repair analysis once their last ops are done;
+       we wait for every op to leave the batch's collars
+     - four cycles after the last op, five after ``test_active`` fell, no
+       collar of the batch busy or in test mode, and no element fetch
+       outstanding
 
 ``ctx_busy`` rises in the cycle after ``launch``. In the cycle in which the
 context goes back to IDLE, ``ctx_done`` pulses and ``ctx_busy`` is already
@@ -60,9 +59,15 @@ memories that took a soft repair and go back on the pending list. The group
 registers ABORT, REPAIR_MODE and MAX_PASSES once and passes them to every
 collar.
 
-The settle counts assume two things of the collar: its ``busy`` is high from
-the cycle after its input register takes an op until that op has completed,
-and its test mode follows ``test_en`` within two cycles.
+``test_active`` falls in the cycle after the last op leaves the context, so
+that op still meets ``test_en`` high at the collar's input. The collar keeps
+its macro in test mode until its own ops have completed, and it ends its
+repair pass only then, so draining and releasing overlap and the analysis
+sees every fail of the pass. The context does not report held once
+``test_active`` has fallen. The settle counts assume two things of the
+collar: its ``busy`` is high from the cycle after its input register takes an
+op until that op has completed, and its test mode follows ``test_en`` within
+two cycles once it is not busy.
 
 Walking the program
 -------------------
@@ -77,6 +82,15 @@ them. That is the "current and next element" of the plan, with room to spare.
 A march pass in which no collar of the batch takes part and a delay of zero
 cycles are dropped by the walker and never reach the queue.
 
+Each dropped pass still costs the walker one fetch, about five cycles. On chip
+depths this never shows at the pins. The shortest pass there is 256 cycles (rf
+under a one-op element), a ROM program has at most nine elements, and a loop
+stops after its first empty iteration, so the walker has queued the next pass
+that runs long before the head pass ends. For example, a fifo batch under
+select 4 sits out elements 5 to 7, and element 8 is queued while element 4
+(10,240 cycles) still issues. The small test types can still see a gap after
+a short pass followed by a run of dropped ones.
+
 The four contexts share the group's program port. A context asks with its
 element index; the arbiter picks one request per grant in round-robin order
 and holds ``req``, ``index`` and ``tag`` (the context number) in a register
@@ -85,6 +99,14 @@ response comes back tagged and in order, and the context whose tag it carries
 registers the element. With the current program store a fetch takes five
 cycles from the walker's request to the planned pass, when no other requester
 is waiting.
+
+Element 0 is fetched ahead. When START is accepted (the group's ``clear``),
+every idle context asks for element 0 and keeps it. At launch the walker takes
+the kept element as if it had just arrived, so the first pass is planned in
+the cycle after the launch. A context launched before its own early fetch has
+come back waits for that fetch instead of asking again. The scheduler's plan
+has the store's port first, so the early fetches go out once the plan has read
+the program, still well before the first launch.
 
 Loops
 ~~~~~
@@ -116,8 +138,8 @@ which types the batch contains. For a pass, a type takes part when all of
 these hold:
 
 - the type is in the batch;
-- ``cmb_pkg::intra_runs`` allows the element's intra-word class on the type's
-  organization;
+- ``cmb_pkg::intra_runs`` allows the element's intra-word class and class
+  invert bit on the type's organization;
 - the element has no op with the byte-mask flag, or the type has a write mask;
 - outside a loop, or the iteration is below the type's own count.
 
@@ -284,6 +306,16 @@ Group outputs
    * - ``readback.rsp_valid``
      - two cycles after ``readback.req``, with the result of the collar that
        the request named; a collar number beyond the group reads as 0
+
+Repair chain
+------------
+
+The group places one chain segment (``cmb_chain_seg``) beside each collar
+whose type has spares and links them from the last such collar to the first,
+which drives ``so`` of the group's ``cmb_chain_if``. Shift, capture, update and
+``si`` are registered once at the group's input, because the chain crosses
+the floorplan. A group without repairable collars passes ``si`` straight to
+``so``. doc/fuse.rst gives the segment format and the timing.
 
 Verification
 ------------

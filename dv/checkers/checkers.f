@@ -6,4 +6,5 @@ cmb_prog_store_checker.sv
 cmb_ra_checker.sv
 cmb_regs_checker.sv
 cmb_sched_checker.sv
+cmb_fuse_checker.sv
 cmb_diag_checker.sv

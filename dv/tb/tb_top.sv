@@ -28,6 +28,8 @@ module tb_top;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_SEL     = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_STATUS  = 12'h084;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COLFAIL = 12'h0A0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_PULSE     = 12'h0C0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_STATUS    = 12'h0C4;
   localparam logic [REG_ADDR_W-1:0] REG_PROG_RAM       = 12'h400;
 
   localparam logic [31:0] ID_VALUE = 32'h434D_0100;
@@ -37,6 +39,7 @@ module tb_top;
   localparam int ST_FAIL = 5, ST_LOG_FULL = 6, ST_REPAIR_READY = 7, ST_FUSE_BUSY = 8;
   localparam int ST_ERROR = 9;
   localparam int ERR_PROG = 0, ERR_BUDGET = 1, ERR_NOT_READY = 2, ERR_CMD = 3;
+  localparam int ERR_BURN = 4, ERR_IMAGE = 5;
   localparam logic [31:0] CMD_START = 32'h01, CMD_ABORT = 32'h02, CMD_PAUSE = 32'h04;
   localparam logic [31:0] CMD_RESUME = 32'h08, CMD_CONTINUE = 32'h10, CMD_BURN = 32'h20;
 
@@ -170,19 +173,17 @@ module tb_top;
     .pslverr(pslverr)
   );
 
-  // eFuse array, empty in this release
-  logic [31:0] efuse_words [256];
-  logic [31:0] efuse_stage;
-
-  initial begin
-    for (int word = 0; word < 256; word++) efuse_words[word] = '0;
-  end
-
-  always @(posedge clk) begin
-    if (efuse_rd === 1'b1) efuse_stage <= efuse_words[efuse_addr];
-    efuse_rdata <= efuse_stage;
-    if (efuse_pgm === 1'b1) efuse_words[efuse_addr][efuse_bit] <= 1'b1;
-  end
+  // eFuse array
+  cmb_tb_efuse efuse (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .check_en   (check_en),
+    .efuse_addr (efuse_addr),
+    .efuse_rd   (efuse_rd),
+    .efuse_rdata(efuse_rdata),
+    .efuse_pgm  (efuse_pgm),
+    .efuse_bit  (efuse_bit)
+  );
 
   // Per-memory state seen by the tests
   logic                     monitor_arm = 1'b0;
@@ -191,6 +192,8 @@ module tb_top;
   logic                     monitor_repeats = 1'b0;
   logic                     monitor_quiet = 1'b0;
   bit                       func_random = 1'b0;
+  bit                       soft_poke [NUM_MEMS];
+  repair_t                  soft_poke_value [NUM_MEMS];
   int                       op_seen [NUM_MEMS];
   int                       op_expected [NUM_MEMS];
   int                       monitor_errors [NUM_MEMS];
@@ -293,6 +296,21 @@ module tb_top;
     );
 
     assign sram_errors[m] = sram.errors;
+
+    // Soft repair stand-in for the fuse tests: a value written to the repair
+    // register through its soft-load port for one clock edge
+    if (KIND.spare_rows + KIND.spare_cols > 0) begin : g_soft
+      always @(negedge clk) begin
+        if (soft_poke[m]) begin
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_value = soft_poke_value[m];
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_load = 1'b1;
+          @(negedge clk);
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_load;
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_value;
+          soft_poke[m] = 1'b0;
+        end
+      end
+    end
   end
 
   // Checks on every cycle

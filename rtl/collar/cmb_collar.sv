@@ -14,7 +14,13 @@ module cmb_collar
   cmb_mem_if.slave         func,
   cmb_mem_if.master        mem,
   cmb_fail_if.collar       fail,
-  output logic             test_mode
+  output logic             test_mode,
+  // A type without spares has no repair register to update
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic             chain_update,
+  input  repair_t          chain_value,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output repair_t          repair_value
 );
 
   // Type constants
@@ -131,6 +137,8 @@ module cmb_collar
   // Repair passes
   logic                  pass_begin;
   logic                  pass_end;
+  logic                  pass_open;
+  logic                  pipe_busy;
   logic                  vector_fail;
   logic                  pass_fail;
   logic                  pass_aborted;
@@ -138,7 +146,6 @@ module cmb_collar
   logic                  ra_done;
   logic                  ra_new_alloc;
   logic                  ra_unrepairable;
-  repair_t               repair_value;
   logic                  soft_allowed;
   logic [PASS_W-1:0]     pass_limit;
   logic [PASS_W-1:0]     passes;
@@ -165,7 +172,7 @@ module cmb_collar
   always_comb begin
     pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
 
-    pend_take = intra_runs(TYPE, pend_desc.intra);
+    pend_take = intra_runs(TYPE, pend_desc.intra, pend_desc.intra_invert);
     if (pend_desc.has_mask && MASK_BYTES == 0) begin
       pend_take = 1'b0;
     end
@@ -436,8 +443,20 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Redundancy analysis and repair register
 
+  // test_en may fall with the last reads still in flight, so the pass ends once they are done
   assign pass_begin  = op.test_en && !test_en_q;
-  assign pass_end    = !op.test_en && test_en_q;
+  assign pass_end    = pass_open && !op.test_en && !pipe_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_open <= 1'b0;
+    end else if (pass_begin) begin
+      pass_open <= 1'b1;
+    end else if (pass_end) begin
+      pass_open <= 1'b0;
+    end
+  end
+
   assign vector_fail = vector_valid && (vector != '0);
   assign vector_log  = log_tag_t'(vector_tag);
 
@@ -467,7 +486,6 @@ module cmb_collar
 
     assign soft_load = ra_done && soft_allowed;
 
-    // The chain inputs stay idle until the repair chain is connected
     cmb_repair_reg #(
       .TYPE(TYPE)
     ) u_repair_reg (
@@ -475,8 +493,8 @@ module cmb_collar
       .rst_n       (rst_n),
       .soft_load   (soft_load),
       .soft_value  (ra_solution),
-      .chain_update(1'b0),
-      .chain_value ('0),
+      .chain_update(chain_update),
+      .chain_value (chain_value),
       .value       (repair_value)
     );
 
@@ -543,9 +561,10 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Busy, mode and results
 
-  // The analysis after a pass counts as busy, so the context's done follows any soft repair
-  assign busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid |
-                pass_end | analysing;
+  // The analysis after a pass counts as busy in repair mode, so the context's done follows any
+  // soft repair. Without repair mode its result is not used, and the test ends without waiting.
+  assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
+  assign busy      = pipe_busy | pass_end | (analysing && op.repair_mode);
 
   // Take the macro at once, but give it back only with nothing in flight
   always_ff @(posedge clk) begin
