@@ -44,7 +44,7 @@ reason.
        flag and a pick stage's valid flag are overwritten or masked by the
        pass window before the first ``start`` reaches the sub-analyzers; no
        test or waiver is in place for them yet
-   * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
+   * - Redundancy analysis checks are bounded at 13 (ta), 16 (tb) and 24 (tc)
        cycles
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a

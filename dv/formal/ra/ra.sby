@@ -1,4 +1,4 @@
-# Redundancy analysis checks at small types, bounded at 12 (ta), 16 (tb) and 24 (tc) cycles
+# Redundancy analysis checks at small types, bounded at 13 (ta), 16 (tb) and 24 (tc) cycles
 [tasks]
 bmc_ta ta bmc
 bmc_tb tb bmc
@@ -6,7 +6,7 @@ bmc_tc tc bmc
 
 [options]
 bmc: mode bmc
-bmc_ta: depth 12
+bmc_ta: depth 13
 bmc_tb: depth 16
 bmc_tc: depth 24
 
