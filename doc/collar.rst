@@ -299,7 +299,7 @@ The context drops ``test_en`` in the cycle after its last op, which has then
 already been taken at the collar input, so the collar sees ``test_en`` low
 while its last reads are still in flight. The pass ends in the first cycle in
 which ``test_en`` is low and stages 1 to 5 are empty, and in repair mode
-``busy`` stays high until the analysis has ended (2C + 5 cycles for C spare
+``busy`` stays high until the analysis has ended (2C + 6 cycles for C spare
 columns, one cycle without spares), so ``test_mode`` and the context's
 ``ctx_done`` follow any soft repair. Without repair mode the analysis result
 is not used, so it does not hold the test.

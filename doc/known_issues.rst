@@ -45,7 +45,7 @@ reason.
        ``start`` makes every sub-analyzer alive and the pass window masks the
        pick stages; the reset state is specified in doc/ra.rst and checked
        inside the analyzer
-   * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
+   * - Redundancy analysis checks are bounded at 13 (ta), 16 (tb) and 24 (tc)
        cycles
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
