@@ -345,7 +345,10 @@ the repair register at the start of the pass, ``cmb_ra_fail`` once per
 failing read with its physical row and fail vector, and ``cmb_ra_end``, which
 returns the solution, ``new_alloc`` and ``unrepairable``, and, as its value,
 the number of the winning sub-analyzer (the number of sub-analyzers when none
-survived). Timing is not modelled. The register is passed as the 68 bits of
+survived). At the end of the pass the model builds the solution of every live
+sub-analyzer, counts the spares whose enable or retired bit differs from
+``live`` and keeps the first one with the lowest count. Timing is not
+modelled. The register is passed as the 68 bits of
 ``repair_t``: spare column k in bits 10k+9 to 10k (IO, enable, retired from
 the bottom), spare row k in bits 20+12k+11 to 20+12k (row, enable, retired).
 
@@ -426,8 +429,9 @@ detection properties of MATS+ and March C-:
 - the patterns of sets 8 and 9, every ROM program accepted by the program
   check and its ops per word on spad, cache, buf, fifo, rf and B = 4, 8 and
   16 against the specification's table;
-- the RA on both examples of the analysis chapter, the cache with IO 10
-  failing everywhere and IO 20 in rows 100 to 105, a faulty live spare row
+- the RA on the three examples of the analysis chapter, the cache with IO 10
+  failing everywhere and IO 20 in rows 100 to 105, two live rows on one
+  address (each retirement counts as a new spare), a faulty live spare row
   repaired by a column, a live row retired and replaced, retired spares,
   must-repair rows, exhausted spares, a clean pass and the register layout;
 - 400 random maps of each repairable type through up to three passes, where

@@ -336,31 +336,68 @@ static void allocate(struct cmb_spare *spare, int count, int address)
   }
 }
 
-/* Solution of the pass: the first live sub-analyzer's spares merged into the live register */
+static void sub_solution(const struct ra_slot *ra, const struct ra_sub *sub, struct cmb_repair *solution)
+{
+  const struct cmb_type *type = &cmb_types[ra->type];
+  int k;
+
+  *solution = ra->live;
+  for (k = 0; k < sub->new_rows; k++)
+    allocate(solution->row, type->spare_rows, sub->row_addr[k]);
+  for (k = 0; k < sub->new_cols; k++)
+    allocate(solution->col, type->spare_cols, sub->col_addr[k]);
+}
+
+static int spare_changed(const struct cmb_spare *before, const struct cmb_spare *after)
+{
+  return before->enable != after->enable || before->retired != after->retired;
+}
+
+/* Spares enabled or retired in a solution that the live register did not hold that way */
+static int new_spares(const struct ra_slot *ra, const struct cmb_repair *solution)
+{
+  const struct cmb_type *type = &cmb_types[ra->type];
+  int count = 0;
+  int k;
+
+  for (k = 0; k < type->spare_rows; k++)
+    count += spare_changed(&ra->live.row[k], &solution->row[k]);
+  for (k = 0; k < type->spare_cols; k++)
+    count += spare_changed(&ra->live.col[k], &solution->col[k]);
+  return count;
+}
+
+/* Solution of the pass: the live sub-analyzer with the fewest new spares, the first in the order on a tie */
 int cmb_ra_end_pass(int slot, struct cmb_repair *solution, int *new_alloc, int *unrepairable)
 {
   struct ra_slot *ra = slot_of(slot);
-  const struct cmb_type *type;
-  int s, k;
+  int best = -1, best_count = 0;
+  int s;
 
   if (!ra || !ra->active)
     return -1;
-  type = &cmb_types[ra->type];
   *solution = ra->live;
   *new_alloc = 0;
   *unrepairable = 1;
-  for (s = 0; s < ra->subs; s++)
-    if (ra->sub[s].alive)
-      break;
-  if (s == ra->subs)
-    return s;
+  for (s = 0; s < ra->subs; s++) {
+    struct cmb_repair candidate;
+    int count;
+
+    if (!ra->sub[s].alive)
+      continue;
+    sub_solution(ra, &ra->sub[s], &candidate);
+    count = new_spares(ra, &candidate);
+    if (best < 0 || count < best_count) {
+      best = s;
+      best_count = count;
+      *solution = candidate;
+    }
+  }
+  if (best < 0)
+    return ra->subs;
   *unrepairable = 0;
-  for (k = 0; k < ra->sub[s].new_rows; k++)
-    allocate(solution->row, type->spare_rows, ra->sub[s].row_addr[k]);
-  for (k = 0; k < ra->sub[s].new_cols; k++)
-    allocate(solution->col, type->spare_cols, ra->sub[s].col_addr[k]);
-  *new_alloc = ra->sub[s].new_rows + ra->sub[s].new_cols > 0;
-  return s;
+  *new_alloc = ra->sub[best].new_rows + ra->sub[best].new_cols > 0;
+  return best;
 }
 
 /* Pass search: can the free spares cover every fail of the pass, a fail under a live spare included */

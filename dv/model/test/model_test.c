@@ -815,25 +815,25 @@ static void test_ra_cases(void)
     for (column = 0; column < 8; column++)
       ra_fail_bits(row, 10, row >= 100 && row <= 105 ? 20 : -1, -1);
   sub = ra_finish();
-  expect_ll("cache IO 10 and 20: first live sub-analyzer", sub, 0);
+  expect_ll("cache IO 10 and 20: CCRRRR, two new spares", sub, 14);
   expect_ll("cache IO 10 and 20: repairable", ra_unrepairable, 0);
   expect_ll("cache IO 10 and 20: new allocation", ra_new_alloc, 1);
   expect_spare("cache IO 10 and 20: col 0", &ra_solution.col[0], 1, 0, 10);
   expect_spare("cache IO 10 and 20: col 1", &ra_solution.col[1], 1, 0, 20);
   for (row = 0; row < 4; row++)
-    expect_spare("cache IO 10 and 20: row", &ra_solution.row[row], 1, 0, row);
+    expect_spare("cache IO 10 and 20: row", &ra_solution.row[row], 0, 0, 0);
   expect_ll("cache IO 10 and 20: pass search", cmb_ra_pass_repairable(0), 1);
 
-  /* The two ta examples of the analysis chapter */
+  /* The ta examples of the analysis chapter */
   memset(&live, 0, sizeof(live));
   cmb_ra_begin_pass(0, TA, &live);
   ra_fail_bits(3, 5, -1, -1);
   ra_fail_bits(9, 5, -1, -1);
   ra_fail_bits(12, 1, 2, 3);
   sub = ra_finish();
-  expect_ll("ta fresh: sub-analyzer", sub, 1);
-  expect_spare("ta fresh: row 0", &ra_solution.row[0], 1, 0, 3);
-  expect_spare("ta fresh: row 1", &ra_solution.row[1], 1, 0, 12);
+  expect_ll("ta fresh: sub-analyzer", sub, 3);
+  expect_spare("ta fresh: row 0", &ra_solution.row[0], 1, 0, 12);
+  expect_spare("ta fresh: row 1", &ra_solution.row[1], 0, 0, 0);
   expect_spare("ta fresh: col 0", &ra_solution.col[0], 1, 0, 5);
   expect_spare("ta fresh: col 1", &ra_solution.col[1], 0, 0, 0);
   expect_ll("ta fresh: new allocation", ra_new_alloc, 1);
@@ -851,6 +851,33 @@ static void test_ra_cases(void)
   expect_spare("ta faulty live: row 1", &ra_solution.row[1], 1, 0, 4);
   expect_spare("ta faulty live: col 0", &ra_solution.col[0], 0, 1, 6);
   expect_spare("ta faulty live: col 1", &ra_solution.col[1], 1, 0, 6);
+  expect_ll("ta faulty live: new allocation", ra_new_alloc, 1);
+
+  memset(&live, 0, sizeof(live));
+  live.row[0].enable = 1;
+  live.row[0].addr = 4;
+  cmb_ra_begin_pass(0, TA, &live);
+  ra_fail_bits(4, 2, -1, -1);
+  sub = ra_finish();
+  expect_ll("ta retired spares count: sub-analyzer", sub, 3);
+  expect_spare("ta retired spares count: row 0", &ra_solution.row[0], 1, 0, 4);
+  expect_spare("ta retired spares count: row 1", &ra_solution.row[1], 0, 0, 0);
+  expect_spare("ta retired spares count: col 0", &ra_solution.col[0], 1, 0, 2);
+  expect_spare("ta retired spares count: col 1", &ra_solution.col[1], 0, 0, 0);
+
+  /* Two live rows on one address from the fuses: retiring both costs two */
+  memset(&live, 0, sizeof(live));
+  live.row[0].enable = live.row[1].enable = 1;
+  live.row[0].addr = live.row[1].addr = 7;
+  cmb_ra_begin_pass(0, CACHE, &live);
+  ra_fail_bits(7, 1, 2, -1);
+  sub = ra_finish();
+  expect_ll("duplicate live rows: sub-analyzer", sub, 14);
+  expect_spare("duplicate live rows: row 0", &ra_solution.row[0], 1, 0, 7);
+  expect_spare("duplicate live rows: row 1", &ra_solution.row[1], 1, 0, 7);
+  expect_spare("duplicate live rows: row 2", &ra_solution.row[2], 0, 0, 0);
+  expect_spare("duplicate live rows: col 0", &ra_solution.col[0], 1, 0, 1);
+  expect_spare("duplicate live rows: col 1", &ra_solution.col[1], 1, 0, 2);
 
   /* Spad, both rows live, spare row 1 bad at IO 9: a column repairs it */
   memset(&live, 0, sizeof(live));
@@ -906,9 +933,9 @@ static void test_ra_cases(void)
   ra_fail_bits(43, 7, -1, -1);
   ra_fail_bits(600, 1, 50, 140);
   sub = ra_finish();
-  expect_ll("must-repair: sub-analyzer", sub, 1);
-  expect_spare("must-repair: row 0", &ra_solution.row[0], 1, 0, 40);
-  expect_spare("must-repair: row 1", &ra_solution.row[1], 1, 0, 600);
+  expect_ll("must-repair: sub-analyzer", sub, 3);
+  expect_spare("must-repair: row 0", &ra_solution.row[0], 1, 0, 600);
+  expect_spare("must-repair: row 1", &ra_solution.row[1], 0, 0, 0);
   expect_spare("must-repair: col 0", &ra_solution.col[0], 1, 0, 7);
   expect_spare("must-repair: col 1", &ra_solution.col[1], 0, 0, 0);
 

@@ -195,13 +195,13 @@ task automatic review_cases();
       expect_spare_row("retire and replace", 0, 1'b0, 1'b1, 5);
       expect_spare_row("retire and replace", 1, 1'b1, 1'b0, 5);
 
-      // Must-repair row, and a column whose fails outnumber the rows
+      // Must-repair row after a column; CRRC needs two new spares
       clear_queue();
       for (int row = 40; row < 44; row++) push(row, 7);
       push(600, 1, 50, 140);
       queue_pass("must-repair", no_spares());
-      expect_spare_row("must-repair", 0, 1'b1, 1'b0, 40);
-      expect_spare_row("must-repair", 1, 1'b1, 1'b0, 600);
+      expect_spare_row("must-repair", 0, 1'b1, 1'b0, 600);
+      expect_spare_row("must-repair", 1, 1'b0, 1'b0, 0);
       expect_spare_col("must-repair", 0, 1'b1, 1'b0, 7);
       expect_spare_col("must-repair", 1, 1'b0, 1'b0, 0);
 
@@ -226,7 +226,23 @@ task automatic review_cases();
       expect_flags("IO 10 and IO 20", 1'b1, 1'b0);
       expect_spare_col("IO 10 and IO 20", 0, 1'b1, 1'b0, 10);
       expect_spare_col("IO 10 and IO 20", 1, 1'b1, 1'b0, 20);
-      for (int k = 0; k < 4; k++) expect_spare_row("IO 10 and IO 20", k, 1'b1, 1'b0, k);
+      for (int k = 0; k < 4; k++) expect_spare_row("IO 10 and IO 20", k, 1'b0, 1'b0, 0);
+
+      // Two live rows on one address: retiring both costs two, so CCRRRR wins with two columns
+      start_value = '0;
+      start_value.rows[0].enable = 1'b1;
+      start_value.rows[0].row   = 7;
+      start_value.rows[1].enable = 1'b1;
+      start_value.rows[1].row   = 7;
+      clear_queue();
+      push(7, 1, 2);
+      queue_pass("duplicate live rows", start_value);
+      expect_flags("duplicate live rows", 1'b1, 1'b0);
+      expect_spare_row("duplicate live rows", 0, 1'b1, 1'b0, 7);
+      expect_spare_row("duplicate live rows", 1, 1'b1, 1'b0, 7);
+      expect_spare_row("duplicate live rows", 2, 1'b0, 1'b0, 0);
+      expect_spare_col("duplicate live rows", 0, 1'b1, 1'b0, 1);
+      expect_spare_col("duplicate live rows", 1, 1'b1, 1'b0, 2);
     end
 
     TYPE_TB: begin
@@ -249,14 +265,14 @@ task automatic review_cases();
     end
 
     TYPE_TA: begin
-      // The two examples of the analysis chapter
+      // The examples of the analysis chapter
       clear_queue();
       push(3, 5);
       push(9, 5);
       push(12, 1, 2, 3);
       queue_pass("fresh memory", no_spares());
-      expect_spare_row("fresh memory", 0, 1'b1, 1'b0, 3);
-      expect_spare_row("fresh memory", 1, 1'b1, 1'b0, 12);
+      expect_spare_row("fresh memory", 0, 1'b1, 1'b0, 12);
+      expect_spare_row("fresh memory", 1, 1'b0, 1'b0, 0);
       expect_spare_col("fresh memory", 0, 1'b1, 1'b0, 5);
       expect_spare_col("fresh memory", 1, 1'b0, 1'b0, 0);
 
@@ -273,6 +289,17 @@ task automatic review_cases();
       expect_spare_row("faulty live spares", 1, 1'b1, 1'b0, 4);
       expect_spare_col("faulty live spares", 0, 1'b0, 1'b1, 6);
       expect_spare_col("faulty live spares", 1, 1'b1, 1'b0, 6);
+
+      start_value = '0;
+      start_value.rows[0].enable = 1'b1;
+      start_value.rows[0].row   = 4;
+      clear_queue();
+      push(4, 2);
+      queue_pass("retired spares count", start_value);
+      expect_spare_row("retired spares count", 0, 1'b1, 1'b0, 4);
+      expect_spare_row("retired spares count", 1, 1'b0, 1'b0, 0);
+      expect_spare_col("retired spares count", 0, 1'b1, 1'b0, 2);
+      expect_spare_col("retired spares count", 1, 1'b0, 1'b0, 0);
     end
 
     TYPE_TC: begin
