@@ -401,6 +401,15 @@ entry, ``cmb_ra_map_predict`` runs the RA model over the whole stream,
 ``cmb_ra_map_check`` tells whether a register leaves the map clean and
 ``cmb_ra_map_print`` prints the map.
 
+``cmb_ra_map_lean``, called after ``cmb_ra_map_pass`` with the same register,
+thins the stream and returns its new length. It runs the RA model over the
+stream and drops a fail that leaves every sub-analyzer as it was (alive flag
+and counts of new rows and columns), except the first 8 such fails after
+each change and every 32nd one after those. A dropped fail changes nothing,
+so the thinned stream gives exactly the solution of the whole one, and most
+of a bit line's or an IO's fails go. The self-test checks on its random maps
+that both streams give the same solution.
+
 Self-test
 ---------
 

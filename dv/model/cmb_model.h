@@ -105,6 +105,7 @@ long long cmb_ra_pass_fails(int slot);
 void cmb_ra_map_new(int slot, int mem_type, int seed, int index);
 void cmb_ra_map_live(int slot, svBitVecVal *live);
 int cmb_ra_map_pass(int slot, const svBitVecVal *repair);
+int cmb_ra_map_lean(int slot, const svBitVecVal *repair);
 int cmb_ra_map_get(int slot, int number, svBitVecVal *vector);
 int cmb_ra_map_predict(int slot, const svBitVecVal *live, svBitVecVal *solution, int *new_alloc, int *unrepairable);
 int cmb_ra_map_check(int slot, const svBitVecVal *repair);
@@ -156,6 +157,7 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function void cmb_ra_map_new(int slot, int mem_type, int seed, int index);
  *   import "DPI-C" function void cmb_ra_map_live(int slot, output bit [67:0] live);
  *   import "DPI-C" function int cmb_ra_map_pass(int slot, input bit [67:0] repair);
+ *   import "DPI-C" function int cmb_ra_map_lean(int slot, input bit [67:0] repair);
  *   import "DPI-C" function int cmb_ra_map_get(int slot, int number, output bit [255:0] vector);
  *   import "DPI-C" function int cmb_ra_map_predict(int slot, input bit [67:0] live,
  *                                                  output bit [67:0] solution, output int new_alloc,

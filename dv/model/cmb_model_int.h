@@ -226,6 +226,7 @@ int cmb_ra_end_pass(int slot, struct cmb_repair *solution, int *new_alloc, int *
 void cmb_ra_map_random(int slot, int mem_type, int seed, int index);
 void cmb_ra_map_start(int slot, struct cmb_repair *repair);
 long long cmb_ra_map_stream(int slot, const struct cmb_repair *repair);
+long long cmb_ra_map_thin(int slot, const struct cmb_repair *repair);
 int cmb_ra_map_fail(int slot, long long number, cmb_word *vector);
 int cmb_ra_map_clean(int slot, const struct cmb_repair *repair);
 

@@ -490,6 +490,10 @@ struct map_item {
 };
 
 #define MAP_MAX_ITEMS 96
+
+/* A thinned stream keeps this many no-op fails after each change, then one in RA_THIN_EVERY */
+#define RA_THIN_RUN   8
+#define RA_THIN_EVERY 32
 #define MAP_MAX_PASSES 4
 
 struct ra_map {
@@ -824,6 +828,49 @@ int cmb_ra_map_fail(int slot, long long number, cmb_word *vector)
   return map->stream_row[number];
 }
 
+/* Whether a fail left every sub-analyzer as it was */
+static int subs_same(const struct ra_slot *ra, const struct ra_sub *before)
+{
+  int s;
+
+  for (s = 0; s < ra->subs; s++)
+    if (ra->sub[s].alive != before[s].alive || ra->sub[s].new_rows != before[s].new_rows ||
+        ra->sub[s].new_cols != before[s].new_cols)
+      return 0;
+  return 1;
+}
+
+long long cmb_ra_map_thin(int slot, const struct cmb_repair *repair)
+{
+  struct ra_map *map;
+  struct ra_slot *ra = slot_of(slot);
+  struct ra_sub before[RA_MAX_SUBS];
+  long long n, kept = 0, quiet = 0;
+
+  if (!ra)
+    return -1;
+  map = &ra_maps[slot];
+  cmb_ra_begin_pass(slot, map->type, repair);
+  for (n = 0; n < map->stream_count; n++) {
+    int keep;
+
+    memcpy(before, ra->sub, sizeof(before));
+    cmb_ra_fail_word(slot, map->stream_row[n], &map->stream_vector[n]);
+    if (!subs_same(ra, before))
+      quiet = 0;
+    else
+      quiet++;
+    keep = quiet <= RA_THIN_RUN || quiet % RA_THIN_EVERY == 0;
+    if (keep) {
+      map->stream_row[kept] = map->stream_row[n];
+      map->stream_vector[kept] = map->stream_vector[n];
+      kept++;
+    }
+  }
+  map->stream_count = kept;
+  return kept;
+}
+
 void cmb_ra_map_start(int slot, struct cmb_repair *repair)
 {
   if (slot >= 0 && slot < RA_SLOTS)
@@ -1035,6 +1082,14 @@ int cmb_ra_map_pass(int slot, const svBitVecVal *repair)
 
   cmb_repair_from_sv(&value, repair);
   return (int)cmb_ra_map_stream(slot, &value);
+}
+
+int cmb_ra_map_lean(int slot, const svBitVecVal *repair)
+{
+  struct cmb_repair value;
+
+  cmb_repair_from_sv(&value, repair);
+  return (int)cmb_ra_map_thin(slot, &value);
 }
 
 int cmb_ra_map_get(int slot, int number, svBitVecVal *vector)

@@ -89,6 +89,7 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function void cmb_ra_map_new(int slot, int mem_type, int seed, int index);
   import "DPI-C" function void cmb_ra_map_live(int slot, output bit [67:0] live);
   import "DPI-C" function int cmb_ra_map_pass(int slot, input bit [67:0] repair);
+  import "DPI-C" function int cmb_ra_map_lean(int slot, input bit [67:0] repair);
   import "DPI-C" function int cmb_ra_map_get(int slot, int number, output bit [255:0] vector);
   import "DPI-C" function int cmb_ra_map_predict(int slot, input bit [67:0] live, output bit [67:0] solution,
                                                  output int new_alloc, output int unrepairable);

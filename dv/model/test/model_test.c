@@ -984,7 +984,7 @@ static void test_ra_random(void)
 
   for (t = 0; t < sizeof(types) / sizeof(types[0]); t++) {
     int type = types[t];
-    int index, repairable = 0, repaired = 0, disagree = 0, uncovered = 0;
+    int index, repairable = 0, repaired = 0, disagree = 0, uncovered = 0, thin_differs = 0;
 
     for (index = 0; index < 400; index++) {
       struct cmb_repair repair, solution;
@@ -1023,6 +1023,24 @@ static void test_ra_random(void)
             break;
           }
         }
+        {
+          long long lean_count = cmb_ra_map_thin(1, &repair);
+          struct cmb_repair lean;
+          int lean_new_alloc, lean_unrepairable;
+
+          cmb_ra_begin_pass(2, type, &repair);
+          for (n = 0; n < lean_count; n++) {
+            cmb_word vector;
+            int row = cmb_ra_map_fail(1, n, &vector);
+
+            cmb_ra_fail_word(2, row, &vector);
+          }
+          cmb_ra_end_pass(2, &lean, &lean_new_alloc, &lean_unrepairable);
+          if (lean_count < 1 || lean_count > count)
+            thin_differs++;
+          if (memcmp(&lean, &solution, sizeof(lean)) || lean_new_alloc != new_alloc || lean_unrepairable)
+            thin_differs++;
+        }
         repair = solution;
       }
       if (done)
@@ -1041,6 +1059,7 @@ static void test_ra_random(void)
     printf("RA %s: %d of %d repairable maps repaired in 3 passes\n", cmb_types[type].name, repaired, repairable);
     expect_ll("RA against the pass search", disagree, 0);
     expect_ll("RA solution covers its pass", uncovered, 0);
+    expect_ll("RA on the thinned stream", thin_differs, 0);
   }
 }
 

@@ -297,6 +297,8 @@ module tb_ra_lane
   // Random fault maps, each through up to MAX_PASSES passes like the scheduler's repair passes
   task automatic random_maps(int maps, int seed);
     int repairable = 0, repaired = 0, misses = 0;
+    bit lean = $test$plusargs("lean_stream");
+    longint driven = 0;
 
     for (int index = 0; index < maps; index++) begin
       bit [67:0] register;
@@ -313,11 +315,14 @@ module tb_ra_lane
         int want_new_alloc, want_unrepairable;
         int count = cmb_ra_map_pass(SLOT, register);
 
+        if (lean && count != 0) count = cmb_ra_map_lean(SLOT, register);
+
         if (count == 0) begin
           clean = 1'b1;
           break;
         end
         void'(cmb_ra_map_predict(SLOT, register, want, want_new_alloc, want_unrepairable));
+        driven += count;
         drive_pass(repair_t'(register), 1'b1, count);
         compare($sformatf("map %0d pass %0d", index, pass), repair_t'(want), want_new_alloc,
                 want_unrepairable);
@@ -345,6 +350,7 @@ module tb_ra_lane
 
     $display("REPAIR %s: %0d of %0d repairable maps repaired (%0.2f%%), %0d maps, seed %0d, target 99%%",
              name, repaired, repairable, repairable ? 100.0 * repaired / repairable : 100.0, maps, seed);
+    $display("%s: %0d fails driven%s", name, driven, lean ? " (thinned stream)" : "");
     if ($test$plusargs("enforce_target") && (repairable == 0 || repaired * 100 < repairable * 99)) begin
       $error("%s: repair figure below 99%%", name);
       errors++;
