@@ -77,7 +77,7 @@ is in the specification and its test is planned.
      - serious
      - Row must-repair counts uncovered bits only; no column rule.
      - ``ra_smoke`` and ``ra_directed_cache`` (the cache map of this finding,
-       repaired by four rows and columns 10 and 20); ``ra_random_*`` against
+       repaired by columns 10 and 20); ``ra_random_*`` against
        the model's repairability search
    * - R9
      - Global repair passes make one repaired memory wait for the longest

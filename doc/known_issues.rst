@@ -137,16 +137,6 @@ reason.
        bounded checks pass (dv/formal/sched/README.rst)
    * - Chip-build lint in Verilator takes about 4.5 minutes and 6.7 GB
      - the 192 collars are elaborated flat; the smaller builds take seconds
-   * - ``ra_random_spad``, ``_cache``, ``_buf``, ``_fifo``, ``_ta``,
-       ``_tb``: repair target missed (97.68%, 96.63%, 98.01%, 98.13%,
-       97.59% and 97.84% of the maps that the search proves repairable,
-       against 99%); ``ra_random_tc`` meets it (99.08%)
-     - every miss holds a faulty spare. The solution is the first live
-       sub-analyzer, which often takes more spares than needed (a single bit
-       line gets two rows and a column), so a spare found faulty in the
-       re-test has nothing left to replace it. Taking the live sub-analyzer
-       with the fewest new spares gives 99.36% to 99.84% in the model; the
-       change is open with the analysis
    * - ``ra_random_*`` build without the analyzer's bound checker
      - the checker's coverage check walks every fail of the pass in every
        cycle, about 900 cycles per second on passes of a few thousand fails;
@@ -154,7 +144,9 @@ reason.
    * - The macro model writes the main array under a spare as well
      - harmless for the stuck-at faults of the repair tests, but a coupling
        fault whose aggressor has been replaced would still fire
-   * - The ``ra_random_*`` tests take about 19 minutes with two in parallel
-     - about 17 of them in ``ra_random_cache``, whose bit-line and IO faults
-       present about 25 million fails over 1,024 rows; this is past the
-       test target's time aim
+   * - ``ra_random_<type>`` drive the thinned stream
+     - most fails that change no sub-analyzer are left out, so a fault of the
+       analyzer that acts only on a covered fail is less likely to be caught
+       there. ``ra_random_short`` (100 maps per type) and ``ra_directed_*``
+       still drive whole streams. With the whole stream the seven tests took
+       13 minutes, 548 s of it in ``ra_random_cache``

@@ -376,15 +376,15 @@ Redundancy analysis testbench
 
 ``dv/unit/ra`` drives ``cmb_ra`` alone through its ports, one lane per
 spare configuration (spad, cache, buf, fifo, ta, tb, tc), and compares every
-pass's ``done`` timing (2C+4 cycles after ``finish``), ``solution``,
+pass's ``done`` timing (2C+5 cycles after ``finish``), ``solution``,
 ``new_alloc`` and ``unrepairable`` with the model. Fails come one per cycle,
 with gaps of one to three cycles in a fifth of the cycles on three maps out of
 four, and the first and last fail share the cycle of ``start`` and
 ``finish`` at random. Inputs carry random values whenever they are not valid.
 
-``ra_directed_*`` run the design review's R7 and R8 maps, the two examples of
-the analysis chapter, a live row retired and replaced, retired spares,
-must-repair rows, exhausted spares, a clean pass, bits above the width, fails
+``ra_directed_*`` run the design review's R7 and R8 maps, the three examples
+of the analysis chapter, two live rows on one address, a live row retired
+and replaced, retired spares, must-repair rows, exhausted spares, a clean pass, bits above the width, fails
 after ``finish`` and before ``start``, a second ``start`` that abandons a
 pass, reset in a pass and between ``finish`` and ``done``, and 300 random
 passes packed into eight rows and IOs from random starting registers.
@@ -398,14 +398,18 @@ the share of the maps that the model's map search proves repairable which
 end repaired, and fails below 99%. Every such map that is not repaired is
 printed with its faults. These tests build without the analyzer's bound
 checker and with an optimized C++ build, because the checker's coverage
-check walks every fail of the pass in every cycle.
+check walks every fail of the pass in every cycle. They also drive the
+thinned stream of ``cmb_ra_map_lean`` (``+lean_stream``), which leaves out
+fails that change no sub-analyzer beyond the first few in a row and gives
+the same solutions with far fewer cycles.
+``ra_random_short`` drives the whole stream on 100 maps per type.
 
-The last run of ``dv/bin/run_tests ra_random_`` gave the figures below. The
-RTL matched the model on every pass of every map, so the model's own run of
-the same maps gives the same figures. Every map that was not repaired holds a
-faulty spare (doc/known_issues.rst).
+The last run of ``dv/bin/run_tests ra_random_`` gave the figures below,
+both with the whole stream and with the thinned one. The RTL matched the
+model on every pass of every map, so the model's own run of the same maps
+gives the same figures. Every map that was not repaired holds a faulty spare.
 
-.. list-table:: Repair figure, seed 1, 10,000 maps each
+.. list-table:: Repair figure, seed 1, 10,000 maps each, target 99%
    :header-rows: 1
 
    * - test
@@ -414,35 +418,38 @@ faulty spare (doc/known_issues.rst).
      - figure
    * - ``ra_random_spad``
      - 6,896
-     - 6,736
-     - 97.68%
+     - 6,871
+     - 99.64%
    * - ``ra_random_cache``
      - 7,072
-     - 6,834
-     - 96.63%
+     - 7,039
+     - 99.53%
    * - ``ra_random_buf``
      - 6,246
-     - 6,122
-     - 98.01%
+     - 6,217
+     - 99.54%
    * - ``ra_random_fifo``
      - 6,294
-     - 6,176
-     - 98.13%
+     - 6,265
+     - 99.54%
    * - ``ra_random_ta``
      - 7,386
-     - 7,208
-     - 97.59%
+     - 7,341
+     - 99.39%
    * - ``ra_random_tb``
      - 6,562
-     - 6,420
-     - 97.84%
+     - 6,528
+     - 99.48%
    * - ``ra_random_tc``
      - 6,173
-     - 6,116
-     - 99.08%
+     - 6,163
+     - 99.84%
 
-The seven tests took about 19 minutes with two in parallel, most of it in
-``ra_random_cache`` (about 25 million cycles).
+With the whole stream the seven tests ran in 13 minutes with two in parallel,
+``ra_random_cache`` alone for 548 s. With the thinned stream they ran in 5
+minutes one at a time, 2.5 of them in the build, and ``ra_random_cache``
+drove 834,320 fails in 68 s. The run times were taken on a shared, heavily
+loaded machine.
 
 Cover points
 ~~~~~~~~~~~~
