@@ -5,13 +5,14 @@ BUILDS ?= chip tb_one tb_mix
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar
 SEED   ?= 1
+COVERAGE_JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
 # Synthesis and timing (make synth BUILD=..., make synth-unit UNIT=... PARAMS=...)
 include tools/synth.mk
 
-.PHONY: all lint test elab formal formal-quick model-test mutants clean
+.PHONY: all lint test elab formal formal-quick model-test mutants coverage clean
 
 all: lint test elab
 
@@ -46,6 +47,12 @@ test: model-test formal-quick
 
 mutants:
 	dv/mutants/run $(MUTANT_UNITS)
+
+# Verilator tests with line, branch and user coverage; the report runs even
+# when a test failed, and fails on it
+coverage:
+	@dv/bin/run_tests --coverage -j $(COVERAGE_JOBS); status=$$?; \
+	  dv/coverage/report || exit 1; exit $$status
 
 clean:
 	rm -rf build
