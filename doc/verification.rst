@@ -256,22 +256,95 @@ and it stays in the suite with that reason.
 Cover points
 ~~~~~~~~~~~~
 
-These are the events that the tests above must reach. They are checked by
-the tests' own assertions and messages, and they are not yet collected as
-covergroups for the coverage run.
+These are the events that the tests above must reach. Each is a labelled
+``cover property`` in ``dv/checkers/cmb_cover.sv`` (or in the unit checker
+named), bound into the unit that sees the event, and ``make coverage``
+reports every label below as hit or missed. A point is hit when any instance
+reached it in any test of the coverage run.
 
-- every type of both builds tested under MATS+, March C- and the user
-  program, and every fault kind injected on every type;
-- latency-1 and latency-3 collars reading in the same cycle (``tb_one``);
-- descending with complement on an even depth of 1,536 and on depth 40;
-- a masked element skipped by a type without a write mask (tb, buf);
-- a hammer count of 0 and of 3;
-- a retention delay between march elements, with and without TRST in it;
-- PAUSE, ABORT and system reset landing in every element of March C-
-  across the seeds;
-- a REGACC scan that captured pending, and an access answered not done;
-- an APB transfer waiting for ``pready`` right after reset;
-- START refused for each ERROR cause, and while busy.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - label
+     - event
+   * - ``c_program_ram_buf``, ``c_program_ram_fifo``, ``c_program_ram_rf``,
+       ``c_program_ram_ta``, ``c_program_ram_tb``, ``c_program_ram_tc``,
+       ``c_program_ram_td``
+     - a session that ends without ABORT with the user program selected and
+       a memory of that type enabled
+   * - ``c_program_mats_buf``, ``c_program_mats_fifo``,
+       ``c_program_mats_rf``, ``c_program_mats_ta``, ``c_program_mats_tb``,
+       ``c_program_mats_tc``, ``c_program_mats_td``
+     - a session that ends without ABORT with MATS+ selected and a memory
+       of that type enabled
+   * - ``c_program_march_buf``, ``c_program_march_fifo``,
+       ``c_program_march_rf``, ``c_program_march_ta``,
+       ``c_program_march_tb``, ``c_program_march_tc``,
+       ``c_program_march_td``
+     - a session that ends without ABORT with March C- selected and a
+       memory of that type enabled
+   * - ``c_read_latency_1_3``, ``c_fail_latency_1_3``
+     - a latency-1 and a latency-3 collar read in the same cycle, and both
+       compare a failing read in the same cycle
+   * - ``c_down_complement_buf``, ``c_down_complement_tb``
+     - a descending pass with address complement on depth 1,536 (buf) and
+       depth 40 (tb)
+   * - ``c_down_complement_end``, ``c_up_fast_row_end``
+     - the address generator ends a descending complement walk and an
+       ascending fast-row walk (``cmb_addr_gen_checker``)
+   * - ``c_mask_sat_out_buf``, ``c_mask_sat_out_tb``
+     - a pass with masked writes that a type without a write mask sits out
+   * - ``c_background_set_0``, ``c_background_set_1``,
+       ``c_background_set_2``, ``c_background_set_3``,
+       ``c_background_set_4``, ``c_background_set_5``,
+       ``c_background_set_6``, ``c_background_set_7``,
+       ``c_background_set_8``, ``c_background_set_9``
+     - a collar takes part in a pass with background set 0 to 9 (sets 8 and
+       9 are the uCFdst and crCFdst sequences)
+   * - ``c_hammer_count_0``, ``c_hammer_count_3``
+     - a context plans a march element with hammer ops and a count of 0,
+       or of 3
+   * - ``c_retention_delay``, ``c_trst_in_delay``
+     - a retention delay running, and TRST asserted during one
+   * - ``c_pause_in_element_0``, ``c_pause_in_element_1``,
+       ``c_pause_in_element_2``, ``c_pause_in_element_3``,
+       ``c_pause_in_element_4``, ``c_pause_in_element_5``
+     - PAUSE while a context runs element 0 to 5 of March C-
+   * - ``c_abort_in_element_0``, ``c_abort_in_element_1``,
+       ``c_abort_in_element_2``, ``c_abort_in_element_3``,
+       ``c_abort_in_element_4``, ``c_abort_in_element_5``
+     - ABORT while a context runs element 0 to 5 of March C-
+   * - ``c_reset_in_element_0``, ``c_reset_in_element_1``,
+       ``c_reset_in_element_2``, ``c_reset_in_element_3``,
+       ``c_reset_in_element_4``, ``c_reset_in_element_5``
+     - system reset while a context runs element 0 to 5 of March C-
+   * - ``c_regacc_pending``, ``c_regacc_not_done``
+     - a REGACC Capture-DR that shows pending, and one that shows not done
+   * - ``c_apb_wait_after_reset``
+     - an APB transfer waiting for ``pready`` in the first three cycles
+       after reset
+   * - ``c_error_program``, ``c_error_budget``, ``c_error_not_ready``,
+       ``c_error_command``, ``c_start_while_busy``
+     - START refused for each ERROR cause, and START refused while busy
+   * - ``c_log_go_no_go``, ``c_log_first_fail``, ``c_log_full_log``
+     - a session started in go/no-go mode, and a record written in
+       first-fail and in full-log mode
+   * - ``c_log_full``, ``c_log_continue``
+     - the log fills, and CONTINUE resumes the groups
+   * - ``c_repair_second_pass``, ``c_repair_third_pass``, ``c_repaired``,
+       ``c_unrepairable_at_limit``
+     - a re-test after soft repair, a third pass, a memory repaired after a
+       re-test, and a memory that still fails at the pass limit
+   * - ``c_unrepairable``, ``c_retire``
+     - the analyzer finds a fail map unrepairable, and retires a faulty
+       spare (``cmb_ra_checker``)
+   * - ``c_fuse_read``, ``c_fuse_program``
+     - the eFuse array read at power-up load, and a bit programmed by BURN
+
+Every fault kind is injected on every type by ``mats_faults`` and
+``march_faults`` in the test code. That choice is made in the testbench
+and not at a port, so it has no cover point.
 
 Running
 -------

@@ -7,3 +7,4 @@ cmb_ra_checker.sv
 cmb_regs_checker.sv
 cmb_sched_checker.sv
 cmb_diag_checker.sv
+cmb_cover.sv
