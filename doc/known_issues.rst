@@ -64,14 +64,52 @@ reason.
    * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
        that use them (March LR and the conversions)
      - not built; background sets 8 and 9 read as all zero
-   * - Coverage, mutation and formal targets beyond the address generator
+   * - Mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
        simulation from X
      - not set up yet; synthesis (``make synth``) runs and meets the clock
-   * - Coverage figures (line, branch, cover points)
-     - not measured yet; the cover points are listed in doc/verification.rst
-       but not written as covergroups
+   * - ``make coverage`` misses its target: 22 of 82 cover points missed
+       (97.0% of line and 97.8% of branch points hit)
+     - the items below; ``make coverage`` is not in CI
+   * - Cover points ``c_program_mats_buf``, ``c_program_mats_fifo`` and
+       ``c_program_mats_rf``
+     - no Verilator test runs MATS+ on tb_mix
+   * - Cover points ``c_mask_sat_out_buf`` and ``c_mask_sat_out_tb``
+     - no Verilator test runs a masked element with those types enabled in
+       the same pass; the user program tests mask on the types with a mask
+   * - Cover points ``c_background_set_4`` to ``c_background_set_9``
+     - no Verilator test programs the uCFst, rCFst, crCFst or cCFst sets, and
+       sets 8 and 9 come with the word-oriented sequences
+   * - Cover points ``c_pause_in_element_5``, ``c_abort_in_element_0``,
+       ``_4`` and ``_5``, ``c_reset_in_element_2``, ``_3`` and ``_5``
+     - the seeds of the Verilator runs of ``pause``, ``abort`` and
+       ``reset_system`` land in the other elements
+   * - Cover point ``c_error_not_ready``
+     - START with NOT_READY is not reached at the top level (above)
+   * - Cover point ``c_repaired``
+     - the macro model does not apply the repair port (above), so a re-test
+       never passes
+   * - Cover points ``c_fuse_read`` and ``c_fuse_program``
+     - the fuse controller is not built (above)
+   * - Every fault kind on every type has no cover point
+     - the fault kinds are picked in the test code and reach no port
+   * - pkg folder at 72.7% of line points: the three case items of
+       ``intra_runs``
+     - the function is called in the collar's take-part logic with the
+       type as a constant; why no item is counted, even the default that
+       every pass takes, has not been looked into
+   * - Missed line and branch points in access, group and sched (31 in all,
+       listed by ``make coverage`` in build/coverage/misses.txt)
+     - the TAP's Pause-DR, Pause-IR and Exit2 paths, which the JTAG driver
+       never takes; the loop set-up of the sequencer contexts, which no
+       Verilator test reaches; the default items of state cases, which look
+       unreachable but are not yet checked for an exclusion; and a few
+       single points
+   * - ``top_mix_log_path`` and the random analyzer runs have no Verilator
+       run in ``make coverage``
+     - each ran past 20 minutes in Verilator with coverage, beyond the run
+       time the coverage run aims at
    * - ``sched_chip_marchc_b8``: scheduling target missed on the chip table
        at budget 8 (1.164 of the bound against 1.15)
      - the weights cannot fill this budget; the best schedule possible takes

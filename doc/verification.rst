@@ -346,6 +346,95 @@ Every fault kind is injected on every type by ``mats_faults`` and
 ``march_faults`` in the test code. That choice is made in the testbench
 and not at a port, so it has no cover point.
 
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL and the
+cover points above. It runs every Verilator test whose name ends in ``_vl``
+(the top-level tests on both test builds and the unit tests) with
+Verilator's ``--coverage-line --coverage-user``, and each test writes its own
+coverage file into ``build/coverage/tests/<name>/``. The files are merged with
+``verilator_coverage``, and ``dv/coverage/report`` prints the figures of the
+files under ``rtl/``, per folder and in total, and every cover point as hit
+or missed. The missed points are listed in ``build/coverage/misses.txt`` and
+the annotated sources are in ``build/coverage/annotate``.
+
+Verilator decides what a point is. A line point is a block of statements
+(an always body, a case item, a function body, the first arm of an
+if-else-if chain) and a branch point is one arm of an if-else or of a ``?:``
+operator. We count each point once per source position, and it is hit when
+any build, parameter set or instance reached it. Code that the test builds
+never elaborate, such as generate branches for the chip table only, has no
+points, so it is not in the figures.
+
+The target is 90% of the line and branch points and every cover point. The
+report fails when a test fails or did not run, a coverage file is missing, a
+line of ``verilator_coverage`` cannot be read, the report and the tool's own
+summary count a different number of points, an exclusion matches no point,
+or a label of the test plan has no point. Tests listed in
+``dv/known_failing.list`` are named and left out of the merge. When the
+figures are below the target, it prints them and fails with "coverage
+target not met".
+
+Exclusions are kept in ``dv/coverage/exclusions``, one source line per rule
+with its reason. The rules name the source text rather than the line number,
+so an edit that moves or removes the line makes the report fail until the
+rule is updated. Today the only exclusions are constant functions that set a
+localparam, which the compiler runs once and simulation never reaches.
+
+The figures below were measured by ``make coverage`` over 53 tests. The
+run took 28 minutes at ``COVERAGE_JOBS=6`` on a shared 8-core machine under
+a load of about 35, of which the two test-build models took about 12 minutes
+each to build. ``top_mix_log_path`` (4,256 records) and the random analyzer
+runs stay out of the Verilator set because each ran past 20 minutes there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rtl folder
+     - line points hit
+     - branch points hit
+   * - access
+     - 150 of 153 (98.0%)
+     - 141 of 148 (95.3%)
+   * - cfg
+     - 2 of 2
+     - none
+   * - collar
+     - 52 of 52
+     - 117 of 118 (99.2%)
+   * - diag
+     - 27 of 27
+     - 60 of 60
+   * - group
+     - 73 of 79 (92.4%)
+     - 88 of 94 (93.6%)
+   * - lib
+     - 2 of 2
+     - 4 of 4
+   * - pkg
+     - 8 of 11 (72.7%)
+     - none
+   * - prog
+     - 23 of 23
+     - 26 of 26
+   * - ra
+     - 65 of 65
+     - 94 of 94
+   * - sched
+     - 119 of 123 (96.7%)
+     - 137 of 138 (99.3%)
+   * - top
+     - 2 of 2
+     - 2 of 2
+   * - total
+     - 523 of 539 (97.0%)
+     - 669 of 684 (97.8%)
+
+60 of the 82 cover points were hit. The 57 line and 10 branch points of the
+excluded functions are not in the table. doc/known_issues.rst lists the
+missed cover points and the folders below 90%.
+
 Running
 -------
 
