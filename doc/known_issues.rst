@@ -76,8 +76,8 @@ reason.
        ``c_program_mats_rf``
      - no Verilator test runs MATS+ on tb_mix
    * - Cover points ``c_mask_sat_out_buf`` and ``c_mask_sat_out_tb``
-     - no Verilator test runs a masked element with those types enabled in
-       the same pass; the user program tests mask on the types with a mask
+     - not yet looked into; the Verilator runs of the user program tests
+       run masked elements with tb and buf enabled
    * - Cover points ``c_background_set_4`` to ``c_background_set_9``
      - no Verilator test programs the uCFst, rCFst, crCFst or cCFst sets, and
        sets 8 and 9 come with the word-oriented sequences
@@ -106,10 +106,11 @@ reason.
        Verilator test reaches; the default items of state cases, which look
        unreachable but are not yet checked for an exclusion; and a few
        single points
-   * - ``top_mix_log_path`` and the random analyzer runs have no Verilator
-       run in ``make coverage``
-     - each ran past 20 minutes in Verilator with coverage, beyond the run
-       time the coverage run aims at
+   * - ``top_mix_log_path`` and the random analyzer runs are not in
+       ``make coverage``
+     - in Verilator with coverage, ``top_mix_log_path`` had not finished
+       after 17 minutes and a 100-map random analyzer run hit the 20-minute
+       time-out; the 10,000-map ``ra_random_*`` runs are not ``_vl`` tests
    * - ``sched_chip_marchc_b8``: scheduling target missed on the chip table
        at budget 8 (1.164 of the bound against 1.15)
      - the weights cannot fill this budget; the best schedule possible takes

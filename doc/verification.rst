@@ -386,7 +386,7 @@ The figures below were measured by ``make coverage`` over 53 tests. The
 run took 28 minutes at ``COVERAGE_JOBS=6`` on a shared 8-core machine under
 a load of about 35, of which the two test-build models took about 12 minutes
 each to build. ``top_mix_log_path`` (4,256 records) and the random analyzer
-runs stay out of the Verilator set because each ran past 20 minutes there.
+runs stay out of the set for their run time (doc/known_issues.rst).
 
 .. list-table::
    :header-rows: 1
