@@ -45,7 +45,9 @@ is in the specification and its test is planned.
      - Rewriting the full fuse image at every insertion overflows the array.
      - serious
      - Delta images, merged in order at power-up, 8,192-bit array.
-     - not built (fuse controller)
+     - ``top_one_fuse_path`` (two images merged), ``top_one_fuse_errors``
+       (three burns, a burn that does not fit); the chip's largest image is
+       184 of 256 words (doc/interface.rst)
    * - R5
      - A toggle handshake in the JTAG bridge replays or invents an access
        after TRST or system reset.
@@ -64,21 +66,26 @@ is in the specification and its test is planned.
      - serious
      - A fail under a live spare is a new fail, covered by each sub-analyzer's
        next kind.
-     - ``ra_smoke`` (a live spare row failing at one IO is covered by a spare
-       column); the top-level test waits for the repair passes
+     - ``ra_smoke`` and ``ra_directed_spad`` (a live spare row failing at one
+       IO is covered by a spare column); ``top_one_repair_cases`` and
+       ``top_mix_repair_cases`` (a stuck cell in a live spare row of ta,
+       repaired by a spare column in the third pass); faulty spares in the
+       ``ra_random_*`` maps
    * - R8
      - Must-repair counting covered bits kills every sub-analyzer on a
        repairable map.
      - serious
      - Row must-repair counts uncovered bits only; no column rule.
-     - ``ra_smoke`` (the cache map of this finding, repaired by four rows and
-       columns 10 and 20)
+     - ``ra_smoke`` and ``ra_directed_cache`` (the cache map of this finding,
+       repaired by four rows and columns 10 and 20); ``ra_random_*`` against
+       the model's repairability search
    * - R9
      - Global repair passes make one repaired memory wait for the longest
        pass.
      - serious
      - Per-memory passes with soft repair and re-test.
-     - not built (repair passes)
+     - ``top_mix_repair_schedule`` (the buf's re-test beside the fifo's
+       pass, CYCLES against the longest memory counted with its passes)
    * - R10
      - A cache beside a spad in the word test runs levels it does not have and
        fails on every word.
@@ -113,7 +120,8 @@ is in the specification and its test is planned.
      - After a failed check the marker search resumes at the next word; a
        burn appends after every programmed word and succeeds only if a
        power-up decode finds it.
-     - not built (fuse controller); rule in the specification
+     - ``top_one_fuse_errors`` (bad length bit before a good image, a retry
+       after a verify mismatch)
    * - S2
      - A system reset that the TCK side never samples (TCK stopped, or a reset
        shorter than a TCK period) deadlocks JTAG access.

@@ -9,13 +9,34 @@ reason.
 
    * - item
      - reason
-   * - Diagnosis tests of the specification's cases (10,000 fails per session,
-       JTAG export at full TCK rate, a fail on an element's last read as the
-       log fills, latency-1 and latency-3 fails in one cycle, log full with
-       PAUSE, ABORT, retention delays, repair passes and each reset, R11, R12)
-     - not written yet; only ``top_*_log_path`` runs the log (full log, first
-       fail and go/no-go on March C-, and a dense full-log run of 304 records
-       on tb_one and 4,256 on tb_mix)
+   * - ``top_one_diag_delay``: PAUSED sets while every context is still
+       counting a retention delay
+     - the specification says a context in a delay holds at the first op
+       after it and PAUSED sets once every running context is held; the
+       design sets PAUSED within 500 cycles of a PAUSE written in a
+       20,000-cycle delay. The op stream and the records are right, and the
+       rest of the test (TRST in a delay, a log full across a delay) passes
+   * - Retention faults are left out of the full-log runs of
+       ``top_*_diag_faults``
+     - a log-full hold keeps a cell unwritten for longer than the model's
+       retention clock counts (doc/model.rst); first-fail runs, which never
+       fill the log on the test builds, keep them
+   * - The fail-log prediction covers one pass per memory
+     - a repair re-test that still fails after soft repair is not predicted;
+       ``top_*_diag_repair_sessions`` uses faults that one spare column
+       repairs, so the re-test is clean
+   * - The Verilator build of the ``tb_one`` testbench on this branch was
+       killed by the machine's out-of-memory killer at 12 GB, so the
+       ``top_one_*_vl`` tests report a build failure
+     - seen once, while other builds shared the machine; a second attempt
+       capped at 9 GB was still converting the design to C++ after 17 minutes
+       (at 0.45 GB) when it was stopped. The same build passed earlier with
+       the diagnosis tests in it (in about 28 minutes on the shared machine),
+       and the cause (the fuse merge, the fuse tests or the macro model's
+       spares) is not isolated yet. The four-state simulator runs every test
+   * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
+     - 10,304 records at four JTAG scans each; it is the longest test of the
+       suite
    * - ``top_*_log_path`` checks the fields of the first 16 records of each
        memory only, and the count of the rest
      - the model's fail prediction keeps the first 16 failing reads per
@@ -38,39 +59,48 @@ reason.
    * - Two hosts draining the log at once can tear a record
      - a pop by one master between another master's reads of LOG_DATA0 to
        LOG_DATA2; the specification asks for one draining host at a time
-   * - Mutants M53 and M55 (analyzer) survive ``ra_random_short``, so the
-       analyzer is not in the CI mutant run
-     - both change a reset value that no pass can see: a sub-analyzer's alive
-       flag and a pick stage's valid flag are overwritten or masked by the
-       pass window before the first ``start`` reaches the sub-analyzers; no
-       test or waiver is in place for them yet
+   * - Mutants M53 and M55 (analyzer) are killed only by the reset-state
+       assertions of ``cmb_ra_checker`` (``a_reset_state``,
+       ``a_stage_flags``), not by any result at the ports
+     - both change a reset value that no pass can see, because the first
+       ``start`` makes every sub-analyzer alive and the pass window masks the
+       pick stages; the reset state is specified in doc/ra.rst and checked
+       inside the analyzer
    * - Redundancy analysis checks are bounded at 12 (ta), 16 (tb) and 24 (tc)
        cycles
      - an unbounded proof (abc pdr) on tc ran 8 minutes without a result, and
        bounded checks on ta grow past a minute a step beyond 13 cycles, so a
        pass of ta is checked with at most about two fails
-   * - Repair chain and fuse controller
-     - not built; the repair registers' chain inputs are tied off, the eFuse
-       port is idle and ``repair_ready`` rises two cycles after reset; BURN
-       is refused
-   * - The testbench's macro model does not apply the repair port yet
-     - a re-test sees the same fails as the pass before, so
-       ``top_one_repair_path`` reaches UNREPAIRABLE after MAX_PASSES on a
-       memory that soft repair would fix; the test accepts both outcomes the
-       repair rules allow
+   * - Fuse test of a second test insertion with faults whose repairs merge
+       with fused ones, and of a fused spare found faulty and retired by the
+       analysis
+     - not written yet in this tree; the directed tests ``top_*_fuse_path``,
+       ``top_*_fuse_errors`` and ``top_one_fuse_resets`` cover the load, BURN
+       outcomes other than NOT_FOUND, the bad length case, a verify mismatch
+       and both resets in mid-burn, with soft repairs (a retired spare
+       included) written into the repair registers by the testbench
+   * - Fuse load and burn times at chip size
+     - computed (doc/fuse.rst), not measured; the chip build is not simulated
+   * - The eFuse port is undefined from power-on until the first clock edge
+       with ``rst_n`` low
+     - every flop has a synchronous reset, so ``efuse_pgm`` and ``efuse_rd``
+       are unknown until that edge; the eFuse macro must ignore its port while
+       the chip reset is asserted (the testbench model does)
+   * - An array full of marker words makes a load or burn slow
+     - each marker costs a header read, and during a burn an invalid image
+       found in mid-payload costs a full chain rotation (about 23,000 cycles
+       on the chip), so 256 of them would take about 6 million cycles
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only
-   * - Word-oriented sequences (uCFdst levels, crCFdst) and the ROM programs
-       that use them (March LR and the conversions)
-     - not built; background sets 8 and 9 read as all zero
    * - Mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
        simulation from X
      - not set up yet; synthesis (``make synth``) runs and meets the clock
    * - ``make coverage`` misses its target: 22 of 82 cover points missed
-       (97.0% of line and 97.8% of branch points hit)
+       (97.0% of line and 97.8% of branch points hit, measured before the
+       fuse controller and the word-oriented sequences were merged)
      - the items below; ``make coverage`` is not in CI
    * - Cover points ``c_program_mats_buf``, ``c_program_mats_fifo`` and
        ``c_program_mats_rf``
@@ -79,21 +109,27 @@ reason.
      - not yet looked into; the Verilator runs of the user program tests
        run masked elements with tb and buf enabled
    * - Cover points ``c_background_set_4`` to ``c_background_set_9``
-     - no Verilator test programs the uCFst, rCFst, crCFst or cCFst sets, and
-       sets 8 and 9 come with the word-oriented sequences
+     - measured before the word-oriented sequences and their Verilator
+       tests (``top_one_word_programs_vl``, ``top_one_word_faults_vl``) were
+       merged
    * - Cover points ``c_pause_in_element_5``, ``c_abort_in_element_0``,
        ``_4`` and ``_5``, ``c_reset_in_element_2``, ``_3`` and ``_5``
      - the seeds of the Verilator runs of ``pause``, ``abort`` and
        ``reset_system`` land in the other elements
    * - Cover point ``c_error_not_ready``
-     - START with NOT_READY is not reached at the top level (above)
+     - measured before the fuse controller was merged, when START was never
+       refused with NOT_READY at the top level; ``top_one_fuse_not_ready``
+       has no Verilator run yet
    * - Cover point ``c_repaired``
-     - the macro model does not apply the repair port (above), so a re-test
-       never passes
+     - measured before the repair tests were merged, when the macro model did
+       not apply the repair port, so a re-test never passed
    * - Cover points ``c_fuse_read`` and ``c_fuse_program``
-     - the fuse controller is not built (above)
-   * - Every fault kind on every type has no cover point
-     - the fault kinds are picked in the test code and reach no port
+     - measured before the fuse controller was merged; its tests have no
+       Verilator run yet
+   * - No cover point for every fault kind on every type, every ROM program
+       on each organization, or each intra-word fault class
+     - the fault kinds are picked in the test code and reach no port; the
+       other two are not written yet
    * - pkg folder at 72.7% of line points: the three case items of
        ``intra_runs``
      - the function is called in the collar's take-part logic with the
@@ -130,9 +166,29 @@ reason.
        (``dv/unit/sched/best_bound.py``); the scheduler is within 0.3% of
        both
    * - Passes that no collar takes part in cost about 5 cycles each in the
-       element fetch, so a run of them after a short pass leaves a gap
-     - only seen with the small test types (3 cycles after a 32-cycle pass
-       followed by 6 skipped elements); chip depths are 256 words or more
+       element fetch, so a run of them after a short pass of a small test
+       type leaves a gap
+     - only with the small test types and user programs (3 cycles after a
+       32-cycle pass followed by 6 skipped elements); on chip depths no ROM
+       program leaves a gap (doc/group.rst)
+   * - ``make synth-unit UNIT=cmb_group PARAMS=GROUP=0`` misses by 27.2 ps
+       on a path from the ``rst_n`` port to a context's issue counters
+     - the unit constraint puts the group's reset at a port with 30% input
+       delay behind one BUFx2; in the chip it comes from the reset
+       synchronizer. ``make synth BUILD=chip`` with the repair analysis in the
+       collars was stopped after 9 minutes at about two thirds of the
+       machine's memory, so the chip figure is not measured (syn/README.rst)
+   * - Mutant M45 (reset value of the context's descriptor pacing flag)
+       survives ``top_one_user_program``
+     - equivalent: the flag is read only in the RUN state, and every launch
+       sets it before RUN, so its reset value is never seen. No waiver is
+       left (dv/mutants/waived.tsv holds two), so it stays listed here
+   * - Issue efficiency on spad and cache under the word-oriented programs is
+       not measured at the top level
+     - these types are only in the chip build, which is too large to simulate
+       for millions of cycles; the fill is made of the plan, launch and drain
+       cycles, which do not depend on the type except for the read latency
+       (cache has latency 3, one more than buf)
    * - ``top_mix_schedule_tight``: scheduling target missed on the tb_mix
        build at budgets 6 (1.259) and 8 (1.566)
      - the weights cannot fill these budgets; the best schedules possible
@@ -141,9 +197,26 @@ reason.
    * - Scheduler proofs are bounded at 50 cycles
      - the unbounded proofs (abc pdr) ran 14 minutes without a result; the
        bounded checks pass (dv/formal/sched/README.rst)
-   * - Refusal of START with NOT_READY is not reached at the top level
-     - with no fuse load, repair_ready rises before the first APB access
-       after reset can complete; the register block's rule is in place
    * - Chip-build lint in Verilator takes about 4.5 minutes and 6.7 GB
      - the 192 collars are elaborated flat; the smaller builds take seconds
-
+   * - ``ra_random_spad``, ``_cache``, ``_buf``, ``_fifo``, ``_ta``,
+       ``_tb``: repair target missed (97.68%, 96.63%, 98.01%, 98.13%,
+       97.59% and 97.84% of the maps that the search proves repairable,
+       against 99%); ``ra_random_tc`` meets it (99.08%)
+     - every miss holds a faulty spare. The solution is the first live
+       sub-analyzer, which often takes more spares than needed (a single bit
+       line gets two rows and a column), so a spare found faulty in the
+       re-test has nothing left to replace it. Taking the live sub-analyzer
+       with the fewest new spares gives 99.36% to 99.84% in the model; the
+       change is open with the analysis
+   * - ``ra_random_*`` build without the analyzer's bound checker
+     - the checker's coverage check walks every fail of the pass in every
+       cycle, about 900 cycles per second on passes of a few thousand fails;
+       the directed RA tests and every top-level test keep it
+   * - The macro model writes the main array under a spare as well
+     - harmless for the stuck-at faults of the repair tests, but a coupling
+       fault whose aggressor has been replaced would still fire
+   * - The ``ra_random_*`` tests take about 19 minutes with two in parallel
+     - about 17 of them in ``ra_random_cache``, whose bit-line and IO faults
+       present about 25 million fails over 1,024 rows; this is past the
+       test target's time aim

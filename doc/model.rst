@@ -26,11 +26,11 @@ Structure
    * - ``cmb_model_int.h``
      - declarations shared by the sources
    * - ``cmb_types.c``
-     - the memory-type table, typed in from the specification, and data-word
-       helpers
+     - the memory-type table, typed in from the specification, a 16-bit
+       adjacent type for the fault simulator, and data-word helpers
    * - ``cmb_prog.c``
-     - program RAM, the MATS+ and March C- ROM programs, element decode and
-       the START program check
+     - program RAM, the nine ROM programs, element decode and the START
+       program check
    * - ``cmb_walk.c``
      - the address walk, the scramble and each type's pass list
    * - ``cmb_bg.c``
@@ -40,6 +40,13 @@ Structure
    * - ``cmb_predict.c``
      - declared memories, fault lists, the prediction, the scheduling bound
        and the storage behind the testbench's macro models
+   * - ``cmb_log.c``
+     - the fail-log prediction and the diagnosis record layout
+   * - ``cmb_fuse.c``
+     - the eFuse array, the image encoder, the power-up decoder and the
+       burn delta
+   * - ``cmb_fsim.c``
+     - the intra-word fault lists and the one-word fault simulator
    * - ``cmb_ra.c``
      - the redundancy analysis, the two repairability searches and the
        random fault maps of the RA testbench
@@ -72,8 +79,8 @@ room.
   end with such an element after their loop, which has to carry the loop's
   count fields again.
 - An element with loop index mode outside a loop runs as iteration 0.
-- A program select other than 0, 1 or 2 holds no program, so the check
-  refuses it for the missing END.
+- A program select other than 0 to 9 holds no program, so the check refuses
+  it for the missing END.
 - The ROM encodes ⇕ as order "either".
 
 Op at the pins
@@ -165,19 +172,20 @@ a cell keeps its value in the other bits. A read returns the whole word.
      - aggressor state
      - while the aggressor holds param the victim holds value
    * - 6
-     - idempotent coupling
+     - idempotent or inversion coupling
      - as 5
-     - forced victim value
+     - 0 or 1 forces, 2 inverts
      - aggressor transition target
-     - a write that takes the aggressor from not param to param sets the
-       victim to value
+     - a write that takes the aggressor from not param to param sets or
+       inverts the victim
    * - 7
      - disturb coupling
      - as 5
      - 0 or 1 forces, 2 flips
-     - 0 read, 1 write
+     - 0 read, 1 write, or 2 + 2 op + x (op 0 read, 1 write)
      - a read of the aggressor's word, or a write that enables the
-       aggressor's byte, forces or flips the victim
+       aggressor's byte, forces or flips the victim. With param 2 to 5 only
+       an op that finds (read) or leaves (write) x in the aggressor does
    * - 8
      - read disturb
      - addr, bit
@@ -192,6 +200,26 @@ a cell keeps its value in the other bits. A read returns the whole word.
      - threshold in cycles (at least 1)
      - when more than param cycles have passed since the last write of the
        cell, the next access finds value in it
+   * - 10
+     - concurrent restricted state coupling
+     - addr, bit (1 to B-2)
+     - forced victim value
+     - bit 0 the state of bit-1, bit 1 the state of bit+1
+     - while both neighbours of the victim in its word hold their states,
+       the victim holds value
+   * - 11
+     - concurrent restricted disturb coupling
+     - addr, bit (1 to B-2)
+     - 0 or 1 forces, 2 flips
+     - bits 0 and 1 as for 10, bit 2 the op (0 read, 1 write)
+     - a read that finds, or a write that leaves, both neighbours in their
+       states forces or flips the victim. A write must enable both
+   * - 12
+     - concurrent state coupling
+     - addr, bit
+     - forced victim value
+     - the state of the other bits
+     - while every other bit of the word holds param, the victim holds value
 
 The order inside one access matters in a few cases, and the model fixes it as
 follows.
@@ -218,7 +246,8 @@ Random faults
 
 ``cmb_model_random_faults`` draws its faults from a SplitMix64 generator
 seeded from the seed, memory number and kind, so a seed always gives the same
-list. Half of the couplings are intra-word. The retention threshold is drawn
+list. Half of the couplings of kinds 5 to 7 are intra-word, and kinds 10 to
+12 always are. Random disturb couplings use param 0 and 1 only. The retention threshold is drawn
 from 1 to 64 times the depth, so a march element without a delay never reaches
 it but a delay of the right length does.
 
@@ -239,6 +268,56 @@ follow each other one per cycle, a retention delay adds its
 real block a memory also waits at element barriers, holds and batch launches,
 so tests choose retention thresholds far from every such gap, and the outcome
 cannot depend on the schedule.
+
+Fail log
+~~~~~~~~
+
+The prediction also keeps every failing read of a memory as a diagnosis
+record, in op order: memory number, logical address, element index (the
+element's position in the program, delay elements counted), loop iteration (0
+outside a loop), op index within the element (a hammer op repeats its index),
+and the syndrome of the B data bits, which is the lowest and highest failing
+bit and the failing bit count saturating at 15. ``cmb_model_set_diag_mode``
+takes MODE.DIAG_MODE and decides how many of them the log shows: none in
+go/no-go, the first one in first-fail mode and all of them in full-log mode.
+The mode can be set before or after the prediction.
+
+The session is not a property of the op stream, because it counts batch
+launches and so depends on the schedule. The testbench reads each memory's
+SESSION from the result window and hands it to ``cmb_model_set_session``,
+which puts it into every record of that memory (0 until set). The model runs
+one session per memory. A repair re-test, which launches the memory again
+with its spares in place, is not predicted yet.
+
+For example, a stuck-at-1 at address 10, bit 13 of ta under March C- gives
+three records in full-log mode, at elements 1, 3 and 5 with op index 0, each
+with bit 13 as lowest and highest failing bit and a count of 1. In first-fail
+mode only the one at element 1 remains.
+
+Fuse images
+~~~~~~~~~~~
+
+The fuse part keeps its own copy of the 256-word eFuse array, which only
+``cmb_fuse_clear`` empties, so it outlives ``cmb_model_reset`` the way the
+array outlives a reset. It follows "Repair registers and fuses" in the
+interface specification and takes the repairable memories, their spares and
+address widths from the declared memories. A spare is numbered with the spare
+rows first (0 to R-1) and the spare columns after them (R to R+C-1), and its
+value is passed as one integer, ``address | enable << 16 | retired << 17``.
+
+A test plans an image spare by spare with ``cmb_fuse_plan`` (keep, load with
+an address, retire) and writes it at a chosen word with ``cmb_fuse_encode``,
+which ORs the words into the array, as programming does. ``cmb_fuse_load``
+runs the power-up search and decode over the array. ``cmb_fuse_burn`` takes
+the present values given by ``cmb_fuse_set_present``, decodes the array as
+the burn does, forms the delta image and writes it at the next free word. It
+returns the BURN_RESULT it predicts, GOOD, NOTHING or NO_ROOM. VERIFY and
+NOT_FOUND depend on the eFuse macro's behaviour, which the testbench injects,
+so the test predicts those itself.
+
+For example, the specification's image for ``tb_one`` that loads spare row 1
+of memory 1 with row 19 comes out as ``0xC3A5_5A3C``, ``0xFFF1_000E``,
+``0x0000_04D2`` and ``0x0E88_93C3``.
 
 The scheduling bound for a budget is max(longest memory, ceil(sum of weight x
 ops / budget)) over every declared memory, each memory counted as enabled. It
@@ -263,7 +342,7 @@ API
    * - ``void cmb_model_set_program_word(int elem, int word, int value)``
      - writes program RAM word 0 to 3 of element 0 to 31
    * - ``void cmb_model_select_program(int sel)``
-     - 0 program RAM, 1 MATS+, 2 March C-
+     - 0 program RAM, 1 to 9 the ROM programs
    * - ``int cmb_model_check_program()``
      - 0 when START would run, 1 when it would be refused with PROG_ERR
    * - ``int cmb_model_add_fault(int mem, int kind, int addr, int bit_index, int aggr_addr, int aggr_bit, int value, int param)``
@@ -289,6 +368,49 @@ API
      - op count of one memory of the type under the selected program
    * - ``longint cmb_model_schedule_bound(int budget)``
      - the scheduling bound, or -1
+   * - ``void cmb_model_set_diag_mode(int mode)``
+     - 0 go/no-go, 1 first fail, 2 full log; others log nothing
+   * - ``void cmb_model_set_session(int mem, int session)``
+     - the session written into the memory's records
+   * - ``int cmb_model_log_count(int mem)``
+     - number of records the log must show for the memory, or -1 for a
+       memory not declared
+   * - ``int cmb_model_get_log(int mem, int number, output bit [95:0] record)``
+     - record number (0 first) as the three words of LOG_DATA0 to LOG_DATA2
+       (word 0 in bits 31:0, VALID set); returns its op number, or -1 and a zero record
+       beyond the count
+   * - ``int cmb_model_log_well_formed(input bit [95:0] record)``
+     - 1 when VALID is set and the bits that no record field uses are 0
+   * - ``void cmb_fuse_clear()``
+     - empties the array, the fused values and the plan
+   * - ``void cmb_fuse_set_word(int index, int value)``, ``int cmb_fuse_get_word(int index)``
+     - one word of the model's array
+   * - ``int cmb_fuse_plan(int mem, int spare, int action, int address)``
+     - action 0 keep, 1 load, 2 retire for one spare of the next image; -1 for
+       a spare or address that does not exist
+   * - ``int cmb_fuse_encode(int at)``
+     - writes the planned image at word ``at`` and clears the plan; returns
+       its word count, or -1 when it does not fit
+   * - ``int cmb_fuse_load()``
+     - power-up decode of the array; returns the valid images
+   * - ``int cmb_fuse_bad_images()``, ``int cmb_fuse_next_word()``
+     - the invalid images skipped and the next free word of the last load or
+       burn
+   * - ``int cmb_fuse_burn_word()``
+     - the next free word that the last ``cmb_fuse_burn`` found before it
+       wrote, which is where its image starts
+   * - ``int cmb_fuse_spare(int mem, int spare)``
+     - the fused value of a spare after ``cmb_fuse_load``, or -1
+   * - ``int cmb_fuse_set_present(int mem, int spare, int value)``
+     - the repair register's value of a spare at BURN
+   * - ``int cmb_fuse_burn()``
+     - the burn's outcome (1 GOOD, 2 NOTHING, 3 NO_ROOM), with the new image
+       in the array for GOOD
+   * - ``int cmb_model_word_fault_count(int mem_type, int fault_class)``
+     - size of the intra-word fault list of a class on a type, or -1
+   * - ``int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, output int kind, output int bit_index, output int aggr_addr, output int aggr_bit, output int value, output int param)``
+     - fault number of the list, placed in the word at addr, in the fields of
+       ``cmb_model_add_fault``. Returns 0, or -1 with kind -1
    * - ``void cmb_mem_clear(int mem)``
      - storage back to zeros, fault list kept
    * - ``void cmb_mem_write(int mem, int addr, input bit [255:0] data, input bit [31:0] mask, input longint cycle)``
@@ -301,9 +423,6 @@ Note that a DPI import needs ``input`` written before ``longint cycle`` in
 it. The SystemVerilog keywords ``type`` and ``bit`` cannot name an argument,
 hence ``mem_type`` and ``bit_index`` (``bit`` in the C header and in the
 fault table). The import lines are in the header.
-
-The fail-log prediction and the fuse images are not in the model yet. The
-header reserves their names.
 
 Redundancy analysis
 -------------------
@@ -353,14 +472,14 @@ row. A map holds:
   live one over a word line or bit line that it repairs;
 - up to R+C+1 defects: single cells (34%), two bits of one word (10%),
   clusters of up to 3 by 3 neighbouring cells (18%), word lines (16%), bit
-  lines of one column select (16%) and whole IOs (6%);
+  lines of one column select (19%) and whole IOs (3%);
 - in 12% of the maps, one or two faulty cells in spare rows or columns,
   live or free.
 
 Each defect fails on reads of even parity, odd parity or both, and the map
-has one to three read passes, alternately of even and odd parity, in
-ascending or descending address order, with one read per address or, in a
-quarter of the passes, two. ``cmb_ra_map_pass`` builds the stream of one
+has one or two read passes, alternately of even and odd parity, in
+ascending or descending address order, with one read per address or, in an
+eighth of the passes, two. ``cmb_ra_map_pass`` builds the stream of one
 march run under a repair register: every failing read of every read pass in
 address order, each with its physical row and failing IOs as the macro
 rules give them (a spare column covers the spare rows too, and the
@@ -375,7 +494,7 @@ Self-test
 ``dv/model/test/run.sh`` builds every source with ``-Wall -Wextra -Werror``,
 then builds and runs a self-test that prints ``TEST PASSED``. Its expected
 values are worked by hand from the specification and from the known
-detection properties of the two ROM programs:
+detection properties of MATS+ and March C-:
 
 - the complement walk on N = 1,536 in both orders, an odd depth, and one visit
   per address in every walk mode;
@@ -394,6 +513,17 @@ detection properties of the two ROM programs:
   the uCFst levels;
 - retention with and without a long enough delay, results, write masks in the
   storage, random-fault repeatability and the scheduling bound;
+- the fail log in each mode: the three records of a stuck-at cell under
+  March C- with their op numbers and words, a saturated syndrome on rf, and
+  the iterations of a fixed loop;
+- fuse images: the specification's worked example word for word, the largest
+  ``tb_one`` image (58 bits), the later of two images winning, an image whose
+  LENGTH lost a bit skipped with the one after it loaded, burn deltas
+  (nothing, a retire and a load, a load over a fused retire) and a burn with
+  no room;
+- the patterns of sets 8 and 9, every ROM program accepted by the program
+  check and its ops per word on spad, cache, buf, fifo, rf and B = 4, 8 and
+  16 against the specification's table;
 - the RA on both examples of the analysis chapter, the cache with IO 10
   failing everywhere and IO 20 in rows 100 to 105, a faulty live spare row
   repaired by a column, a live row retired and replaced, retired spares,
@@ -403,5 +533,125 @@ detection properties of the two ROM programs:
   cover its pass, a clean pass must leave the map clean, and no map that the
   map search refuses may end clean.
 
-The enumeration of every intra-word fault class for the converted tests waits
-for those programs.
+The fault simulator's own checks come first: the new fault kinds on short
+hand-worked op lists, and each class's list size against the document's
+counts, with no repeated, illegal or non-restricted entry.
+
+``run.sh`` then builds and runs the fault simulator (below), which prints a
+coverage line per program and type and ``TEST PASSED`` when nothing targeted
+is missed. ``make model-test`` runs both.
+
+Intra-word fault simulator
+--------------------------
+
+The classes are those of Converting March Tests for Bit-Oriented Memories
+into Tests for Word-Oriented Memories (Section 2), taken within one word. An
+ordered pair (a, v) is an aggressor bit and a victim bit of the word. A
+restricted pair has ``|a - v| = 1``, and a concurrent restricted victim v has
+the aggressors v-1 and v+1, so the bit index stands for the physical position,
+which is true on adjacent types. Every coupling acts after the op, so it
+dominates a write to its own word, as the document assumes.
+
+.. list-table:: Intra-word fault classes
+   :header-rows: 1
+
+   * - class
+     - number
+     - faults
+     - count
+   * - SAF
+     - 0
+     - kind 0, each bit stuck at 0 and 1
+     - 2B
+   * - TF
+     - 1
+     - kind 1, each bit, both transitions
+     - 2B
+   * - CFin
+     - 2
+     - kind 6 with value 2, each pair, both aggressor transitions
+     - 2B(B-1)
+   * - uCFst
+     - 3
+     - kind 5, each pair, aggressor state and forced value
+     - 4B(B-1)
+   * - uCFid
+     - 4
+     - kind 6, each pair, aggressor transition and forced value
+     - 4B(B-1)
+   * - uCFdst
+     - 5
+     - kind 7 with param 2 to 5, each pair, r0, r1, w0, w1 on the aggressor
+       and the victim forced up or down
+     - 8B(B-1)
+   * - rCFst, rCFid, rCFdst
+     - 6, 7, 8
+     - as 3, 4 and 5 on restricted pairs
+     - 8(B-1), 8(B-1), 16(B-1)
+   * - crCFst
+     - 9
+     - kind 10, each victim from 1 to B-2, the four neighbour states and the
+       forced value
+     - 8(B-2)
+   * - crCFdst
+     - 10
+     - kind 11, each victim, read or write with the four neighbour values and
+       the victim forced up or down
+     - 16(B-2)
+   * - cCFst
+     - 11
+     - kind 12, each victim, the other bits all 0 or all 1, forced value
+     - 4B
+
+For each ROM program and each type, the simulator collects the ops that the
+program issues at one address, in stream order, and runs them on a fresh
+memory that holds one fault in that word. An intra-word fault touches no other
+word, so the ops at the other addresses cannot change the outcome and are left
+out. A fault is detected when a read returns a word other than the expected
+one. Every fault is placed in the first and in the last word, and it counts as
+detected only when both runs detect it. The self-test checks the shortcut
+against the whole-memory prediction on every fault of every class on td and
+tb under selects 2, 4 and 9, placed in a middle word.
+
+It runs on td (B = 4) and tb (B = 8), on ``w16``, a 16 x 16 adjacent type that
+exists only in the model and cannot be declared over DPI, on ta (B = 16,
+interleaved) and on tc (B = 12, sub-array). A program must catch in full the
+classes of its bit-oriented part on every type (SAF for MATS+, SAF, TF and
+CFin for March C- and March LR) and the classes of its intra-word part on the
+types that run it:
+
+.. list-table:: Classes each program must catch
+   :header-rows: 1
+
+   * - select
+     - intra-word part
+     - runs on
+   * - 4 (March LR, uCFdst)
+     - uCFdst, uCFid, uCFst, rCFdst, rCFid, rCFst
+     - adjacent and interleaved types
+   * - 5 (March C-, uCFst)
+     - uCFst, rCFst
+     - adjacent and interleaved types
+   * - 6 (March C-, rCFst)
+     - rCFst
+     - adjacent types
+   * - 7 (March C-, crCFst)
+     - crCFst, rCFst
+     - adjacent types
+   * - 8 (March C-, cCFst)
+     - cCFst
+     - adjacent and interleaved types
+   * - 9 (March LR, crCFdst)
+     - crCFdst, crCFst
+     - adjacent types
+
+The row for select 4 is the document's coverage hierarchy (Section 6): the
+uCFdst test also catches every uCFid, uCFst, CFin, TF and SAF. A miss prints
+the fault with ``MISS`` and fails the run. Every other class is simulated too
+and printed for information, so the lines also show, for example, that March
+C- catches half of the uCFst faults and that select 9 misses 56 of the 448
+uCFdst faults at B = 8.
+
+All targeted faults are detected at B = 4, 8 and 16 (``make model-test``).
+The whole simulation, the shortcut check included, takes about a second of
+CPU.

@@ -25,16 +25,22 @@ Structure
    * - ``dv/tb/tb_top.sv``
      - clocks (425 MHz ``clk``, TCK from the JTAG driver), the DUT, one macro
        model and one op monitor per memory, functional traffic, the eFuse
-       array, per-cycle checks and the watchdog
+       model, per-cycle checks and the watchdog
    * - ``dv/tb/tests/cmb_tb_tests.svh``
      - the dispatch by ``+TEST=name``, including one file per feature area
    * - ``dv/tb/tests/cmb_tb_host.svh``
      - host access, program builders, model set-up and result checks
    * - ``dv/tb/tests/cmb_tb_tests_*.svh``
      - the test bodies of one feature area each (march runs, control and
-       resets, performance figures)
+       resets, performance figures, the diagnosis log with its drain and
+       record checks in ``_diag`` and its meeting with delays, commands,
+       resets and re-tests in ``_diag_events``, fuses)
    * - ``dv/tb/cmb_tb_sram.sv``
      - macro model of one memory type, storage and faults in the model
+   * - ``dv/tb/cmb_tb_efuse.sv``
+     - eFuse array of 256 words: reads with two cycles of latency, program
+       pulses checked for set-up, hold and width, bits that never blow, and
+       hooks to preload and read words
    * - ``dv/tb/cmb_tb_op_monitor.sv``
      - compares each macro op with the model's op stream, in order
    * - ``dv/tb/cmb_tb_jtag.sv``
@@ -82,8 +88,18 @@ collar that captures a cycle early or late sees wrong data. A read and a write
 in the same cycle on a 1R1W macro read the old contents. The model reports a
 single-port macro that sees both enables in one cycle, an unknown enable and
 an address beyond the depth. It ignores ``wr_mask`` on types without a mask.
-The repair-port inputs are taken but not applied: spare rows and columns come
-with the redundancy analysis in later work.
+The macro model applies its repair port. Each spare row has its own storage
+for every column select of the row it replaces, and each spare column has one
+cell per main row and per spare row at every column select, so a cell under
+both a spare row and a spare column is read from the spare column. Where two
+enabled spares of one kind name one address, the higher-numbered one wins.
+A test can make any spare cell stuck at 0 or 1 (``bad_spare_row``,
+``bad_spare_col``). The faults of the model's list stay in the main array. A
+write also reaches the main array under a spare, which is harmless for the
+stuck-at faults that the repair tests use but would let a coupling fault
+whose aggressor has been replaced still fire. A test can also make one IO of
+a whole spare row, or a whole spare column, read a fixed value, and spare
+contents clear whenever a test clears the macro storage.
 
 Per-cycle checks
 ~~~~~~~~~~~~~~~~
@@ -149,7 +165,8 @@ with ``cmb_top`` started from a random two-state state.
        (not done), refused reads and writes (read-only, unknown address,
        strobe low), field widths, MEM_EN bits of absent memories, RESULT_SEL
        beyond the table, CMD_ERR for zero or two command bits, idle commands,
-       BURN refused, W1C registers
+       BURN with nothing to burn, W1C registers, the load time of an empty
+       eFuse array
      -
    * - ``mats``, ``march``
      - one, mix
@@ -158,7 +175,7 @@ with ``cmb_top`` started from a random two-state state.
      - R2
    * - ``mats_faults``, ``march_faults``
      - one, mix
-     - five rounds of random faults, two kinds per memory per round, so that
+     - seven rounds of random faults, two kinds per memory per round, so that
        every fault model of the model reaches every memory; fail flags,
        column-fail vectors, STATUS and GROUP_FAIL against the model
      -
@@ -170,6 +187,12 @@ with ``cmb_top`` started from a random two-state state.
        patterns, hammer counts 0 and 3, a retention delay and either order;
        then the same program with random faults
      - R10
+   * - ``delay_gap``
+     - one, mix
+     - a write pass, a retention delay and a read pass on each memory alone;
+       the idle cycles between the passes at the pins equal
+       ``delay_count << delay_shift``
+     -
    * - ``descending``
      - one, mix
      - descending with complement in both walks, op by op; then March C- with
@@ -205,8 +228,8 @@ with ``cmb_top`` started from a random two-state state.
    * - ``start_after_reset``
      - one
      - START and BURN in the first cycle after system reset: refused with
-       NOT_READY while ``repair_ready`` is low, START accepted only once it
-       is high; then a full test
+       NOT_READY while the power-up load runs, with STATUS.FUSE_BUSY set;
+       then a full test
      - R3
    * - ``errors``
      - one
@@ -224,15 +247,151 @@ with ``cmb_top`` started from a random two-state state.
        1 us while APB reads run back to back, then March C- by JTAG at 50 MHz
        with shorter gaps
      - R5
+   * - ``fuse_path``
+     - one, mix
+     - power-up load of a preloaded image, soft repairs (a new row, a fused
+       column retired, a new column) burned as a delta image compared word
+       for word with the test's own encoder, reload of both images, then a
+       BURN with nothing to burn
+     - R4
+   * - ``fuse_errors``
+     - one, mix
+     - a bad LENGTH bit before a good image (skipped, counted, IMAGE_ERR), a
+       verify mismatch on a bit that does not blow (nothing written after
+       it, BURN_ERR), the partial image skipped at the next load, a retry
+       appended after it, and a burn that does not fit (NO_ROOM, no pulse)
+     - S1, R4
+   * - ``fuse_resets``
+     - one
+     - TRST in mid-burn (the burn ends GOOD with the expected words), a
+       system reset in mid-burn (no pulse in reset, nothing written past the
+       word in progress, the partial image counted bad at the next load only
+       if its marker was complete, the soft repair lost), then a retry
+       appended after the partial image and loaded
+     -
    * - ``efficiency``
      - mix
      - the issue-efficiency figure (below)
      - R2
+   * - ``word_programs``
+     - one, mix
+     - every ROM program (``+SELECTS=``, all nine by default) on every memory
+       with random functional traffic, op by op against the model; the ops
+       per word of each memory, counted at its pins, against the
+       specification's table. On ``tb_mix`` select 8 runs apart as
+       ``word_programs_ccfst``
+     -
+   * - ``word_organization``
+     - one, mix
+     - a RAM program with one element of each intra-word class, plain and
+       inverted, whose ops per word differ by organization (6 adjacent, 8
+       interleaved, 10 sub-array); then selects 4, 6 and 9, which use classes
+       1 and 2 and the invert bit, with their ops per word
+     -
+   * - ``word_faults``
+     - one, mix
+     - per ROM program and round, one fault per memory drawn from the model's
+       intra-word fault list (``cmb_model_word_fault``) of a class that the
+       program targets on that type, and a second one of any class in another
+       word; fail flags and column-fail vectors against the model, and every
+       memory must fail in the model
+     -
+   * - ``word_efficiency``
+     - one, mix
+     - the word-oriented issue-efficiency figures (below)
+     -
    * - ``schedule``
      - mix
      - the scheduling figure at budgets 10, 17 and 65,535 (``_tight``: 6 and
        8), with the power-budget check on every cycle
      - R1
+   * - ``repair_random``
+     - one, mix
+     - three rounds of random stuck-at faults and forced rows on every
+       memory, with a stuck cell in a spare row and in a spare column, in
+       repair mode with MAX_PASSES 3; then a second START from the soft
+       repairs
+     -
+   * - ``repair_cases``
+     - one, mix
+     - on ta: two word lines take both spare rows and the spare row holding
+       one of them is stuck at IO 9, so the re-test fails there and a spare
+       column on IO 9 repairs it in three passes; the same map with
+       MAX_PASSES 2 and 0; a must-repair row with a column over three rows;
+       three forced rows that exhaust the spares; ABORT, TRST and system
+       reset in the middle of the re-test
+     - R7
+   * - ``repair_schedule``
+     - mix
+     - the buf needs one soft repair while the other memories run once, with
+       budget for everything; CYCLES must stay within 15% of the longest
+       memory counted with its passes (two buf passes, 30,720 ops, against
+       the fifo's 20,480). Re-testing only after every first pass would take
+       about 35,840 cycles, 1.17 times that bound
+     - R9
+   * - ``diag_volume_apb``
+     - one, mix
+     - a user program whose loop reads mostly the inverse of what was
+       written, with stuck-at faults, in full-log mode on every memory:
+       records drained over APB while the test runs, CONTINUE after each
+       fill, and at the first fill a CONTINUE with records pending, which
+       must leave the engine held; the diagnosis figure (below)
+     - R12
+   * - ``diag_volume_jtag``
+     - one
+     - the same on memory 0, drained over JTAG with back-to-back scans at
+       50 MHz, so that every access captures pending once and is sent again
+       (``_10k``: 23 iterations with 4 idle TCK between scans, the figure
+       through JTAG)
+     - R12
+   * - ``diag_same_cycle``
+     - one, mix
+     - every memory failing nearly every read: latency-1 and latency-3
+       collars fail in the same cycles (counted, must be above 0)
+     - R12
+   * - ``diag_lat3_full``
+     - one, mix
+     - every read failing on the latency-3 memories, alone and beside memory
+       0, with the host leaving the log full until the first fill
+     - R11, R12
+   * - ``diag_last_read``
+     - one, mix
+     - stuck-at cells on the last k addresses of an element, k = 31, 32 and
+       33, on each memory of 40 words or more alone: the element's last read
+       fills the log, comes just before the fill, or waits in its collar
+       queue
+     - R12
+   * - ``diag_faults``
+     - one, mix
+     - ten rounds of sampled faults of every model under March C-, each run
+       in first-fail and in full-log mode, then go/no-go and the reserved
+       mode (no records)
+     - R12
+   * - ``diag_delay``
+     - one
+     - PAUSE in a retention delay (PAUSED only once the delay has run out),
+       TRST in a delay right after a LOG_POP went out by JTAG (the pop
+       happens once), and a log that fills on the last read before a delay
+       and stays full past the delay's end
+     - R12
+   * - ``diag_full_events``
+     - one
+     - LOG_FULL meeting PAUSE (CONTINUE drops only the log hold), ABORT
+       (DONE at once, records a prefix of the model's, one per failing read
+       at the pins), START (log cleared, IRQ_STATUS kept), the end of the
+       test, TRST (hold kept, drained and continued by JTAG) and system
+       reset (log, LOG_FULL and IRQ_STATUS cleared)
+     - R12
+   * - ``diag_repair_sessions``
+     - one, mix
+     - repair mode with stuck-at cells on one IO of the last 36 addresses
+       read, so that a pass ends just after the log fills: the re-test
+       launches while the pass's last fails are still queued, and each
+       pass's records are the model's under that pass's own session, with
+       sessions rising from pass to pass; one spare column covers the cells,
+       so the re-test is clean and the memory ends REPAIRED; then the same in
+       first-fail mode
+     - R12
 
 Figures
 ~~~~~~~
@@ -241,6 +400,22 @@ Figures
 and reads CYCLES. The requirement is met when CYCLES is at most the model's
 op count (``cmb_model_ops_per_memory``) plus 0.5% of it plus 63 cycles of
 fill. Each memory prints one line starting ``FIGURE issue-efficiency``.
+
+``word_efficiency`` runs each ROM program alone on every memory of a chip
+type (buf, rf and fifo in ``tb_mix``), and select 4 also alone on each B = 4
+memory (td). It prints one line starting ``FIGURE word-efficiency`` per run
+with CYCLES, the op count, the fill (CYCLES minus the op count) and the idle
+cycles between the memory's first and last op. It fails when the fill is 64
+or more on a memory of 1,024 words or more, which is the requirement read
+without the 0.5% allowance, and when a chip type shows any idle cycle between
+its first and last op, since the specification allows gaps between passes
+only for retention delays and holds, and none occur here. ``tb_one`` runs
+only the td line, for which no limit applies.
+
+With the RTL of this release the fill is 42 to 56 cycles on buf, rf and fifo
+over the nine programs (the highest under select 8), with no idle cycle
+between passes, and select 4 on td takes 534 cycles for its 480 ops
+(``top_mix_word_efficiency``, ``top_one_word_efficiency``).
 
 ``schedule`` runs March C- on every memory at each budget and compares CYCLES
 with the model's bound, max(longest memory, sum of weight times cycles divided
@@ -252,6 +427,157 @@ least about 38,400 cycles are needed against 35,190 allowed. At 8 the buf and
 the fifo cannot overlap, so at least 35,840 cycles are needed against about
 26,400 allowed. ``schedule_tight`` therefore fails by design of the table,
 and it stays in the suite with that reason.
+
+In every repair test the op monitor of each memory feeds each failing read
+it sees at the pins, with its physical row, to the model's analysis
+(``cmb_ra_begin``, ``cmb_ra_fail``, ``cmb_ra_end``), starting each pass from
+the repair register it predicts. It then applies the table of the
+specification's "Repair passes" to predict PASSES, REPAIRED, UNREPAIRABLE and
+the next repair register. It checks the repair port against that register at
+the first op of every pass, and the test checks RESULT_STATUS,
+RESULT_REPAIR_ROW, RESULT_REPAIR_COL, STATUS.PASS, STATUS.FAIL and
+GROUP_FAIL at the end.
+
+Redundancy analysis testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ra`` drives ``cmb_ra`` alone through its ports, one lane per
+spare configuration (spad, cache, buf, fifo, ta, tb, tc), and compares every
+pass's ``done`` timing (2C+4 cycles after ``finish``), ``solution``,
+``new_alloc`` and ``unrepairable`` with the model. Fails come one per cycle,
+with gaps of one to three cycles in a fifth of the cycles on three maps out of
+four, and the first and last fail share the cycle of ``start`` and
+``finish`` at random. Inputs carry random values whenever they are not valid.
+
+``ra_directed_*`` run the design review's R7 and R8 maps, the two examples of
+the analysis chapter, a live row retired and replaced, retired spares,
+must-repair rows, exhausted spares, a clean pass, bits above the width, fails
+after ``finish`` and before ``start``, a second ``start`` that abandons a
+pass, reset in a pass and between ``finish`` and ``done``, and 300 random
+passes packed into eight rows and IOs from random starting registers.
+
+``ra_random_<type>`` draw 10,000 fault maps on seed 1 (``doc/model.rst``)
+and take each through up to three passes, as the scheduler's repair passes
+would with MAX_PASSES 3, feeding the stream of failing reads that the march's
+read passes present under the current repair register. A map is repaired
+when a pass sees no fail. Each test prints one line starting ``REPAIR`` with
+the share of the maps that the model's map search proves repairable which
+end repaired, and fails below 99%. Every such map that is not repaired is
+printed with its faults. These tests build without the analyzer's bound
+checker and with an optimized C++ build, because the checker's coverage
+check walks every fail of the pass in every cycle.
+
+The last run of ``dv/bin/run_tests ra_random_`` gave the figures below. The
+RTL matched the model on every pass of every map, so the model's own run of
+the same maps gives the same figures. Every map that was not repaired holds a
+faulty spare (doc/known_issues.rst).
+
+.. list-table:: Repair figure, seed 1, 10,000 maps each
+   :header-rows: 1
+
+   * - test
+     - repairable maps
+     - repaired
+     - figure
+   * - ``ra_random_spad``
+     - 6,896
+     - 6,736
+     - 97.68%
+   * - ``ra_random_cache``
+     - 7,072
+     - 6,834
+     - 96.63%
+   * - ``ra_random_buf``
+     - 6,246
+     - 6,122
+     - 98.01%
+   * - ``ra_random_fifo``
+     - 6,294
+     - 6,176
+     - 98.13%
+   * - ``ra_random_ta``
+     - 7,386
+     - 7,208
+     - 97.59%
+   * - ``ra_random_tb``
+     - 6,562
+     - 6,420
+     - 97.84%
+   * - ``ra_random_tc``
+     - 6,173
+     - 6,116
+     - 99.08%
+
+The seven tests took about 19 minutes with two in parallel, most of it in
+``ra_random_cache`` (about 25 million cycles).
+   * - ``fuse_load``
+     - one, mix
+     - power-up loads of arrays written with the model's encoder: empty,
+       three images with a retire and a later image overriding an earlier
+       one, a LENGTH bit that did not blow followed by a good image, a
+       damaged check word and a stray marker, and four random arrays; the
+       repair ports, FUSE_STATUS and ERROR.IMAGE_ERR against the model's
+       decode; then March C- with the fused repairs in place
+     - R4
+   * - ``fuse_not_ready``
+     - one
+     - START by APB and by JTAG, then BURN, while a six-image load runs:
+       refused with NOT_READY and FUSE_BUSY set; accepted once
+       ``repair_ready`` is high
+     - R3
+   * - ``fuse_burn``
+     - one, mix
+     - BURN with nothing to burn; a first insertion; a second insertion that
+       retires a fused spare row and loads new spares, merged with the first
+       image at the next load; no room; a verify mismatch on a LENGTH bit
+       that does not blow, a retry after it and a load that skips the short
+       image. Every array word, BURN_RESULT, NEXT_WORD and ERROR.BURN_ERR
+       against the model's burn
+     - R4
+   * - ``fuse_flow``
+     - one
+     - two test insertions on memory 0: a stuck cell, March C- in repair
+       mode (REPAIRED after two passes), BURN of the registers read through
+       RESULT_REPAIR_ROW and RESULT_REPAIR_COL against the model, system
+       reset, load and a clean March C- with the fused repair; then a new
+       stuck cell and the fused spare made faulty in the macro model,
+       repaired again, burnt as a delta, and after the next reset both
+       images loaded and March C- clean
+     - R4, R7
+   * - ``fuse_burn_resets``
+     - one
+     - system reset in the payload of a burn (the partial image counted bad,
+       the soft repairs gone, the next burn appended after it) and TRST
+       during a burn (it runs to GOOD)
+     -
+
+The fuse tests take every expected array word, decode and burn result from
+the model's encoder and decoder (doc/model.rst), and compare the repair ports
+(enable and address of every spare) and RESULT_REPAIR_ROW and
+RESULT_REPAIR_COL (with the retired bits) after each load. To give BURN repairs
+that the fuses do not hold yet, they load an array with an extra image and
+then put the array back to its earlier words, which only the testbench's
+eFuse model can do, so these tests run the burn on repairs set up that way
+and not on repairs found by a test in repair mode, except ``fuse_flow``.
+
+Diagnosis tests drain the log through one host and keep each memory's
+records in the order they came out. At the end every memory's records are
+compared one by one with the model's (``cmb_model_get_log``), with the session
+taken from RESULT_STATUS.SESSION: same count, nothing missing or extra, every
+field equal, VALID set and unused bits 0. In full-log mode the count must also
+equal the failing reads that the op monitor saw at the pins. While the log is
+full the op monitors must see no op from 40 cycles after LOG_FULL was read
+until CONTINUE, and every memory's op stream must still be the model's, op by
+op. Retention faults are left out of the full-log runs of ``diag_faults``,
+because a hold keeps a cell unwritten for longer than the model's clock counts
+(doc/model.rst).
+
+``diag_volume_apb`` and ``diag_volume_jtag_10k`` print a line starting
+``FIGURE diagnosis`` with the fails logged in the busiest session (memory 0,
+64 words, 23 iterations of 7 failing reads per word, 10,304 fails plus those
+of its stuck-at cells), the records in all and the number of log fills. The
+requirement (no record lost or duplicated at 10,000 fails per session through
+the 32-entry log) is met when the test passes.
 
 Cover points
 ~~~~~~~~~~~~
@@ -342,9 +668,10 @@ reached it in any test of the coverage run.
    * - ``c_fuse_read``, ``c_fuse_program``
      - the eFuse array read at power-up load, and a bit programmed by BURN
 
-Every fault kind is injected on every type by ``mats_faults`` and
-``march_faults`` in the test code. That choice is made in the testbench
-and not at a port, so it has no cover point.
+Three items of the plan have no cover point yet: every fault kind injected
+on every type (by ``mats_faults`` and ``march_faults``, a choice made in the
+test code that reaches no port), every ROM program on one type of each
+organization, and an intra-word fault of each class that a program targets.
 
 Coverage
 --------
@@ -382,7 +709,9 @@ so an edit that moves or removes the line makes the report fail until the
 rule is updated. Today the only exclusions are constant functions that set a
 localparam, which the compiler runs once and simulation never reaches.
 
-The figures below were measured by ``make coverage`` over 53 tests. The
+The figures below were measured by ``make coverage`` over 53 tests, before
+the fuse controller and the word-oriented sequences were merged, so they
+must be measured again. The
 run took 28 minutes at ``COVERAGE_JOBS=6`` on a shared 8-core machine under
 a load of about 35, of which the two test-build models took about 12 minutes
 each to build. ``top_mix_log_path`` (4,256 records) and the random analyzer

@@ -42,6 +42,7 @@
 #define CMB_MODE_RESET              0x00000300u
 #define CMB_BUDGET_RESET            0x0000FFFFu
 #define CMB_PROG_SEL_RESET          0x00000002u
+#define CMB_FUSE_PULSE_RESET        0x00001000u
 
 /* CTRL commands: write exactly one */
 #define CMB_CTRL_START              (1u << 0)
@@ -68,6 +69,8 @@
 #define CMB_ERROR_BUDGET_ERR        (1u << 1)
 #define CMB_ERROR_NOT_READY         (1u << 2)
 #define CMB_ERROR_CMD_ERR           (1u << 3)
+#define CMB_ERROR_BURN_ERR          (1u << 4)
+#define CMB_ERROR_IMAGE_ERR         (1u << 5)
 
 /* MODE */
 #define CMB_MODE_DIAG_SHIFT         0u
@@ -88,11 +91,41 @@
 #define CMB_PROG_SEL_RAM            0u
 #define CMB_PROG_SEL_MATS_PLUS      1u
 #define CMB_PROG_SEL_MARCH_CM       2u
+#define CMB_PROG_SEL_MARCH_LR       3u
+#define CMB_PROG_SEL_LR_UCFDST      4u
+#define CMB_PROG_SEL_CM_UCFST       5u
+#define CMB_PROG_SEL_CM_RCFST       6u
+#define CMB_PROG_SEL_CM_CRCFST      7u
+#define CMB_PROG_SEL_CM_CCFST       8u
+#define CMB_PROG_SEL_LR_CRCFDST     9u
 
 /* IRQ_EN and IRQ_STATUS (write one to clear) */
 #define CMB_IRQ_DONE                (1u << 0)
 #define CMB_IRQ_LOG_FULL            (1u << 1)
 #define CMB_IRQ_ERROR               (1u << 2)
+
+/* FUSE_PULSE, FUSE_STATUS */
+#define CMB_FUSE_PULSE_MASK         0xFFFFu
+#define CMB_FUSE_IMAGES_SHIFT       0u
+#define CMB_FUSE_IMAGES_MASK        (0xFFu << CMB_FUSE_IMAGES_SHIFT)
+#define CMB_FUSE_BAD_IMAGES_SHIFT   8u
+#define CMB_FUSE_BAD_IMAGES_MASK    (0xFFu << CMB_FUSE_BAD_IMAGES_SHIFT)
+#define CMB_FUSE_NEXT_WORD_SHIFT    16u
+#define CMB_FUSE_NEXT_WORD_MASK     (0x1FFu << CMB_FUSE_NEXT_WORD_SHIFT)
+#define CMB_FUSE_RESULT_SHIFT       25u
+#define CMB_FUSE_RESULT_MASK        (0x7u << CMB_FUSE_RESULT_SHIFT)
+
+#define CMB_BURN_NONE               0u
+#define CMB_BURN_GOOD               1u
+#define CMB_BURN_NOTHING            2u
+#define CMB_BURN_NO_ROOM            3u
+#define CMB_BURN_VERIFY             4u
+#define CMB_BURN_NOT_FOUND          5u
+
+/* eFuse image: marker word, header word (length, inverse length), check seed */
+#define CMB_FUSE_WORDS              256u
+#define CMB_FUSE_MARKER             0xC3A55A3Cu
+#define CMB_FUSE_CHECK_SEED         0xFFFFFFFFu
 
 /* CYCLES_HI, SESSIONS */
 #define CMB_CYCLES_HI_MASK          0xFFu
@@ -185,6 +218,7 @@
 #define CMB_ELEM_MASK_PAT_MASK      (0xFu << CMB_ELEM_MASK_PAT_SHIFT)
 #define CMB_ELEM_DELAY_SHIFT_SHIFT  20u
 #define CMB_ELEM_DELAY_SHIFT_MASK   (0xFu << CMB_ELEM_DELAY_SHIFT_SHIFT)
+#define CMB_ELEM_INTRA_INVERT       (1u << 24)
 
 /* Words 2 and 3: op k at element bit 64 + 5k, delay count at bits 127:104 */
 #define CMB_ELEM_OP_BIT(k)          (64u + 5u * (uint32_t)(k))

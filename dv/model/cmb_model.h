@@ -16,18 +16,63 @@ enum cmb_fault_kind {
   CMB_FAULT_ADDR_MULTI   = 3,  /* addr also reaches aggr_addr, reads AND (value 0) or OR (1) */
   CMB_FAULT_ADDR_ALIAS   = 4,  /* addr reaches aggr_addr's cell instead of its own */
   CMB_FAULT_STATE_CPL    = 5,  /* victim forced to value while aggressor holds param */
-  CMB_FAULT_IDEM_CPL     = 6,  /* aggressor transition to param forces victim to value */
-  CMB_FAULT_DISTURB_CPL  = 7,  /* read (param 0) or write (param 1) on aggressor: value 0/1 forces, 2 flips */
+  CMB_FAULT_IDEM_CPL     = 6,  /* aggressor transition to param: value 0/1 forces victim, 2 inverts it */
+  CMB_FAULT_DISTURB_CPL  = 7,  /* op on aggressor (param 0 read, 1 write, 2 + 2 op + x with aggressor x) */
   CMB_FAULT_READ_DISTURB = 8,  /* read of a cell holding value (2: either) flips it, param 1: deceptive */
   CMB_FAULT_RETENTION    = 9,  /* cell decays to value after more than param cycles without a write */
-  CMB_FAULT_KINDS        = 10
+  CMB_FAULT_CR_STATE     = 10, /* victim forced while bits bit-1, bit+1 hold param bits 0, 1 */
+  CMB_FAULT_CR_DISTURB   = 11, /* op (param bit 2) with bit-1, bit+1 at param bits 0, 1 forces or flips victim */
+  CMB_FAULT_C_STATE      = 12, /* victim forced while every other bit of its word holds param */
+  CMB_FAULT_KINDS        = 13
+};
+
+/* Intra-word fault classes of the fault simulator */
+enum cmb_word_class {
+  CMB_WC_SAF    = 0,
+  CMB_WC_TF     = 1,
+  CMB_WC_CFIN   = 2,
+  CMB_WC_UCFST  = 3,
+  CMB_WC_UCFID  = 4,
+  CMB_WC_UCFDST = 5,
+  CMB_WC_RCFST  = 6,
+  CMB_WC_RCFID  = 7,
+  CMB_WC_RCFDST = 8,
+  CMB_WC_CRCFST = 9,
+  CMB_WC_CRCFDST = 10,
+  CMB_WC_CCFST  = 11,
+  CMB_WC_CLASSES = 12
+};
+
+/* Diagnosis modes (MODE.DIAG_MODE) */
+enum cmb_diag_mode {
+  CMB_DIAG_GONOGO     = 0,
+  CMB_DIAG_FIRST_FAIL = 1,
+  CMB_DIAG_FULL_LOG   = 2
+};
+
+/* Fuse spare actions and FUSE_STATUS.BURN_RESULT values */
+enum cmb_fuse_action { CMB_FUSE_KEEP = 0, CMB_FUSE_LOAD = 1, CMB_FUSE_RETIRE = 2 };
+enum cmb_burn_result {
+  CMB_BURN_NONE      = 0,
+  CMB_BURN_GOOD      = 1,
+  CMB_BURN_NOTHING   = 2,
+  CMB_BURN_NO_ROOM   = 3,
+  CMB_BURN_VERIFY    = 4,
+  CMB_BURN_NOT_FOUND = 5
 };
 
 /* Program select values */
 enum cmb_prog_select {
   CMB_PROG_RAM       = 0,
   CMB_PROG_MATS_PLUS = 1,
-  CMB_PROG_MARCH_CM  = 2
+  CMB_PROG_MARCH_CM  = 2,
+  CMB_PROG_MARCH_LR  = 3,
+  CMB_PROG_LR_UCFDST = 4,
+  CMB_PROG_CM_UCFST  = 5,
+  CMB_PROG_CM_RCFST  = 6,
+  CMB_PROG_CM_CRCFST = 7,
+  CMB_PROG_CM_CCFST  = 8,
+  CMB_PROG_LR_CRCFDST = 9
 };
 
 /* Model set-up */
@@ -53,6 +98,35 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
                              svBitVecVal *actual);
 long long cmb_model_ops_per_memory(int mem_type);
 long long cmb_model_schedule_bound(int budget);
+
+/* Physical row and column select of a logical address */
+void cmb_model_coord(int mem_type, int addr, int *row, int *column);
+int cmb_model_address(int mem_type, int row, int column);
+/* Fail log */
+void cmb_model_set_diag_mode(int mode);
+void cmb_model_set_session(int mem, int session);
+int cmb_model_log_count(int mem);
+int cmb_model_get_log(int mem, int number, svBitVecVal *record);
+int cmb_model_log_well_formed(const svBitVecVal *record);
+
+/* Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17 */
+void cmb_fuse_clear(void);
+void cmb_fuse_set_word(int index, int value);
+int cmb_fuse_get_word(int index);
+int cmb_fuse_plan(int mem, int spare, int action, int address);
+int cmb_fuse_encode(int at);
+int cmb_fuse_load(void);
+int cmb_fuse_bad_images(void);
+int cmb_fuse_next_word(void);
+int cmb_fuse_burn_word(void);
+int cmb_fuse_spare(int mem, int spare);
+int cmb_fuse_set_present(int mem, int spare, int value);
+int cmb_fuse_burn(void);
+
+/* Intra-word fault list */
+int cmb_model_word_fault_count(int mem_type, int fault_class);
+int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, int *kind, int *bit, int *aggr_addr,
+                         int *aggr_bit, int *value, int *param);
 
 /* Faulty storage behind the testbench's macro models */
 void cmb_mem_clear(int mem);
@@ -99,6 +173,31 @@ void cmb_ra_map_print(int slot);
  *                                                        output bit [255:0] actual);
  *   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+ *   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row,
+ *                                                output int column);
+ *   import "DPI-C" function int cmb_model_address(int mem_type, int row, int column);
+ *   import "DPI-C" function void cmb_model_set_diag_mode(int mode);
+ *   import "DPI-C" function void cmb_model_set_session(int mem, int session);
+ *   import "DPI-C" function int cmb_model_log_count(int mem);
+ *   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
+ *   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+ *   import "DPI-C" function void cmb_fuse_clear();
+ *   import "DPI-C" function void cmb_fuse_set_word(int index, int value);
+ *   import "DPI-C" function int cmb_fuse_get_word(int index);
+ *   import "DPI-C" function int cmb_fuse_plan(int mem, int spare, int action, int address);
+ *   import "DPI-C" function int cmb_fuse_encode(int at);
+ *   import "DPI-C" function int cmb_fuse_load();
+ *   import "DPI-C" function int cmb_fuse_bad_images();
+ *   import "DPI-C" function int cmb_fuse_next_word();
+ *   import "DPI-C" function int cmb_fuse_burn_word();
+ *   import "DPI-C" function int cmb_fuse_spare(int mem, int spare);
+ *   import "DPI-C" function int cmb_fuse_set_present(int mem, int spare, int value);
+ *   import "DPI-C" function int cmb_fuse_burn();
+ *   import "DPI-C" function int cmb_model_word_fault_count(int mem_type, int fault_class);
+ *   import "DPI-C" function int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr,
+ *                                                    output int kind, output int bit_index,
+ *                                                    output int aggr_addr, output int aggr_bit,
+ *                                                    output int value, output int param);
  *   import "DPI-C" function void cmb_mem_clear(int mem);
  *   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,
  *                                              input bit [31:0] mask, longint cycle);
@@ -120,12 +219,6 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function int cmb_ra_map_check(int slot, input bit [67:0] repair);
  *   import "DPI-C" function int cmb_ra_map_repairable(int slot);
  *   import "DPI-C" function void cmb_ra_map_print(int slot);
- *
- * Entry points to come under these names. Each answers -1 while its unit is
- * not built.
- *   int cmb_model_log_count(int mem)              fail-log prediction
- *   int cmb_model_get_log(int mem, int number, output bit [95:0] record)
- *   int cmb_model_fuse_image(int number, output bit [31:0] word)
  */
 
 #ifdef __cplusplus

@@ -10,10 +10,13 @@
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
 #define CMB_NUM_TYPES  9
+#define CMB_SIM_TYPES  10
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
 #define CMB_FAIL_KEEP  16
+#define CMB_LOG_COUNT_MAX 15
+#define CMB_LOG_VALID     0x80000000u
 #define CMB_MAX_SPARE_ROWS 4
 #define CMB_MAX_SPARE_COLS 2
 
@@ -50,7 +53,8 @@ struct cmb_type {
   int odd_mirror;
 };
 
-extern const struct cmb_type cmb_types[CMB_NUM_TYPES];
+/* The chip's types, then a 16-bit adjacent type that only the fault simulator uses */
+extern const struct cmb_type cmb_types[CMB_SIM_TYPES];
 
 struct cmb_op_field {
   int write;
@@ -69,6 +73,7 @@ struct cmb_elem {
   int bg_mode;
   int bg_index;
   int intra;
+  int invert;
   int loop_begin;
   int loop_end;
   int loop_mode;
@@ -199,6 +204,31 @@ void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uin
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
 
+/* Fail log */
+struct cmb_log_record {
+  long long op_number;
+  int mem;
+  int address;
+  int elem;
+  int iteration;
+  int op_index;
+  int low;
+  int high;
+  int count;
+};
+int cmb_model_declared(int mem);
+int cmb_model_type_of(int mem);
+void cmb_log_forget(void);
+void cmb_log_begin(int mem);
+void cmb_log_fail(int mem, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
+                  const cmb_word *actual);
+int cmb_log_shown(int mem);
+const struct cmb_log_record *cmb_log_get(int mem, int number);
+void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3]);
+void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int *session);
+
+/* Fuse images */
+uint32_t cmb_fuse_check(const uint32_t *words, int count);
 /* Repair register: address is a physical row or an IO */
 struct cmb_spare {
   int enable;
@@ -225,5 +255,17 @@ void cmb_ra_map_start(int slot, struct cmb_repair *repair);
 long long cmb_ra_map_stream(int slot, const struct cmb_repair *repair);
 int cmb_ra_map_fail(int slot, long long number, cmb_word *vector);
 int cmb_ra_map_clean(int slot, const struct cmb_repair *repair);
+
+/* Intra-word fault simulator */
+struct cmb_word_ops {
+  int count;
+  struct cmb_op *op;
+};
+const char *cmb_word_class_name(int fault_class);
+int cmb_word_fault_count(const struct cmb_type *type, int fault_class);
+int cmb_word_fault(const struct cmb_type *type, int fault_class, int number, int addr, struct cmb_fault *fault);
+void cmb_word_ops_at(int type, int address, struct cmb_word_ops *ops);
+void cmb_word_ops_free(struct cmb_word_ops *ops);
+int cmb_word_first_fail(int type, const struct cmb_word_ops *ops, const struct cmb_fault *fault);
 
 #endif

@@ -4,7 +4,7 @@
 
 #include "cmb_model_int.h"
 
-static struct cmb_stream streams[CMB_NUM_TYPES];
+static struct cmb_stream streams[CMB_SIM_TYPES];
 
 int cmb_walk_index(int depth, int complement, int descending, int step)
 {
@@ -62,6 +62,27 @@ void cmb_coord_of(const struct cmb_type *type, int address, int *row, int *colum
   *row = twist_row(type, address / type->mux);
 }
 
+void cmb_model_coord(int mem_type, int addr, int *row, int *column)
+{
+  *row = -1;
+  *column = -1;
+  if (mem_type < 0 || mem_type >= CMB_NUM_TYPES || addr < 0 || addr >= cmb_types[mem_type].depth)
+    return;
+  cmb_coord_of(&cmb_types[mem_type], addr, row, column);
+}
+
+int cmb_model_address(int mem_type, int row, int column)
+{
+  const struct cmb_type *type;
+
+  if (mem_type < 0 || mem_type >= CMB_NUM_TYPES)
+    return -1;
+  type = &cmb_types[mem_type];
+  if (row < 0 || row >= type->rows || column < 0 || column >= type->mux)
+    return -1;
+  return cmb_address_of(type, row, column);
+}
+
 static void free_stream(struct cmb_stream *stream)
 {
   int i;
@@ -76,7 +97,7 @@ void cmb_stream_forget(void)
 {
   int t;
 
-  for (t = 0; t < CMB_NUM_TYPES; t++)
+  for (t = 0; t < CMB_SIM_TYPES; t++)
     free_stream(&streams[t]);
 }
 
@@ -96,11 +117,11 @@ static struct cmb_pass *new_pass(struct cmb_stream *stream, int *size)
 
 static int takes_part(const struct cmb_type *type, const struct cmb_elem *elem)
 {
-  int k;
+  int k, excluded;
 
-  if (elem->intra == 1 && type->org == CMB_ORG_SUBARRAY)
-    return 0;
-  if (elem->intra == 2 && type->org != CMB_ORG_ADJACENT)
+  excluded = (elem->intra == 1 && type->org == CMB_ORG_SUBARRAY) ||
+             (elem->intra == 2 && type->org != CMB_ORG_ADJACENT);
+  if (excluded != elem->invert)
     return 0;
   for (k = 0; k < elem->op_count; k++)
     if (elem->ops[k].mask && type->mask_bytes == 0)

@@ -4,4 +4,7 @@ cmb_walk.c
 cmb_bg.c
 cmb_fault.c
 cmb_predict.c
+cmb_log.c
+cmb_fuse.c
 cmb_ra.c
+cmb_fsim.c

@@ -25,9 +25,16 @@ module tb_top;
   localparam logic [REG_ADDR_W-1:0] REG_SESSIONS       = 12'h02C;
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_FAIL     = 12'h030;
   localparam logic [REG_ADDR_W-1:0] REG_MEM_EN         = 12'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA0      = 12'h060;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA1      = 12'h064;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA2      = 12'h068;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_STATUS     = 12'h06C;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_POP        = 12'h070;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_SEL     = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_STATUS  = 12'h084;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COLFAIL = 12'h0A0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_PULSE     = 12'h0C0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_STATUS    = 12'h0C4;
   localparam logic [REG_ADDR_W-1:0] REG_PROG_RAM       = 12'h400;
 
   localparam logic [31:0] ID_VALUE = 32'h434D_0100;
@@ -36,7 +43,9 @@ module tb_top;
   localparam int ST_BUSY = 0, ST_DONE = 1, ST_PAUSED = 2, ST_ABORTED = 3, ST_PASS = 4;
   localparam int ST_FAIL = 5, ST_LOG_FULL = 6, ST_REPAIR_READY = 7, ST_FUSE_BUSY = 8;
   localparam int ST_ERROR = 9;
+  localparam int LOG_DRAINED = 8, LOG_IS_FULL = 9;
   localparam int ERR_PROG = 0, ERR_BUDGET = 1, ERR_NOT_READY = 2, ERR_CMD = 3;
+  localparam int ERR_BURN = 4, ERR_IMAGE = 5;
   localparam logic [31:0] CMD_START = 32'h01, CMD_ABORT = 32'h02, CMD_PAUSE = 32'h04;
   localparam logic [31:0] CMD_RESUME = 32'h08, CMD_CONTINUE = 32'h10, CMD_BURN = 32'h20;
 
@@ -170,19 +179,17 @@ module tb_top;
     .pslverr(pslverr)
   );
 
-  // eFuse array, empty in this release
-  logic [31:0] efuse_words [256];
-  logic [31:0] efuse_stage;
-
-  initial begin
-    for (int word = 0; word < 256; word++) efuse_words[word] = '0;
-  end
-
-  always @(posedge clk) begin
-    if (efuse_rd === 1'b1) efuse_stage <= efuse_words[efuse_addr];
-    efuse_rdata <= efuse_stage;
-    if (efuse_pgm === 1'b1) efuse_words[efuse_addr][efuse_bit] <= 1'b1;
-  end
+  // eFuse array
+  cmb_tb_efuse efuse (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .check_en   (check_en),
+    .efuse_addr (efuse_addr),
+    .efuse_rd   (efuse_rd),
+    .efuse_rdata(efuse_rdata),
+    .efuse_pgm  (efuse_pgm),
+    .efuse_bit  (efuse_bit)
+  );
 
   // Per-memory state seen by the tests
   logic                     monitor_arm = 1'b0;
@@ -191,6 +198,9 @@ module tb_top;
   logic                     monitor_repeats = 1'b0;
   logic                     monitor_quiet = 1'b0;
   bit                       func_random = 1'b0;
+  int                       storage_epoch = 0;
+  bit                       soft_poke [NUM_MEMS];
+  repair_t                  soft_poke_value [NUM_MEMS];
   int                       op_seen [NUM_MEMS];
   int                       op_expected [NUM_MEMS];
   int                       monitor_errors [NUM_MEMS];
@@ -200,6 +210,28 @@ module tb_top;
   longint                   first_op_cycle [NUM_MEMS];
   longint                   last_op_cycle [NUM_MEMS];
   longint                   test_mode_cycles [NUM_MEMS];
+  logic                     tb_repair_mode = 1'b0;
+  int                       tb_max_passes = 3;
+  int                       ra_passes [NUM_MEMS];
+  bit                       ra_repaired [NUM_MEMS];
+  bit                       ra_unrepairable [NUM_MEMS];
+  bit                       ra_pass_open [NUM_MEMS];
+  bit [67:0]                ra_repair [NUM_MEMS];
+
+  // Bad cells in the macro models' spares: one request at a time, mem -1 clears every spare
+  typedef struct {
+    int mem;
+    bit column_spare;
+    int spare;
+    int position;
+    int column;
+    int io;
+    bit value;
+  } spare_cell_t;
+  spare_cell_t spare_request;
+  event        spare_event;
+  int                       fail_reads [NUM_MEMS];
+  longint                   fail_cycle [NUM_MEMS];
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned TYPE = mem_type(m / NUM_COLLARS, m % NUM_COLLARS);
@@ -248,6 +280,7 @@ module tb_top;
       .wr_data   (mem_wr_data[m]),
       .wr_mask   (mem_wr_mask[m]),
       .rd_data   (mem_rd_data[m]),
+      .epoch     (storage_epoch),
       .rep_row_en(mem_rep_row_en[m]),
       .rep_row   (mem_rep_row[m]),
       .rep_col_en(mem_rep_col_en[m]),
@@ -289,10 +322,50 @@ module tb_top;
       .col_fail    (seen_col_fail[m]),
       .first_cycle (first_op_cycle[m]),
       .last_cycle  (last_op_cycle[m]),
-      .test_cycles (test_mode_cycles[m])
+      .test_cycles (test_mode_cycles[m]),
+      .rep_row_en  (mem_rep_row_en[m]),
+      .rep_row     (mem_rep_row[m]),
+      .rep_col_en  (mem_rep_col_en[m]),
+      .rep_col_io  (mem_rep_col_io[m]),
+      .repair_mode (tb_repair_mode),
+      .max_passes  (tb_max_passes),
+      .passes      (ra_passes[m]),
+      .repaired    (ra_repaired[m]),
+      .unrepairable(ra_unrepairable[m]),
+      .pass_open   (ra_pass_open[m]),
+      .repair      (ra_repair[m]),
+      .fail_reads  (fail_reads[m]),
+      .fail_cycle  (fail_cycle[m])
     );
 
     assign sram_errors[m] = sram.errors;
+
+    always @(spare_event) begin
+      if (spare_request.mem < 0) begin
+        sram.clear_spares();
+      end else if (spare_request.mem == m && spare_request.column_spare) begin
+        sram.bad_spare_col_cell(spare_request.spare, spare_request.position, spare_request.column,
+                                spare_request.value);
+      end else if (spare_request.mem == m) begin
+        sram.bad_spare_row_cell(spare_request.spare, spare_request.column, spare_request.io,
+                                spare_request.value);
+      end
+    end
+
+    // Soft repair stand-in for the fuse tests: a value written to the repair
+    // register through its soft-load port for one clock edge
+    if (KIND.spare_rows + KIND.spare_cols > 0) begin : g_soft
+      always @(negedge clk) begin
+        if (soft_poke[m]) begin
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_value = soft_poke_value[m];
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_load = 1'b1;
+          @(negedge clk);
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_load;
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].u_collar.g_repair.u_repair_reg.soft_value;
+          soft_poke[m] = 1'b0;
+        end
+      end
+    end
   end
 
   // Checks on every cycle

@@ -1,11 +1,5 @@
 // Diagnosis log path: records read back against the model's fail prediction
 
-localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA0  = 12'h060;
-localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA1  = 12'h064;
-localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA2  = 12'h068;
-localparam logic [REG_ADDR_W-1:0] REG_LOG_STATUS = 12'h06C;
-localparam logic [REG_ADDR_W-1:0] REG_LOG_POP    = 12'h070;
-
 typedef struct packed {
   logic [31:0] word2;
   logic [31:0] word1;
