@@ -86,14 +86,60 @@ reason.
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only
-   * - Coverage, mutation and formal targets beyond the address generator
+   * - Mutation and formal targets beyond the address generator
      - not run yet; they join CI once every unit runs at the top level
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
        simulation from X
      - not set up yet; synthesis (``make synth``) runs and meets the clock
-   * - Coverage figures (line, branch, cover points)
-     - not measured yet; the cover points are listed in doc/verification.rst
-       but not written as covergroups
+   * - ``make coverage`` misses its target: 22 of 82 cover points missed
+       (97.0% of line and 97.8% of branch points hit, measured before the
+       fuse controller and the word-oriented sequences were merged)
+     - the items below; ``make coverage`` is not in CI
+   * - Cover points ``c_program_mats_buf``, ``c_program_mats_fifo`` and
+       ``c_program_mats_rf``
+     - no Verilator test runs MATS+ on tb_mix
+   * - Cover points ``c_mask_sat_out_buf`` and ``c_mask_sat_out_tb``
+     - not yet looked into; the Verilator runs of the user program tests
+       run masked elements with tb and buf enabled
+   * - Cover points ``c_background_set_4`` to ``c_background_set_9``
+     - measured before the word-oriented sequences and their Verilator
+       tests (``top_one_word_programs_vl``, ``top_one_word_faults_vl``) were
+       merged
+   * - Cover points ``c_pause_in_element_5``, ``c_abort_in_element_0``,
+       ``_4`` and ``_5``, ``c_reset_in_element_2``, ``_3`` and ``_5``
+     - the seeds of the Verilator runs of ``pause``, ``abort`` and
+       ``reset_system`` land in the other elements
+   * - Cover point ``c_error_not_ready``
+     - measured before the fuse controller was merged, when START was never
+       refused with NOT_READY at the top level; ``top_one_fuse_not_ready``
+       has no Verilator run yet
+   * - Cover point ``c_repaired``
+     - measured before the repair tests were merged, when the macro model did
+       not apply the repair port, so a re-test never passed
+   * - Cover points ``c_fuse_read`` and ``c_fuse_program``
+     - measured before the fuse controller was merged; its tests have no
+       Verilator run yet
+   * - No cover point for every fault kind on every type, every ROM program
+       on each organization, or each intra-word fault class
+     - the fault kinds are picked in the test code and reach no port; the
+       other two are not written yet
+   * - pkg folder at 72.7% of line points: the three case items of
+       ``intra_runs``
+     - the function is called in the collar's take-part logic with the
+       type as a constant; why no item is counted, even the default that
+       every pass takes, has not been looked into
+   * - Missed line and branch points in access, group and sched (31 in all,
+       listed by ``make coverage`` in build/coverage/misses.txt)
+     - the TAP's Pause-DR, Pause-IR and Exit2 paths, which the JTAG driver
+       never takes; the loop set-up of the sequencer contexts, which no
+       Verilator test reaches; the default items of state cases, which look
+       unreachable but are not yet checked for an exclusion; and a few
+       single points
+   * - ``top_mix_log_path`` and the random analyzer runs are not in
+       ``make coverage``
+     - in Verilator with coverage, ``top_mix_log_path`` had not finished
+       after 17 minutes and a 100-map random analyzer run hit the 20-minute
+       time-out; the 10,000-map ``ra_random_*`` runs are not ``_vl`` tests
    * - ``sched_chip_marchc_b8``: scheduling target missed on the chip table
        at budget 8 (1.164 of the bound against 1.15)
      - the weights cannot fill this budget; the best schedule possible takes

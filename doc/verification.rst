@@ -601,26 +601,187 @@ the 32-entry log) is met when the test passes.
 Cover points
 ~~~~~~~~~~~~
 
-These are the events that the tests above must reach. They are checked by
-the tests' own assertions and messages, and they are not yet collected as
-covergroups for the coverage run.
+These are the events that the tests above must reach. Each is a labelled
+``cover property`` in ``dv/checkers/cmb_cover.sv`` (or in the unit checker
+named), bound into the unit that sees the event, and ``make coverage``
+reports every label below as hit or missed. A point is hit when any instance
+reached it in any test of the coverage run.
 
-- every type of both builds tested under MATS+, March C- and the user
-  program, and every fault kind injected on every type;
-- every ROM program on one type of each organization (``tb_one``: td and tb
-  adjacent, ta interleaved, tc sub-array) and on buf, rf and fifo;
-- an intra-word fault of each class that a program targets, on each type
-  that runs its intra-word part, across the seeds;
-- latency-1 and latency-3 collars reading in the same cycle (``tb_one``);
-- descending with complement on an even depth of 1,536 and on depth 40;
-- a masked element skipped by a type without a write mask (tb, buf);
-- a hammer count of 0 and of 3;
-- a retention delay between march elements, with and without TRST in it;
-- PAUSE, ABORT and system reset landing in every element of March C-
-  across the seeds;
-- a REGACC scan that captured pending, and an access answered not done;
-- an APB transfer waiting for ``pready`` right after reset;
-- START refused for each ERROR cause, and while busy.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - label
+     - event
+   * - ``c_program_ram_buf``, ``c_program_ram_fifo``, ``c_program_ram_rf``,
+       ``c_program_ram_ta``, ``c_program_ram_tb``, ``c_program_ram_tc``,
+       ``c_program_ram_td``
+     - a session that ends without ABORT with the user program selected and
+       a memory of that type enabled
+   * - ``c_program_mats_buf``, ``c_program_mats_fifo``,
+       ``c_program_mats_rf``, ``c_program_mats_ta``, ``c_program_mats_tb``,
+       ``c_program_mats_tc``, ``c_program_mats_td``
+     - a session that ends without ABORT with MATS+ selected and a memory
+       of that type enabled
+   * - ``c_program_march_buf``, ``c_program_march_fifo``,
+       ``c_program_march_rf``, ``c_program_march_ta``,
+       ``c_program_march_tb``, ``c_program_march_tc``,
+       ``c_program_march_td``
+     - a session that ends without ABORT with March C- selected and a
+       memory of that type enabled
+   * - ``c_read_latency_1_3``, ``c_fail_latency_1_3``
+     - a latency-1 and a latency-3 collar read in the same cycle, and both
+       compare a failing read in the same cycle
+   * - ``c_down_complement_buf``, ``c_down_complement_tb``
+     - a descending pass with address complement on depth 1,536 (buf) and
+       depth 40 (tb)
+   * - ``c_down_complement_end``, ``c_up_fast_row_end``
+     - the address generator ends a descending complement walk and an
+       ascending fast-row walk (``cmb_addr_gen_checker``)
+   * - ``c_mask_sat_out_buf``, ``c_mask_sat_out_tb``
+     - a pass with masked writes that a type without a write mask sits out
+   * - ``c_background_set_0``, ``c_background_set_1``,
+       ``c_background_set_2``, ``c_background_set_3``,
+       ``c_background_set_4``, ``c_background_set_5``,
+       ``c_background_set_6``, ``c_background_set_7``,
+       ``c_background_set_8``, ``c_background_set_9``
+     - a collar takes part in a pass with background set 0 to 9 (sets 8 and
+       9 are the uCFdst and crCFdst sequences)
+   * - ``c_hammer_count_0``, ``c_hammer_count_3``
+     - a context plans a march element with hammer ops and a count of 0,
+       or of 3
+   * - ``c_retention_delay``, ``c_trst_in_delay``
+     - a retention delay running, and TRST asserted during one
+   * - ``c_pause_in_element_0``, ``c_pause_in_element_1``,
+       ``c_pause_in_element_2``, ``c_pause_in_element_3``,
+       ``c_pause_in_element_4``, ``c_pause_in_element_5``
+     - PAUSE while a context runs element 0 to 5 of March C-
+   * - ``c_abort_in_element_0``, ``c_abort_in_element_1``,
+       ``c_abort_in_element_2``, ``c_abort_in_element_3``,
+       ``c_abort_in_element_4``, ``c_abort_in_element_5``
+     - ABORT while a context runs element 0 to 5 of March C-
+   * - ``c_reset_in_element_0``, ``c_reset_in_element_1``,
+       ``c_reset_in_element_2``, ``c_reset_in_element_3``,
+       ``c_reset_in_element_4``, ``c_reset_in_element_5``
+     - system reset while a context runs element 0 to 5 of March C-
+   * - ``c_regacc_pending``, ``c_regacc_not_done``
+     - a REGACC Capture-DR that shows pending, and one that shows not done
+   * - ``c_apb_wait_after_reset``
+     - an APB transfer waiting for ``pready`` in the first three cycles
+       after reset
+   * - ``c_error_program``, ``c_error_budget``, ``c_error_not_ready``,
+       ``c_error_command``, ``c_start_while_busy``
+     - START refused for each ERROR cause, and START refused while busy
+   * - ``c_log_go_no_go``, ``c_log_first_fail``, ``c_log_full_log``
+     - a session started in go/no-go mode, and a record written in
+       first-fail and in full-log mode
+   * - ``c_log_full``, ``c_log_continue``
+     - the log fills, and CONTINUE resumes the groups
+   * - ``c_repair_second_pass``, ``c_repair_third_pass``, ``c_repaired``,
+       ``c_unrepairable_at_limit``
+     - a re-test after soft repair, a third pass, a memory repaired after a
+       re-test, and a memory that still fails at the pass limit
+   * - ``c_unrepairable``, ``c_retire``
+     - the analyzer finds a fail map unrepairable, and retires a faulty
+       spare (``cmb_ra_checker``)
+   * - ``c_fuse_read``, ``c_fuse_program``
+     - the eFuse array read at power-up load, and a bit programmed by BURN
+
+Three items of the plan have no cover point yet: every fault kind injected
+on every type (by ``mats_faults`` and ``march_faults``, a choice made in the
+test code that reaches no port), every ROM program on one type of each
+organization, and an intra-word fault of each class that a program targets.
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL and the
+cover points above. It runs every Verilator test whose name ends in ``_vl``
+(the top-level tests on both test builds and the unit tests) with
+Verilator's ``--coverage-line --coverage-user``, and each test writes its own
+coverage file into ``build/coverage/tests/<name>/``. The files are merged with
+``verilator_coverage``, and ``dv/coverage/report`` prints the figures of the
+files under ``rtl/``, per folder and in total, and every cover point as hit
+or missed. The missed points are listed in ``build/coverage/misses.txt`` and
+the annotated sources are in ``build/coverage/annotate``.
+
+Verilator decides what a point is. A line point is a block of statements
+(an always body, a case item, a function body, the first arm of an
+if-else-if chain) and a branch point is one arm of an if-else or of a ``?:``
+operator. We count each point once per source position, and it is hit when
+any build, parameter set or instance reached it. Code that the test builds
+never elaborate, such as generate branches for the chip table only, has no
+points, so it is not in the figures.
+
+The target is 90% of the line and branch points and every cover point. The
+report fails when a test fails or did not run, a coverage file is missing, a
+line of ``verilator_coverage`` cannot be read, the report and the tool's own
+summary count a different number of points, an exclusion matches no point,
+or a label of the test plan has no point. Tests listed in
+``dv/known_failing.list`` are named and left out of the merge. When the
+figures are below the target, it prints them and fails with "coverage
+target not met".
+
+Exclusions are kept in ``dv/coverage/exclusions``, one source line per rule
+with its reason. The rules name the source text rather than the line number,
+so an edit that moves or removes the line makes the report fail until the
+rule is updated. Today the only exclusions are constant functions that set a
+localparam, which the compiler runs once and simulation never reaches.
+
+The figures below were measured by ``make coverage`` over 53 tests, before
+the fuse controller and the word-oriented sequences were merged, so they
+must be measured again. The
+run took 28 minutes at ``COVERAGE_JOBS=6`` on a shared 8-core machine under
+a load of about 35, of which the two test-build models took about 12 minutes
+each to build. ``top_mix_log_path`` (4,256 records) and the random analyzer
+runs stay out of the set for their run time (doc/known_issues.rst).
+
+.. list-table::
+   :header-rows: 1
+
+   * - rtl folder
+     - line points hit
+     - branch points hit
+   * - access
+     - 150 of 153 (98.0%)
+     - 141 of 148 (95.3%)
+   * - cfg
+     - 2 of 2
+     - none
+   * - collar
+     - 52 of 52
+     - 117 of 118 (99.2%)
+   * - diag
+     - 27 of 27
+     - 60 of 60
+   * - group
+     - 73 of 79 (92.4%)
+     - 88 of 94 (93.6%)
+   * - lib
+     - 2 of 2
+     - 4 of 4
+   * - pkg
+     - 8 of 11 (72.7%)
+     - none
+   * - prog
+     - 23 of 23
+     - 26 of 26
+   * - ra
+     - 65 of 65
+     - 94 of 94
+   * - sched
+     - 119 of 123 (96.7%)
+     - 137 of 138 (99.3%)
+   * - top
+     - 2 of 2
+     - 2 of 2
+   * - total
+     - 523 of 539 (97.0%)
+     - 669 of 684 (97.8%)
+
+60 of the 82 cover points were hit. The 57 line and 10 branch points of the
+excluded functions are not in the table. doc/known_issues.rst lists the
+missed cover points and the folders below 90%.
 
 Running
 -------
