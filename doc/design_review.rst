@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each row gives a failing case they
 could show, its severity, what the plan does about it, and the test or run
 that covers it. A second set of cases (S1 to S6) came from a later reading of
-the plan. "Not built" marks a case whose unit is not in this release; its rule
-is in the specification and its test is planned.
+the plan.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -66,11 +65,9 @@ is in the specification and its test is planned.
      - serious
      - A fail under a live spare is a new fail, covered by each sub-analyzer's
        next kind.
-     - ``ra_smoke`` and ``ra_directed_spad`` (a live spare row failing at one
-       IO is covered by a spare column); ``top_one_repair_cases`` and
-       ``top_mix_repair_cases`` (a stuck cell in a live spare row of ta,
-       repaired by a spare column in the third pass); faulty spares in the
-       ``ra_random_*`` maps
+     - ``ra_smoke``, ``ra_directed_*`` (a live spare row failing at one IO is
+       covered by a spare column); ``top_*_repair_cases`` (a faulty spare row
+       repaired by a column at the top level)
    * - R8
      - Must-repair counting covered bits kills every sub-analyzer on a
        repairable map.
@@ -84,24 +81,25 @@ is in the specification and its test is planned.
        pass.
      - serious
      - Per-memory passes with soft repair and re-test.
-     - ``top_mix_repair_schedule`` (the buf's re-test beside the fifo's
-       pass, CYCLES against the longest memory counted with its passes)
+     - ``sched_chip_repair_r9`` (1.001 of the bound), ``top_mix_repair_schedule``
+       (1.004)
    * - R10
      - A cache beside a spad in the word test runs levels it does not have and
        fails on every word.
      - serious
      - The descriptor carries loop mode and count, intra-word class and mask
        pattern; each collar decides locally.
-     - ``top_one_user_program``; mixed-width word test planned with the
-       word-oriented sets
+     - ``top_one_user_program``; ``top_*_word_programs`` (every ROM program,
+       the March LR word test included, op by op on widths 4 to 256)
    * - R11
      - A fail FIFO of about ten entries loses two records with every read
        failing at latency 3 while the log is full.
      - minor
      - Depth derived from the stage list (doc/diag.rst); an assertion checks
        for overflow.
-     - assertion ``a_no_overflow`` in every top-level test; the test with every
-       read failing at latency 3 while the log is full is not written yet
+     - assertion ``a_no_overflow`` in every top-level test;
+       ``top_*_diag_lat3_full`` (every read failing at latency 3 while the log
+       is full, records against the model)
    * - R12
      - A 64-bit record is too narrow for its fields.
      - minor
@@ -112,7 +110,8 @@ is in the specification and its test is planned.
      - The flop estimate of 350,000 is short of the real count.
      - minor
      - Estimate raised to about 500,000.
-     - not run yet (full-size synthesis)
+     - not measured: the chip build's synthesis was not re-run with the analysis,
+       log and fuse controller in place (doc/known_issues.rst)
    * - S1
      - One bad fuse in an image's length field hides every later image at
        power-up.
@@ -134,13 +133,15 @@ is in the specification and its test is planned.
        of the re-test.
      - serious
      - The session is stored with each fail at capture.
-     - not built (diagnosis log); rule in the specification
+     - ``top_*_diag_repair_sessions`` (records queued across a re-test keep
+       their own session)
    * - S4
      - A retired spare looks unused to the next pass and to the fuse image.
      - serious
      - A retired bit per spare in the repair register and chain.
-     - ``ra_smoke`` (a retired spare is never allocated again); chain and fuse
-       not built
+     - ``ra_smoke`` (a retired spare is never allocated again);
+       ``top_one_fuse_burn`` and ``top_one_fuse_flow`` (a retired spare burnt and
+       loaded again)
    * - S5
      - Back-to-back JTAG scans read a pending access as not done and lose the
        popped data.

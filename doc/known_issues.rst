@@ -18,15 +18,13 @@ reason.
      - a repair re-test that still fails after soft repair is not predicted;
        ``top_*_diag_repair_sessions`` uses faults that one spare column
        repairs, so the re-test is clean
-   * - The Verilator build of the ``tb_one`` testbench on this branch was
-       killed by the machine's out-of-memory killer at 12 GB, so the
-       ``top_one_*_vl`` tests report a build failure
-     - seen once, while other builds shared the machine; a second attempt
-       capped at 9 GB was still converting the design to C++ after 17 minutes
-       (at 0.45 GB) when it was stopped. The same build passed earlier with
-       the diagnosis tests in it (in about 28 minutes on the shared machine),
-       and the cause (the fuse merge, the fuse tests or the macro model's
-       spares) is not isolated yet. The four-state simulator runs every test
+   * - Verilator takes about 5 minutes (4.7 GB) to convert each top-level
+       testbench build, against about a minute before the repair, log and
+       fuse tests and models joined it
+     - measured as 319 s of conversion for ``tb_one`` with the diagnosis and
+       fuse test files left out, so the cause is elsewhere in the testbench or
+       its checkers and is not isolated yet; the test runner builds these
+       models while the simulator tests run
    * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
      - 10,304 records at four JTAG scans each; it is the longest test of the
        suite
@@ -86,8 +84,10 @@ reason.
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only
-   * - Mutation and formal targets beyond the address generator
-     - not run yet; they join CI once every unit runs at the top level
+   * - ``make coverage`` is not in CI
+     - it builds both top-level testbenches again with coverage and runs
+       every ``_vl`` test, which would take CI well past its half-hour aim on
+       top of lint, tests, proofs and mutants; it runs by hand
    * - Layout (``make pnr``), equivalence of routed netlists, gate-level
        simulation from X
      - not set up yet; synthesis (``make synth``) runs and meets the clock
@@ -165,10 +165,11 @@ reason.
        32-cycle pass followed by 6 skipped elements); on chip depths no ROM
        program leaves a gap (doc/group.rst)
    * - The chip build's synthesis figures in syn/README.rst are from before
-       the repair analysis in the collars and the sequencer's reset register
-     - ``make synth BUILD=chip`` with the repair analysis in the collars was
-       stopped after 9 minutes at about two thirds of the machine's memory,
-       so the chip figure is not measured with them
+       the repair analysis, the diagnosis log and the fuse controller, so the
+       chip's flop count (review finding R13) is not measured
+     - ``make synth BUILD=chip`` with them in place was stopped twice, after
+       9 and after 23 minutes at 16 GB, on a machine shared with other runs;
+       every new unit meets 2,353 ps alone (``make synth-unit``, syn/README.rst)
    * - Issue efficiency on spad and cache under the word-oriented programs is
        not measured at the top level
      - these types are only in the chip build, which is too large to simulate
@@ -183,8 +184,9 @@ reason.
    * - Scheduler proofs are bounded at 50 cycles
      - the unbounded proofs (abc pdr) ran 14 minutes without a result; the
        bounded checks pass (dv/formal/sched/README.rst)
-   * - Chip-build lint in Verilator takes about 4.5 minutes and 6.7 GB
-     - the 192 collars are elaborated flat; the smaller builds take seconds
+   * - Chip-build lint in Verilator takes about 10 minutes and 8.3 GB
+     - the 192 collars are elaborated flat; measured on a loaded machine; the
+       smaller builds take seconds
    * - ``ra_random_*`` build without the analyzer's bound checker
      - the checker's coverage check walks every fail of the pass in every
        cycle, about 900 cycles per second on passes of a few thousand fails;
