@@ -173,8 +173,10 @@ module cmb_tb_sram
     end
     pipe_valid[0] = 1'b0;
 
+    // A new storage epoch clears the spares' contents; their bad cells stay
     if (epoch != seen_epoch) begin
-      clear_spares();
+      foreach (spare_row_data[k, c]) spare_row_data[k][c] = '0;
+      foreach (spare_col_data[k, p, c]) spare_col_data[k][p][c] = 1'b0;
       seen_epoch = epoch;
     end
 
