@@ -88,8 +88,13 @@ reason.
    * - CI (``.ci/run``) takes over an hour, against the half-hour aim
      - the chip build's Verilator lint takes about 11 minutes and each
        top-level testbench about 20 minutes of Verilator conversion at about
-       18 GB, so the two are built one after the other; the tests, proofs and
-       mutants follow
+       18 GB, so the two are built one after the other; the tests and mutants
+       follow
+   * - ``make formal`` is not in CI
+     - the scheduler's bounded checks (50 cycles) ran past 20 minutes on the
+       scheduler with repair passes and had no result when they were stopped;
+       ``make test`` runs the quick proofs of the address walk and the
+       analysis, and the address walk proofs of ``make formal`` pass
    * - ``make coverage`` is not in CI
      - it builds both top-level testbenches again with coverage and runs
        every ``_vl`` test, which would take CI well past its half-hour aim on
