@@ -85,7 +85,7 @@ reason.
    * - Repair passes are not in the scheduler's formal proofs
      - the proof harness ties ``retest`` to 0; the re-test rules are checked
        by the scheduler checker's assertions in simulation only
-   * - CI (``.ci/run``) takes over an hour, against the half-hour aim
+   * - CI (``.ci/run``) takes over an hour (about an hour and a half expected), against the half-hour aim
      - the chip build's Verilator lint takes about 11 minutes and each
        top-level testbench about 20 minutes of Verilator conversion at about
        18 GB, so the two are built one after the other; the tests and mutants
