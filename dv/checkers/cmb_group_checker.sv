@@ -54,7 +54,20 @@ module cmb_group_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The sequencer takes its reset through a register of the group, whose value
+  // before the first clock edge is arbitrary in a two-state simulator, so the
+  // checks start once that reset has been seen low
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // Program port: request, index and tag held until the grant
   assert property (prog_req && !prog_gnt |=> prog_req && $stable(prog_index) && $stable(prog_tag))
