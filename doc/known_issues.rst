@@ -18,14 +18,6 @@ reason.
      - a repair re-test that still fails after soft repair is not predicted;
        ``top_*_diag_repair_sessions`` uses faults that one spare column
        repairs, so the re-test is clean
-   * - Verilator takes 15 minutes or more of CPU to convert each top-level
-       testbench build (``tb_one``, ``tb_mix``), against about a minute
-       before the repair, log and fuse tests and models joined it
-     - the time is in the testbench, not the RTL: lint of the RTL of
-       ``tb_one`` takes 5 s, while ``--lint-only`` of its testbench ran past
-       3.5 minutes with the bound checkers left out and with the diagnosis
-       and fuse test files left out; the construct is not isolated yet. The
-       test runner builds both models while the simulator tests run
    * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
      - 10,304 records at four JTAG scans each; it is the longest test of the
        suite

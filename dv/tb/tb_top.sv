@@ -421,25 +421,35 @@ module tb_top;
     end
   end
 
+  // Test selection
+  int test_seed = 1;
+  int test_claims = 0;
+  bit test_go = 1'b0;
+
+  function automatic string plusarg_test();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "";
+    return name;
+  endfunction
+
   // Test bodies and their helpers
   `include "tests/cmb_tb_tests.svh"
 
   initial begin
-    string name;
-    int    seed;
-
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
+    void'($urandom(test_seed));
     if ($value$plusargs("WATCHDOG=%d", watchdog_limit)) begin
     end
-    if (!$value$plusargs("TEST=%s", name)) name = "";
-    $display("tb_top: test '%s' seed %0d, %0d memories in %0d groups", name, seed, NUM_MEMS,
-             NUM_GROUPS);
+    $display("tb_top: test '%s' seed %0d, %0d memories in %0d groups", plusarg_test(), test_seed,
+             NUM_MEMS, NUM_GROUPS);
     // Reset falls just after time 0 so that its asynchronous assertion is seen
     rst_n = 1'b1;
     #1ps rst_n = 1'b0;
-    run_test(name, seed);
-    finish_test();
+    if (test_claims != 1) begin
+      fail($sformatf("unknown test '%s'", plusarg_test()));
+      finish_test();
+    end
+    test_go = 1'b1;
   end
 
 endmodule

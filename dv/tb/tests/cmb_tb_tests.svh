@@ -15,62 +15,67 @@
 `include "tests/cmb_tb_tests_word.svh"
 
 // Dispatch
-task automatic run_test(input string name, input int seed);
-  string budgets;
-  case (name)
-    "registers":        test_registers();
-    "mats":             test_march(1, seed);
-    "march":            test_march(2, seed);
-    "mats_faults":      test_faults(1, seed);
-    "march_faults":     test_faults(2, seed);
-    "user_apb":         test_user(1'b0, seed);
-    "user_jtag":        test_user(1'b1, seed);
-    "unused_fields":    test_unused_fields(seed);
-    "descending":       test_descending(seed);
-    "abort":            test_abort(seed);
-    "pause":            test_pause(seed);
-    "pause_delay":      test_pause_delay(seed);
-    "system_reset":     test_system_reset(seed);
-    "start_after_reset": test_start_after_reset(seed);
-    "trst":             test_trst(seed);
-    "errors":           test_errors(seed);
-    "jtag_slow":        test_jtag_slow(seed);
-    "issue_efficiency": test_issue_efficiency(seed);
-    "fuse_path":        test_fuse_path(seed);
-    "fuse_errors":      test_fuse_errors(seed);
-    "fuse_resets":      test_fuse_resets(seed);
-    "delay_gap":        test_delay_gap(seed);
-    "log_path":         test_log_path(seed);
-    "log_fairness":     test_log_fairness(seed);
-    "repair_path":      test_repair_path(seed);
-    "repair_random":    test_repair_random(seed);
-    "repair_cases":     test_repair_cases(seed);
-    "repair_schedule":  test_repair_schedule(seed);
-    "word_programs":    test_word_programs(seed);
-    "word_organization": test_word_organization(seed);
-    "word_faults":      test_word_faults(seed);
-    "word_efficiency":  test_word_efficiency(seed);
-    "scheduling": begin
-      if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
-      test_scheduling(seed, budgets);
-    end
-    "diag_volume_apb":  test_diag_volume(1'b0, seed, ALL_MEMS);
-    "diag_volume_jtag": test_diag_volume(1'b1, seed, NUM_MEMS'(1));
-    "diag_same_cycle":  test_diag_same_cycle(seed);
-    "diag_lat3_full":   test_diag_lat3_full(seed);
-    "diag_last_read":   test_diag_last_read(seed);
-    "diag_faults":      test_diag_faults(seed);
-    "diag_delay":       test_diag_delay(seed);
-    "diag_full_events": test_diag_full_events(seed);
-    "diag_repair_sessions": test_diag_repair_sessions(seed);
-    "fuse_load":        test_fuse_load(seed);
-    "fuse_not_ready":   test_fuse_not_ready(seed);
-    "fuse_burn":        test_fuse_burn(seed);
-    "fuse_burn_resets": test_fuse_burn_resets(seed);
-    "fuse_flow":        test_fuse_flow(seed);
-    default: fail($sformatf("unknown test '%s'", name));
-  endcase
-endtask
+// Each test gets a process of its own. Verilator inlines every task into its
+// caller, and one process holding all the tests outgrew its C++ compile.
+`define CMB_TEST(NAME, CALL) \
+  initial begin \
+    if (plusarg_test() == NAME) begin \
+      test_claims++; \
+      wait (test_go); \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+`CMB_TEST("registers",             test_registers())
+`CMB_TEST("mats",                  test_march(1, test_seed))
+`CMB_TEST("march",                 test_march(2, test_seed))
+`CMB_TEST("mats_faults",           test_faults(1, test_seed))
+`CMB_TEST("march_faults",          test_faults(2, test_seed))
+`CMB_TEST("user_apb",              test_user(1'b0, test_seed))
+`CMB_TEST("user_jtag",             test_user(1'b1, test_seed))
+`CMB_TEST("unused_fields",         test_unused_fields(test_seed))
+`CMB_TEST("descending",            test_descending(test_seed))
+`CMB_TEST("abort",                 test_abort(test_seed))
+`CMB_TEST("pause",                 test_pause(test_seed))
+`CMB_TEST("pause_delay",           test_pause_delay(test_seed))
+`CMB_TEST("system_reset",          test_system_reset(test_seed))
+`CMB_TEST("start_after_reset",     test_start_after_reset(test_seed))
+`CMB_TEST("trst",                  test_trst(test_seed))
+`CMB_TEST("errors",                test_errors(test_seed))
+`CMB_TEST("jtag_slow",             test_jtag_slow(test_seed))
+`CMB_TEST("issue_efficiency",      test_issue_efficiency(test_seed))
+`CMB_TEST("fuse_path",             test_fuse_path(test_seed))
+`CMB_TEST("fuse_errors",           test_fuse_errors(test_seed))
+`CMB_TEST("fuse_resets",           test_fuse_resets(test_seed))
+`CMB_TEST("delay_gap",             test_delay_gap(test_seed))
+`CMB_TEST("log_path",              test_log_path(test_seed))
+`CMB_TEST("log_fairness",          test_log_fairness(test_seed))
+`CMB_TEST("repair_path",           test_repair_path(test_seed))
+`CMB_TEST("repair_random",         test_repair_random(test_seed))
+`CMB_TEST("repair_cases",          test_repair_cases(test_seed))
+`CMB_TEST("repair_schedule",       test_repair_schedule(test_seed))
+`CMB_TEST("word_programs",         test_word_programs(test_seed))
+`CMB_TEST("word_organization",     test_word_organization(test_seed))
+`CMB_TEST("word_faults",           test_word_faults(test_seed))
+`CMB_TEST("word_efficiency",       test_word_efficiency(test_seed))
+`CMB_TEST("diag_volume_apb",       test_diag_volume(1'b0, test_seed, ALL_MEMS))
+`CMB_TEST("diag_volume_jtag",      test_diag_volume(1'b1, test_seed, NUM_MEMS'(1)))
+`CMB_TEST("diag_same_cycle",       test_diag_same_cycle(test_seed))
+`CMB_TEST("diag_lat3_full",        test_diag_lat3_full(test_seed))
+`CMB_TEST("diag_last_read",        test_diag_last_read(test_seed))
+`CMB_TEST("diag_faults",           test_diag_faults(test_seed))
+`CMB_TEST("diag_delay",            test_diag_delay(test_seed))
+`CMB_TEST("diag_full_events",      test_diag_full_events(test_seed))
+`CMB_TEST("diag_repair_sessions",  test_diag_repair_sessions(test_seed))
+`CMB_TEST("fuse_load",             test_fuse_load(test_seed))
+`CMB_TEST("fuse_not_ready",        test_fuse_not_ready(test_seed))
+`CMB_TEST("fuse_burn",             test_fuse_burn(test_seed))
+`CMB_TEST("fuse_burn_resets",      test_fuse_burn_resets(test_seed))
+`CMB_TEST("fuse_flow",             test_fuse_flow(test_seed))
+`CMB_TEST("scheduling",            test_scheduling(test_seed))
+
+`undef CMB_TEST
 
 task automatic finish_test();
   int total;

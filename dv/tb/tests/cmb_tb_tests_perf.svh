@@ -30,13 +30,15 @@ task automatic test_issue_efficiency(input int seed);
 endtask
 
 // Scheduling: measured cycles against the model's bound
-task automatic test_scheduling(input int seed, input string budgets);
+task automatic test_scheduling(input int seed);
+  string  budgets;
   int     budget_list [$];
   int     value;
   string  rest;
   longint cycles;
   longint bound;
   logic [31:0] word;
+  if (!$value$plusargs("BUDGETS=%s", budgets)) budgets = "65535";
   power_up();
   rest = budgets;
   while (rest.len() > 0) begin
