@@ -12,7 +12,7 @@ include tools/tools.mk
 # Synthesis and timing (make synth BUILD=..., make synth-unit UNIT=... PARAMS=...)
 include tools/synth.mk
 
-.PHONY: all lint test elab formal formal-quick model-test mutants coverage clean
+.PHONY: all lint test elab formal formal-full formal-quick model-test mutants coverage clean
 
 all: lint test elab
 
@@ -33,14 +33,18 @@ elab-%:
 model-test:
 	dv/model/test/run.sh
 
+# Proofs share one queue of at most FORMAL_JOBS tasks; the longest go first
+FORMAL_JOBS ?= 2
+FORMAL_SBY = dv/formal/sched/sched.sby dv/formal/ra/ra.sby dv/formal/addr_gen/addr_gen.sby
+
 formal:
-	dv/formal/addr_gen/run.sh
-	dv/formal/sched/run.sh quick
-	dv/formal/ra/run.sh
+	dv/formal/run_proofs -j $(FORMAL_JOBS) -t ci build/formal $(FORMAL_SBY)
+
+formal-full:
+	dv/formal/run_proofs -j $(FORMAL_JOBS) -t full build/formal $(FORMAL_SBY)
 
 formal-quick:
-	dv/formal/addr_gen/run.sh quick
-	dv/formal/ra/run.sh quick
+	dv/formal/run_proofs -j $(FORMAL_JOBS) -t quick build/formal dv/formal/ra/ra.sby dv/formal/addr_gen/addr_gen.sby
 
 test: model-test formal-quick
 	dv/bin/run_tests

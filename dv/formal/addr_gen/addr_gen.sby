@@ -1,20 +1,22 @@
-# Address generator proofs at small depths
+# Address generator proofs at small depths. Tasks tagged ci run in make formal, quick ones in make test.
 [tasks]
-d4_m1
-d4_m2
-d5_m1
-d6_m2
-d7_m1
-d8_m2_twist
-d8_m4_reverse
-d9_m1
-d16_m4_scrambled
-cover_d6_m2
+d4_m1 ci quick
+d4_m2 ci quick
+d5_m1 ci quick
+d6_m2 ci quick
+d7_m1 ci quick
+d8_m2_twist ci quick
+d8_m4_reverse ci quick
+d9_m1 ci quick
+d16_m4_scrambled full
+cover_d6_m2 ci quick
 
 [options]
 ~cover_d6_m2: mode prove
 cover_d6_m2: mode cover
 cover_d6_m2: depth 24
+ci: timeout 480
+full: timeout 1800
 
 [engines]
 ~cover_d6_m2: abc pdr

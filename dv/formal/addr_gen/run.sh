@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Address generator proofs; "quick" leaves out the 16 x 4 task, which takes minutes
+# Address generator proofs: the CI set, "quick" (make test) or "full" (the 16 x 4 task)
 here="$(cd "$(dirname "$0")" && pwd)"
-exec "$here/../run_proofs" "$here/addr_gen.sby" "$here/../../../build/addr_gen/formal" \
-  "$([ "${1:-}" = quick ] && echo '^d16_')"
+exec "$here/../run_proofs" -j 2 -t "${1:-ci}" "$here/../../../build/formal" "$here/addr_gen.sby"

@@ -1,14 +1,16 @@
 # Redundancy analysis checks at small types, bounded at 13 (ta), 16 (tb) and 24 (tc) cycles
 [tasks]
-bmc_ta ta bmc
-bmc_tb tb bmc
-bmc_tc tc bmc
+bmc_ta ta bmc ci quick
+bmc_tb tb bmc ci
+bmc_tc tc bmc ci
 
 [options]
 bmc: mode bmc
 bmc_ta: depth 13
 bmc_tb: depth 16
 bmc_tc: depth 24
+
+ci: timeout 480
 
 [engines]
 bmc: abc bmc3

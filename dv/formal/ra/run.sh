@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Redundancy analysis proofs; "quick" runs the ta check only, which takes about half a minute
+# Redundancy analysis checks: the CI set (ta, tb and tc) or "quick" (ta only, for make test)
 here="$(cd "$(dirname "$0")" && pwd)"
-exec "$here/../run_proofs" "$here/ra.sby" "$here/../../../build/ra_formal" \
-  "$([ "${1:-}" = quick ] && echo '^bmc_tb\|^bmc_tc')"
+exec "$here/../run_proofs" -j 2 -t "${1:-ci}" "$here/../../../build/formal" "$here/ra.sby"
