@@ -1,8 +1,10 @@
-// Proof harness: scheduler with free commands, a free program store and free group contexts
+// Proof harness: scheduler with free commands, free check results, free group contexts and free re-tests
 module cmb_sched_formal
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
-(
+#(
+    parameter bit ACCOUNT = 1'b1
+) (
     input logic                                     clk,
     input logic                                     reset_request,
     input logic                                     start,
@@ -12,11 +14,14 @@ module cmb_sched_formal
     input logic                                     cont,
     input logic  [  BUDGET_W-1:0]                   budget,
     input logic  [  NUM_MEMS-1:0]                   mem_enable,
+    input logic                                     repair_mode,
+    input logic  [    PASS_W-1:0]                   max_passes,
     input logic                                     prog_gnt,
     input elem_t                                    prog_elem,
     input logic  [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_finish,
     input logic  [NUM_GROUPS-1:0]                   held,
-    input logic  [NUM_GROUPS-1:0]                   any_fail
+    input logic  [NUM_GROUPS-1:0]                   any_fail,
+    input logic  [NUM_GROUPS-1:0][NUM_COLLARS-1:0]  retest
 );
 
   localparam int unsigned NC = NUM_COLLARS;
@@ -31,6 +36,13 @@ module cmb_sched_formal
       if (collars[c]) sum = sum + SUM_W'(MEM_TYPES[mem_type(group, c)].weight);
     end
     return sum;
+  endfunction
+
+  // Collars of one type in a group
+  function automatic logic [NC-1:0] type_mask(input int unsigned group, input int unsigned mem_kind);
+    logic [NC-1:0] mask;
+    for (int c = 0; c < NC; c++) mask[c] = (mem_type(group, c) == mem_kind);
+    return mask;
   endfunction
 
   // Reset in the first cycle, and wherever the environment asks
@@ -55,10 +67,14 @@ module cmb_sched_formal
   // Register block side: BUDGET and MEM_ENABLE do not change while busy
   logic [BUDGET_W-1:0] budget_last;
   logic [NUM_MEMS-1:0] enable_last;
+  logic                repair_last;
+  logic [  PASS_W-1:0] passes_last;
 
   always_ff @(posedge clk) begin
     budget_last <= budget;
     enable_last <= mem_enable;
+    repair_last <= repair_mode;
+    passes_last <= max_passes;
   end
 
   assign ctrl.start       = start;
@@ -70,11 +86,14 @@ module cmb_sched_formal
   assign ctrl.mem_enable  = mem_enable;
   assign ctrl.prog_sel    = PROG_RAM;
   assign ctrl.diag_mode   = DIAG_GONOGO;
-  assign ctrl.repair_mode = 1'b0;
-  assign ctrl.max_passes  = '0;
+  assign ctrl.repair_mode = repair_mode;
+  assign ctrl.max_passes  = max_passes;
 
   always_comb begin
-    if (rst_n && ctrl.busy) assume (budget == budget_last && mem_enable == enable_last);
+    if (rst_n && ctrl.busy) begin
+      assume (budget == budget_last && mem_enable == enable_last);
+      assume (repair_mode == repair_last && max_passes == passes_last);
+    end
   end
 
   // Program store: gnt on a request held since the cycle before, never two in a row,
@@ -118,7 +137,7 @@ module cmb_sched_formal
     assign launch_port[g].ctx_done = ctx_done[g];
     assign launch_port[g].held = held[g];
     assign launch_port[g].any_fail = any_fail[g];
-    assign launch_port[g].retest = '0;
+    assign launch_port[g].retest = retest[g];
 
     for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx
       always_ff @(posedge clk) begin
@@ -145,6 +164,12 @@ module cmb_sched_formal
   logic [  BUDGET_W-1:0]                   budget_q;
   logic [  NUM_MEMS-1:0]                   enable_q;
   logic [  NUM_MEMS-1:0]                   launched;
+  logic [  NUM_MEMS-1:0]                   owed;
+  logic                                    repair_q;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0][NC-1:0] ctx_batch;
+  logic [NUM_GROUPS-1:0][NC-1:0]           ending;
+  logic                                    launch_batch;
+  logic                                    launch_retest;
   logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] running;
   logic [     SUM_W-1:0]                   ctx_weight      [NUM_GROUPS][NUM_CONTEXTS];
   logic [     SUM_W+2:0]                   running_weight;
@@ -164,21 +189,41 @@ module cmb_sched_formal
       budget_q <= '0;
       enable_q <= '0;
       launched <= '0;
+      owed     <= '0;
+      repair_q <= 1'b0;
       running  <= '0;
     end else begin
       if (start_taken) begin
         budget_q <= budget;
         enable_q <= mem_enable;
         launched <= '0;
+        owed     <= '0;
+        repair_q <= repair_mode;
       end
       running <= running & ~ctx_done;
       for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (!start_taken) owed[g*NC+:NC] <= owed[g*NC+:NC] | retest[g];
         if (launch[g]) begin
           launched[g*NC+:NC] <= launched[g*NC+:NC] | launch_collars;
+          owed[g*NC+:NC] <= (owed[g*NC+:NC] | retest[g]) & ~launch_collars;
           running[g][launch_ctx] <= 1'b1;
           ctx_weight[g][launch_ctx] <= collars_weight(g, launch_collars);
+          ctx_batch[g][launch_ctx] <= launch_collars;
         end
       end
+    end
+  end
+
+  // Collars: a re-test in repair mode only, for a memory of a batch whose context
+  // is done in that cycle (the collar's pass limit is left free)
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ending[g] = '0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (ctx_done[g][c] && running[g][c]) ending[g] = ending[g] | ctx_batch[g][c];
+      end
+      if (rst_n) assume ((retest[g] & ~ending[g]) == '0 && (retest[g] == '0 || repair_q));
+      else assume (retest[g] == '0);
     end
   end
 
@@ -188,6 +233,8 @@ module cmb_sched_formal
     launch_ctx_free = 1'b1;
     launch_new      = 1'b1;
     launch_enabled  = 1'b1;
+    launch_batch    = 1'b1;
+    launch_retest   = 1'b0;
     running_count   = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
@@ -199,13 +246,22 @@ module cmb_sched_formal
       if (launch[g]) begin
         launch_weight = launch_weight + (SUM_W + 3)'(collars_weight(g, launch_collars));
         if (ctx_busy[g][launch_ctx] || running[g][launch_ctx]) launch_ctx_free = 1'b0;
-        if ((launched[g*NC+:NC] & launch_collars) != '0) launch_new = 1'b0;
+        if ((launched[g*NC+:NC] & ~owed[g*NC+:NC] & launch_collars) != '0) launch_new = 1'b0;
+        if (launch_collars == '0) launch_batch = 1'b0;
+        if ((launched[g*NC+:NC] & owed[g*NC+:NC] & launch_collars) != '0) launch_retest = 1'b1;
+        for (int c = 0; c < NC; c++) begin
+          for (int k = 0; k < NC; k++) begin
+            if (launch_collars[c] && launch_collars[k] && mem_type(g, c) != mem_type(g, k)) begin
+              launch_batch = 1'b0;
+            end
+          end
+        end
         if ((~enable_q[g*NC+:NC] & launch_collars) != '0) launch_enabled = 1'b0;
       end
     end
   end
 
-  // Power budget, free contexts, one launch per memory and START
+  // Power budget, free contexts, one launch per memory and START besides re-tests
   always_comb begin
     if (rst_n) begin
       a_budget : assert (running_weight <= (SUM_W + 3)'(budget_q));
@@ -217,13 +273,127 @@ module cmb_sched_formal
       a_launch_once : assert (!launch_any || launch_new);
       a_launch_enabled : assert (!launch_any || launch_enabled);
       a_no_launch_held : assert (!launch_any || (!hold && ctrl.busy));
+      a_launch_batch : assert (!launch_any || launch_batch);
+      a_done_no_retest_owed :
+      assert (!(ctrl.done_pulse && !ctrl.aborted) || (owed == '0 && (enable_q & ~launched) == '0));
     end
   end
 
-  // Reachability: two batches running side by side at a full budget, and a whole test
+  // Launcher state against our account. These make the properties above
+  // inductive, so k-induction can prove them; they are proved like the others.
+  logic [SUM_W+2:0] account;
+  logic [NUM_MEMS-1:0] expect_pending;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] expect_mine;
+  logic             weights_match;
+  logic             batches_apart;
+
+  always_comb begin
+    account = (SUM_W + 3)'(u_dut.u_launch.free_budget) + (SUM_W + 3)'(u_dut.u_launch.total_release);
+    weights_match = 1'b1;
+    batches_apart = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      account = account + (SUM_W + 3)'(u_dut.u_launch.group_release[g]);
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (u_dut.u_launch.released[g][c] || u_dut.u_launch.mine[g][c]) begin
+          account = account + (SUM_W + 3)'(u_dut.u_launch.ctx_weight[g][c]);
+        end
+        if (running[g][c] && (ctx_batch[g][c] & ~(launched[g*NC+:NC] & ~owed[g*NC+:NC])) != '0) begin
+          batches_apart = 1'b0;
+        end
+        for (int k = 0; k < NUM_CONTEXTS; k++) begin
+          if (k != c && running[g][c] && running[g][k] && (ctx_batch[g][c] & ctx_batch[g][k]) != '0) begin
+            batches_apart = 1'b0;
+          end
+        end
+        expect_mine[g][c] = running[g][c] || (launch[g] && launch_ctx == CTX_W'(c));
+        if (launch[g] && launch_ctx == CTX_W'(c)) begin
+          if ((SUM_W)'(u_dut.u_launch.ctx_weight[g][c]) != collars_weight(g, launch_collars)) begin
+            weights_match = 1'b0;
+          end
+        end else if (running[g][c] && (SUM_W)'(u_dut.u_launch.ctx_weight[g][c]) != ctx_weight[g][c]) begin
+          weights_match = 1'b0;
+        end
+      end
+    end
+    expect_pending = (enable_q & ~launched) | owed;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (launch[g]) expect_pending[g*NC+:NC] = expect_pending[g*NC+:NC] & ~launch_collars;
+    end
+  end
+
+  always_comb begin
+    if (ACCOUNT && rst_n) begin
+      a_busy_state : assert (u_dut.busy == (u_dut.state != 2'd0));
+      a_sel_group : assert (u_dut.u_launch.sel_group <= GROUP_W'(NUM_GROUPS - 1));
+      a_ctx_running : assert ((ctx_busy & ~running) == '0 && (ctx_done & ~running) == '0);
+      a_idle_quiet : assert (u_dut.state != 2'd0 || (running == '0 && u_dut.u_launch.mine == '0));
+      a_plan_quiet :
+      assert (u_dut.state != 2'd1 || (!u_dut.u_launch.running && u_dut.u_launch.state == 3'd0
+              && u_dut.u_launch.mine == '0 && u_dut.u_launch.released == '0
+              && u_dut.u_launch.group_release == '0 && u_dut.u_launch.total_release == '0
+              && launched == '0 && owed == '0));
+      a_launcher_off :
+      assert (u_dut.u_launch.running || (u_dut.u_launch.state == 3'd0
+              && u_dut.u_launch.pending == '0));
+      a_budget_copy : assert (u_dut.budget_q == budget_q && u_dut.enable_q == enable_q);
+      a_running_mine : assert (expect_mine == u_dut.u_launch.mine);
+      a_weights : assert (weights_match);
+      a_batches_apart : assert (batches_apart);
+      a_owed_launched : assert ((owed & ~launched) == '0 && (launched & ~enable_q) == '0);
+      a_account : assert (!u_dut.u_launch.running || account == (SUM_W + 3)'(budget_q));
+      a_idle_launcher : assert (u_dut.u_launch.running || u_dut.u_launch.mine == '0);
+      a_pending : assert (!u_dut.u_launch.running || u_dut.u_launch.pending == expect_pending);
+    end
+  end
+
+  // Batch forming pipeline: the batch stays within the pending memories of its
+  // pair and its count stays within what the free budget allowed at LS_FORM
+  logic [     NC-1:0] form_mask;
+  logic [SUM_W+2:0]   budget_next;
+  logic               fits_kept;
+  logic [SUM_W+2:0]   chosen_weight;
+
+  always_comb begin
+    form_mask = type_mask(u_dut.u_launch.sel_group, u_dut.u_launch.sel_type)
+        & u_dut.u_launch.pending[u_dut.u_launch.sel_group*NC+:NC];
+    budget_next = (SUM_W + 3)'(u_dut.u_launch.free_budget) + (SUM_W + 3)'(u_dut.u_launch.total_release);
+    fits_kept = 1'b1;
+    for (int k = 0; k <= NC; k++) begin
+      if (u_dut.u_launch.count_fits[k]
+          && (SUM_W + 3)'(k * MEM_TYPES[u_dut.u_launch.sel_type].weight) > budget_next) begin
+        fits_kept = 1'b0;
+      end
+    end
+    chosen_weight = (SUM_W + 3)'(collars_weight(u_dut.u_launch.sel_group, u_dut.u_launch.batch_collars));
+  end
+
+  always_comb begin
+    if (ACCOUNT && rst_n) begin
+      a_sel_type : assert (u_dut.u_launch.sel_type < TYPE_W'(NUM_TYPES));
+      if (u_dut.u_launch.state >= 3'd3) begin
+        a_form_pending : assert ((u_dut.u_launch.batch_pending & ~form_mask) == '0);
+        a_form_fits : assert (fits_kept);
+      end
+      if (u_dut.u_launch.state >= 3'd4) begin
+        a_select_pending : assert ((u_dut.u_launch.batch_collars & ~u_dut.u_launch.batch_pending) == '0);
+        a_select_fits : assert (chosen_weight <= budget_next);
+      end
+      if (u_dut.u_launch.state == 3'd5) begin
+        a_weigh : assert ((SUM_W + 3)'(u_dut.u_launch.batch_weight) == chosen_weight);
+      end
+      if (launch_any) begin
+        a_launch_pair :
+        assert (launch[u_dut.u_launch.sel_group]
+                && (launch_collars & ~type_mask(u_dut.u_launch.sel_group, u_dut.u_launch.sel_type)) == '0);
+      end
+    end
+  end
+
+  // Reachability: two batches side by side at a full budget, a re-test, and a whole test
   always_comb begin
     if (rst_n) begin
       c_two_batches_full : cover (running_count >= 2 && running_weight == (SUM_W + 3)'(budget_q));
+      c_retest_launch : cover (launch_retest);
       c_all_launched : cover (ctrl.done && !ctrl.aborted && enable_q != '0 && launched == enable_q);
     end
   end

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Scheduler proofs; "quick" runs the bounded checks and covers, not the unbounded proofs
+# Scheduler proofs: the CI set, or "full" (unbounded proofs and the check with the real program check)
 here="$(cd "$(dirname "$0")" && pwd)"
-exec "$here/../run_proofs" "$here/sched.sby" "$here/../../../build/sched_formal" \
-  "$([ "${1:-}" = quick ] && echo '^prove_')"
+exec "$here/../run_proofs" -j 2 -t "${1:-ci}" "$here/../../../build/formal" "$here/sched.sby"

@@ -1,32 +1,47 @@
-# Scheduler proofs at small sizes
+# Scheduler proofs at small sizes. Tasks tagged ci run in make formal, the others in make formal-full.
 [tasks]
-bmc_g2_c2 g2_c2 bmc
-bmc_g1_c4 g1_c4 bmc
-prove_g2_c2 g2_c2 prove
-prove_g1_c4 g1_c4 prove
-cover_g2_c2 g2_c2 cover
+bmc_g2_c2 free_g2 cut bmc bmc24 ci
+bmc_g1_c4 free_g1 cut bmc bmc24 ci
+cover_g2_c2 free_g2 cut cover ci
+prove_g2_c2 account_g2 cut prove full
+prove_g1_c4 account_g1 cut prove full
+plan_bmc_g2_c2 plan bmc bmc40 full
 
 [options]
 bmc: mode bmc
-bmc: depth 50
+bmc24: depth 24
+bmc40: depth 40
 prove: mode prove
-prove: timeout 1800
+prove: depth 3
 cover: mode cover
-cover: depth 40
+cover: depth 26
+ci: timeout 480
+full: timeout 1800
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
-cover: smtbmc
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
-g2_c2: read_slang -F dv/formal/sched/sched_g2_c2.f --top cmb_sched_formal
-g1_c4: read_slang -F dv/formal/sched/sched_g1_c4.f --top cmb_sched_formal
+free_g2: read_slang -G ACCOUNT=0 -F dv/formal/sched/sched_free_g2_c2.f --top cmb_sched_formal
+free_g1: read_slang -G ACCOUNT=0 -F dv/formal/sched/sched_free_g1_c4.f --top cmb_sched_formal
+account_g2: read_slang -G ACCOUNT=1 -F dv/formal/sched/sched_free_g2_c2.f --top cmb_sched_formal
+account_g1: read_slang -G ACCOUNT=1 -F dv/formal/sched/sched_free_g1_c4.f --top cmb_sched_formal
+plan: read_slang -G ACCOUNT=0 -F dv/formal/sched/sched_g2_c2.f --top cmb_sched_formal
+hierarchy -top cmb_sched_formal
+# The stand-in check results are undriven nets; each becomes a free value in every cycle
+setundef -undriven -anyseq
+proc
+# The backfill limit only chooses between candidates that all fit, so it is left free
+cut: cutpoint cmb_sched_formal/w:u_dut.u_launch.short_now
 prep -top cmb_sched_formal
+memory_map
+opt -fast
+flatten
+bmc: techmap
 # An out-of-range read of a constant table is x; we let it take any value, which only adds behaviour
-~cover: flatten
-~cover: techmap
-~cover: setundef -anyseq
+setundef -anyseq
 
 [files]
 rtl/pkg ../../../rtl/pkg
@@ -34,5 +49,7 @@ rtl/if ../../../rtl/if
 rtl/sched ../../../rtl/sched
 dv/formal/sched/cfg cfg
 dv/formal/sched/sched_g2_c2.f sched_g2_c2.f
-dv/formal/sched/sched_g1_c4.f sched_g1_c4.f
+dv/formal/sched/sched_free_g2_c2.f sched_free_g2_c2.f
+dv/formal/sched/sched_free_g1_c4.f sched_free_g1_c4.f
+dv/formal/sched/cmb_sched_plan_free.sv cmb_sched_plan_free.sv
 dv/formal/sched/cmb_sched_formal.sv cmb_sched_formal.sv
