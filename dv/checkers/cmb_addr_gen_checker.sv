@@ -146,6 +146,34 @@ module cmb_addr_gen_checker
     if (op_valid && op_last && active && addr_in_range) visited[int'(addr)] <= 1'b1;
   end
 
+  // Addresses of the last whole up pass, for the down pass of the same walk
+  int unsigned up_recording        [DEPTH];
+  int unsigned up_reference        [DEPTH];
+  logic        reference_valid;
+  walk_e       reference_walk;
+  logic        reference_complement;
+  logic        reverse_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reference_valid      <= 1'b0;
+      reference_walk       <= WALK_FAST_COL;
+      reference_complement <= 1'b0;
+    end else if (op_valid && op_last && active && !op_down && op_step < DEPTH) begin
+      up_recording[op_step] <= int'(addr);
+      if (op_step == DEPTH - 1) begin
+        for (int unsigned s = 0; s + 1 < DEPTH; s++) up_reference[s] <= up_recording[s];
+        up_reference[DEPTH-1] <= int'(addr);
+        reference_valid      <= 1'b1;
+        reference_walk       <= op_walk;
+        reference_complement <= op_complement;
+      end
+    end
+  end
+
+  assign reverse_due = op_valid && active && op_down && op_step < DEPTH && reference_valid
+      && op_walk == reference_walk && op_complement == reference_complement;
+
   // Caller's side: prep at least two cycles ahead of the first op it sets up
   a_prep_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid && op_first |-> armed && !prep
@@ -178,7 +206,13 @@ module cmb_addr_gen_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && in_pass && !op_first && !active |-> visits == DEPTH);
 
+  a_down_reverses_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reverse_due |-> int'(addr) == up_reference[DEPTH-1-op_step]);
+
   // Modes seen
+  c_down_reverse_checked :
+  cover property (@(posedge clk) disable iff (!rst_n) reverse_due && op_last && op_step == DEPTH - 1);
   c_down_complement_end :
   cover property (@(posedge clk) disable iff (!rst_n)
       op_valid && op_last && active && run_down && run_complement && op_step == DEPTH - 1);

@@ -27,7 +27,22 @@ module cmb_sched_checker
     input logic                                     prog_req,
     input logic                                     prog_gnt,
     input logic [ ELEM_IDX_W-1:0]                   prog_index,
-    input logic [      CTX_W-1:0]                   prog_tag
+    input logic [      CTX_W-1:0]                   prog_tag,
+
+    // Launcher state, for the account that makes the budget proof inductive
+    input logic [            1:0]                   sched_state,
+    input logic                                     launcher_running,
+    input logic [            2:0]                   launcher_state,
+    input logic [    GROUP_W-1:0]                   sel_group,
+    input logic [   NUM_MEMS-1:0]                   pending,
+    input logic [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mine,
+    input logic [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] released,
+    input logic [   BUDGET_W-1:0]                   free_budget,
+    input logic [ NUM_GROUPS-1:0][    BUDGET_W-1:0] group_release,
+    input logic [   BUDGET_W-1:0]                   total_release,
+    input logic [   BUDGET_W-1:0]                   launcher_weight [NUM_GROUPS][NUM_CONTEXTS],
+    input logic [   BUDGET_W-1:0]                   sched_budget,
+    input logic [   NUM_MEMS-1:0]                   sched_enable
 );
 
   localparam int unsigned NC = NUM_COLLARS;
@@ -209,6 +224,77 @@ module cmb_sched_checker
     end
   end
 
+  // Power account of the launcher and its agreement with the batches seen at the ports
+  int unsigned                                    account;
+  logic        [NUM_MEMS-1:0]                     expect_pending;
+  logic        [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] expect_mine;
+  logic                                           weights_match;
+  logic                                           batches_apart;
+
+  always_comb begin
+    account = int'(free_budget) + int'(total_release);
+    weights_match = 1'b1;
+    batches_apart = 1'b1;
+    expect_pending = (enable_q & ~launched) | owed;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      account += int'(group_release[g]);
+      if (launch[g]) expect_pending[g*NC+:NC] = expect_pending[g*NC+:NC] & ~launch_collars;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (released[g][c] || mine[g][c]) account += int'(launcher_weight[g][c]);
+        if (running[g][c] && (ctx_batch[g][c] & ~(launched[g*NC+:NC] & ~owed[g*NC+:NC])) != '0) begin
+          batches_apart = 1'b0;
+        end
+        for (int k = 0; k < NUM_CONTEXTS; k++) begin
+          if (k != c && running[g][c] && running[g][k] && (ctx_batch[g][c] & ctx_batch[g][k]) != '0) begin
+            batches_apart = 1'b0;
+          end
+        end
+        expect_mine[g][c] = running[g][c] || (launch[g] && launch_ctx == CTX_W'(c));
+        if (launch[g] && launch_ctx == CTX_W'(c)) begin
+          if (int'(launcher_weight[g][c]) != launch_weight) weights_match = 1'b0;
+        end else if (running[g][c] && int'(launcher_weight[g][c]) != ctx_weight[g][c]) begin
+          weights_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_budget_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_budget == budget_q && sched_enable == enable_q);
+  a_busy_state :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == (sched_state != 2'd0));
+  a_sel_group :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(sel_group) < NUM_GROUPS);
+  a_ctx_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ctx_busy & ~running) == '0 && (ctx_done & ~running) == '0);
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_state == 2'd0 |-> running == '0 && mine == '0);
+  a_plan_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_state == 2'd1 |-> !launcher_running && launcher_state == 3'd0 && mine == '0
+      && released == '0 && group_release == '0 && total_release == '0 && launched == '0
+      && owed == '0);
+  a_launcher_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !launcher_running |-> launcher_state == 3'd0 && pending == '0 && mine == '0);
+  a_running_mine :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_mine == mine);
+  a_weights :
+  assert property (@(posedge clk) disable iff (!rst_n) weights_match);
+  a_batches_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) batches_apart);
+  a_owed_launched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (owed & ~launched) == '0 && (launched & ~enable_q) == '0);
+  a_account :
+  assert property (@(posedge clk) disable iff (!rst_n) launcher_running |-> account == int'(budget_q))
+  else $error("launcher holds %0d of budget %0d", account, budget_q);
+  a_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) launcher_running |-> pending == expect_pending);
+
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n) running_weight <= int'(budget_q))
   else $error("running batches weigh %0d over budget %0d", running_weight, budget_q);
@@ -315,5 +401,18 @@ bind cmb_scheduler cmb_sched_checker u_sched_checker (
     .prog_req      (prog.req),
     .prog_gnt      (prog.gnt),
     .prog_index    (prog.index),
-    .prog_tag      (prog.tag)
+    .prog_tag      (prog.tag),
+    .sched_state     (state),
+    .launcher_running(u_launch.running),
+    .launcher_state  (u_launch.state),
+    .sel_group       (u_launch.sel_group),
+    .pending         (u_launch.pending),
+    .mine            (u_launch.mine),
+    .released        (u_launch.released),
+    .free_budget     (u_launch.free_budget),
+    .group_release   (u_launch.group_release),
+    .total_release   (u_launch.total_release),
+    .launcher_weight (u_launch.ctx_weight),
+    .sched_budget    (budget_q),
+    .sched_enable    (enable_q)
 );
