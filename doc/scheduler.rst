@@ -420,7 +420,22 @@ and context limits, which only makes it weaker. For example,
      - 1.273
 
 So rand_c at 16 and rand_d at 16 and 8 miss because the weights cannot fill
-the budget, and the batch rule is within 1% of the best possible there. The
-batch rule was left unchanged. For rand_c at 128 the program gives no more
-than the requirement's bound, so it is still open whether a better rule
-exists, and an exhaustive search over batch orders has not been run.
+the budget, and the batch rule is within 1% of the best possible there.
+
+At rand_c and budget 128 the miss is the rule's. ``dv/unit/sched/rule_model.py``
+replays the batch rule as events (six cycles per launch, power back four
+cycles after a batch ends) and gives 97,300 cycles there, the figure the
+testbench measures. The same model with step 4 replaced by "launch the first
+candidate in rank order that fits" gives 92,266 cycles (1.100), so a schedule
+that meets the target exists, and the best possible lies between 83,900 and
+92,266 cycles. Here is why the rule loses time. The 15 caches (weight 90)
+run for 81,920 cycles and leave 38 of the budget free. Near their end the
+top candidate does not fit and the shorter fifo and buf batches would run
+past the earliest end, so the budget stays idle, and the last buf batches
+start after the caches and end about 15,000 cycles later.
+
+We did not change the rule, because the variant is worse on other tables,
+although still within the target: rand_a at 128 goes from 1.047 to 1.101,
+chip at 160 from 1.046 to 1.091 and rand_b at 64 from 1.078 to 1.106.
+``dv/unit/sched/rule_model.py rand_c --budgets 128`` prints both rules for one
+table.
