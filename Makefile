@@ -16,13 +16,16 @@ include tools/synth.mk
 
 all: lint test elab
 
+# The layout build's top holds the macros, read from their simulation models
+build_top   = $(if $(filter pnr,$(1)),cmb_pnr_top,cmb_top)
+build_lists = -F rtl/$(1).f $(if $(filter pnr,$(1)),-F dv/macro/models.f)
+
 lint:
-	@for b in $(BUILDS); do \
-	  echo "lint $$b: verilator"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/$$b.f --top-module cmb_top || exit 1; \
-	  echo "lint $$b: slang"; \
-	  slang -q -F rtl/$$b.f --top cmb_top || exit 1; \
-	done
+	@$(foreach b,$(BUILDS), \
+	  echo "lint $(b): verilator" && \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt $(call build_lists,$(b)) --top-module $(call build_top,$(b)) && \
+	  echo "lint $(b): slang" && \
+	  slang -q $(call build_lists,$(b)) --top $(call build_top,$(b)) &&) true
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -163,8 +163,67 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
      - no
      - no
      - no
+   * - la
+     - 9
+     - 256 x 32
+     - 1RW
+     - 2
+     - 128
+     - none
+     - 1
+     - adjacent
+     - 1
+     - none
+     - no
+     - no
+     - no
+   * - lb
+     - 10
+     - 2,048 x 39
+     - 1RW
+     - 2
+     - 1,024
+     - none
+     - 1
+     - adjacent
+     - 2
+     - none
+     - no
+     - no
+     - no
+   * - lc
+     - 11
+     - 256 x 256
+     - 1RW
+     - 1
+     - 256
+     - none
+     - 1
+     - adjacent
+     - 3
+     - none
+     - no
+     - no
+     - no
+   * - ld
+     - 12
+     - 128 x 64
+     - 1R1W
+     - 2
+     - 64
+     - none
+     - 1
+     - adjacent
+     - 2
+     - 8 x 8
+     - no
+     - no
+     - no
 
-Types ta to td exist for tests. The builds are:
+Types ta to td exist for tests. Types la to ld have the shapes of the ASAP7
+platform macros that the layout build places (``fakeram7_256x32``,
+``fakeram7_2048x39``, ``fakeram7_256x256`` and ``fakeregfile_128x64``). These
+macros have no redundancy, so the types have no spares. The builds are:
 
 .. list-table:: Builds
    :header-rows: 1
@@ -186,6 +245,10 @@ Types ta to td exist for tests. The builds are:
      - ``rtl/tb_mix.f``
      - 2 x 3
      - buf, rf, tb, fifo, ta, td
+   * - pnr
+     - ``rtl/pnr.f``
+     - 1 x 4
+     - la, lb, lc, ld
 
 Memory number m belongs to group ``m / NUM_COLLARS`` at collar
 ``m % NUM_COLLARS``.

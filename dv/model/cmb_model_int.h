@@ -9,8 +9,8 @@
 #define CMB_DATA_BITS  256
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
-#define CMB_NUM_TYPES  9
-#define CMB_SIM_TYPES  10
+#define CMB_NUM_TYPES  13
+#define CMB_SIM_TYPES  14
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8

@@ -56,8 +56,8 @@ module cmb_fuse_walk
     return total;
   endfunction
 
-  localparam int unsigned NUM_SPARES = count_spares();
-  localparam int unsigned WINDOW = (NUM_SPARES < MAX_SPARES) ? NUM_SPARES : MAX_SPARES;
+  localparam int unsigned FLAG_W = (count_spares() > 2) ? count_spares() : 2;
+  localparam int unsigned WINDOW = (FLAG_W < MAX_SPARES) ? FLAG_W : MAX_SPARES;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -105,10 +105,10 @@ module cmb_fuse_walk
   logic fields_done;
   logic so_q;
 
-  // Per-spare flags of a burn
-  logic [NUM_SPARES-1:0] need;
-  logic [NUM_SPARES-1:0] need_work;
-  logic [NUM_SPARES-1:0] retired;
+  // Per-spare flags of a burn, two at least so that a build without spares elaborates
+  logic [FLAG_W-1:0] need;
+  logic [FLAG_W-1:0] need_work;
+  logic [FLAG_W-1:0] retired;
 
   // Step decode
   logic reads;
@@ -319,21 +319,21 @@ module cmb_fuse_walk
             // End of a spare: flags of the burn, then rotate them
             if (field_bit == field_last) begin
               if (walk_mode == MODE_INIT) begin
-                need <= {value_enable || value_retired, need[NUM_SPARES-1:1]};
-                retired <= {value_retired, retired[NUM_SPARES-1:1]};
+                need <= {value_enable || value_retired, need[FLAG_W-1:1]};
+                retired <= {value_retired, retired[FLAG_W-1:1]};
               end else if (walk_mode == MODE_MATCH) begin
                 if (!dead && (act_load || act_retire)) begin
                   need_work <= {
-                    (value_enable || value_retired) && !spare_match, need_work[NUM_SPARES-1:1]
+                    (value_enable || value_retired) && !spare_match, need_work[FLAG_W-1:1]
                   };
                 end else begin
-                  need_work <= {need_work[0], need_work[NUM_SPARES-1:1]};
+                  need_work <= {need_work[0], need_work[FLAG_W-1:1]};
                 end
-                need <= {need[0], need[NUM_SPARES-1:1]};
-                retired <= {retired[0], retired[NUM_SPARES-1:1]};
+                need <= {need[0], need[FLAG_W-1:1]};
+                retired <= {retired[0], retired[FLAG_W-1:1]};
               end else begin
-                need <= {need[0], need[NUM_SPARES-1:1]};
-                retired <= {retired[0], retired[NUM_SPARES-1:1]};
+                need <= {need[0], need[FLAG_W-1:1]};
+                retired <= {retired[0], retired[FLAG_W-1:1]};
               end
               field_bit <= '0;
               spare <= spare + SPARE_IDX_W'(1);

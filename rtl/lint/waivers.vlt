@@ -23,3 +23,18 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/cmb_ctrl_if.sv"
 
 // Generated scheduler test tables declare every width of the package, as the shipped tables do.
 lint_off -rule UNUSEDPARAM -file "*dv/tests/cases/sched_tables/*/cmb_cfg_pkg.sv"
+
+// The RAM wrapper takes the full-width flat port of a memory; each macro reads only the low bits of
+// the address and data, only the register file takes the mask, and only the one-port macros share
+// an address.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/cmb_ram.sv"
+
+// The layout types have no spares and the platform macros no test pin, so the repair port and
+// mem_test of cmb_top end unconnected in the layout top.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/cmb_pnr_top.sv"
+
+// A group without spares has no chain segment; its registered chain controls then go unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/group/cmb_group.sv" -match "*chain_*"
+
+// Window bits above a build's own spare count stay unused in a build with fewer than six spares.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fuse/cmb_fuse_walk.sv" -match "*window_mask*"

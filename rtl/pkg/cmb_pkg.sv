@@ -71,10 +71,15 @@ package cmb_pkg;
   localparam int unsigned TYPE_TB    = 6;
   localparam int unsigned TYPE_TC    = 7;
   localparam int unsigned TYPE_TD    = 8;
-  localparam int unsigned NUM_TYPES  = 9;
+  localparam int unsigned TYPE_LA    = 9;
+  localparam int unsigned TYPE_LB    = 10;
+  localparam int unsigned TYPE_LC    = 11;
+  localparam int unsigned TYPE_LD    = 12;
+  localparam int unsigned NUM_TYPES  = 13;
   localparam int unsigned TYPE_W     = 4;
 
-  // Memory-type table (chip types first, then small test types)
+  // Memory-type table (chip types, small test types, then the layout build's
+  // types, whose shapes are those of the ASAP7 platform macros)
   localparam mem_type_t MEM_TYPES [NUM_TYPES] = '{
     '{depth: 4096, width: 144, two_port: 0, mux: 4, rows: 1024, spare_rows: 2, spare_cols: 2,
       latency: 2, org: ORG_INTERLEAVED, weight: 8, mask_bytes: 16, byte_bits: 9,
@@ -102,6 +107,18 @@ package cmb_pkg;
       row_twist: 0, col_reverse: 0, odd_mirror: 1},
     '{depth: 16, width: 4, two_port: 0, mux: 2, rows: 8, spare_rows: 0, spare_cols: 0,
       latency: 1, org: ORG_ADJACENT, weight: 1, mask_bytes: 4, byte_bits: 1,
+      row_twist: 0, col_reverse: 0, odd_mirror: 0},
+    '{depth: 256, width: 32, two_port: 0, mux: 2, rows: 128, spare_rows: 0, spare_cols: 0,
+      latency: 1, org: ORG_ADJACENT, weight: 1, mask_bytes: 0, byte_bits: 0,
+      row_twist: 0, col_reverse: 0, odd_mirror: 0},
+    '{depth: 2048, width: 39, two_port: 0, mux: 2, rows: 1024, spare_rows: 0, spare_cols: 0,
+      latency: 1, org: ORG_ADJACENT, weight: 2, mask_bytes: 0, byte_bits: 0,
+      row_twist: 0, col_reverse: 0, odd_mirror: 0},
+    '{depth: 256, width: 256, two_port: 0, mux: 1, rows: 256, spare_rows: 0, spare_cols: 0,
+      latency: 1, org: ORG_ADJACENT, weight: 3, mask_bytes: 0, byte_bits: 0,
+      row_twist: 0, col_reverse: 0, odd_mirror: 0},
+    '{depth: 128, width: 64, two_port: 1, mux: 2, rows: 64, spare_rows: 0, spare_cols: 0,
+      latency: 1, org: ORG_ADJACENT, weight: 2, mask_bytes: 8, byte_bits: 8,
       row_twist: 0, col_reverse: 0, odd_mirror: 0}
   };
 

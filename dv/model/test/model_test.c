@@ -293,7 +293,8 @@ static void test_check(void)
 /* Op streams of the ROM programs and a few RAM programs */
 static void test_streams(void)
 {
-  static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160};
+  static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160,
+                                                          2560,  20480, 2560,  1280};
   struct elem_spec spec;
   int write, addr, t, i, bad;
   uint32_t mask;
@@ -313,7 +314,7 @@ static void test_streams(void)
 
   /* Ops per word of every ROM program, from the specification's table */
   {
-    static const int columns[8] = {SPAD, CACHE, BUF, FIFO, RF, TD, TB, 9};
+    static const int columns[8] = {SPAD, CACHE, BUF, FIFO, RF, TD, TB, 13};
     static const int per_word[9][8] = {
       {5, 5, 5, 5, 5, 5, 5, 5},
       {10, 10, 10, 10, 10, 10, 10, 10},

@@ -1,0 +1,21 @@
+// Simulation model of the ASAP7 platform macro fakeram7_2048x39: one port, output held between reads
+module fakeram7_2048x39 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [10:0] addr_in,
+  input  logic [38:0] wd_in,
+  output logic [38:0] rd_out
+);
+
+  logic [38:0] storage[2048];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      storage[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= storage[addr_in];
+    end
+  end
+
+endmodule
