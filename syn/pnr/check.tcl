@@ -1,0 +1,90 @@
+# Sign-off checks of the routed layout: unrouted nets, router DRC count, and
+# setup and hold slack at both corners. Writes check.txt in the reports folder
+# and exits 1 on any miss.
+
+set results $::env(RESULTS_DIR)
+set reports $::env(REPORTS_DIR)
+set failures {}
+
+# Design at both corners, with the extracted parasitics of the final step
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+set_propagated_clock [all_clocks]
+if {![file exists $results/6_final.spef]} {
+  lappend failures "no extracted parasitics"
+} else {
+  read_spef $results/6_final.spef
+}
+
+set summary [open $reports/check.txt w]
+
+# Unrouted nets: a signal net with two or more pins and no wire
+set unrouted 0
+set block [ord::get_db_block]
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "unrouted_nets $unrouted"
+if {$unrouted != 0} {
+  lappend failures "$unrouted unrouted nets"
+}
+
+# Router DRC: one entry per violation in the detailed router's report
+set drc_file $reports/5_route_drc.rpt
+if {![file exists $drc_file]} {
+  lappend failures "no router DRC report"
+  puts $summary "route_drc none"
+} else {
+  set handle [open $drc_file r]
+  set drc [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+  puts $summary "route_drc $drc"
+  if {$drc != 0} {
+    lappend failures "$drc router DRC violations"
+  }
+}
+
+# Worst setup and hold slack per corner
+foreach corner $::env(CORNERS) {
+  foreach {kind limit} {setup max hold min} {
+    sta::redirect_string_begin
+    report_worst_slack -$limit -corner $corner -digits 1
+    set text [sta::redirect_string_end]
+    if {![regexp {worst slack\s+(-?[0-9.]+)} $text match slack]} {
+      lappend failures "no $kind slack at $corner"
+      puts $summary "${kind}_slack_$corner none"
+      continue
+    }
+    puts $summary "${kind}_slack_$corner $slack"
+    if {$slack < 0} {
+      lappend failures "$kind misses by [expr {-$slack}] ps at $corner"
+      report_checks -path_delay $limit -corner $corner -group_path_count 5 \
+        > $reports/check_${kind}_$corner.txt
+    }
+  }
+}
+
+puts $summary "cells [llength [get_cells *]]"
+puts $summary "area [format %.1f [rsz::design_area]]"
+
+if {[llength $failures] == 0} {
+  puts $summary "result pass"
+} else {
+  puts $summary "result fail: [join $failures {; }]"
+}
+close $summary
+exit [expr {[llength $failures] == 0 ? 0 : 1}]
