@@ -1,7 +1,8 @@
 # Synthesis and timing reports of one build or one unit, called from synth.mk
 
-# Words: top, list, sdc, out, libs, lefs, keep, params and threads, each as
-# key=value. Lists of several names are separated by spaces.
+# Words: top, list, sdc, out, libs, lefs, keep, params, threads and stages
+# (a folder for the equivalence checker's hints), each as key=value. Lists of
+# several names are separated by spaces.
 set settings [dict create keep {} params {} lefs {} threads 2]
 foreach word $argv {
   set split_at [string first = $word]
@@ -102,7 +103,11 @@ foreach module [dict get $settings keep] {
 }
 
 read_sdc [dict get $settings sdc]
-synthesize
+if {[dict exists $settings stages]} {
+  synthesize -stages [dict get $settings stages]
+} else {
+  synthesize
+}
 write_netlist $out/$top.v
 
 # Reports
