@@ -12,6 +12,9 @@ include tools/tools.mk
 # Synthesis and timing (make synth BUILD=..., make synth-unit UNIT=... PARAMS=...)
 include tools/synth.mk
 
+# Layout of the reduced build (make pnr)
+include tools/pnr.mk
+
 .PHONY: all lint test elab formal formal-quick model-test mutants coverage clean
 
 all: lint test elab
