@@ -58,13 +58,15 @@ if {![file exists $drc_file]} {
   }
 }
 
-# Worst setup and hold slack per corner
+# Worst setup and hold slack per corner, from the worst path of each
 foreach corner $::env(CORNERS) {
   foreach {kind limit} {setup max hold min} {
-    sta::redirect_string_begin
-    report_worst_slack -$limit -corner $corner -digits 1
-    set text [sta::redirect_string_end]
-    if {![regexp {worst slack\s+(-?[0-9.]+)} $text match slack]} {
+    set path_file $reports/check_${kind}_$corner.txt
+    report_checks -path_delay $limit -corner $corner -digits 1 > $path_file
+    set handle [open $path_file r]
+    set text [read $handle]
+    close $handle
+    if {![regexp {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $text match slack]} {
       lappend failures "no $kind slack at $corner"
       puts $summary "${kind}_slack_$corner none"
       continue
@@ -72,14 +74,9 @@ foreach corner $::env(CORNERS) {
     puts $summary "${kind}_slack_$corner $slack"
     if {$slack < 0} {
       lappend failures "$kind misses by [expr {-$slack}] ps at $corner"
-      report_checks -path_delay $limit -corner $corner -group_path_count 5 \
-        > $reports/check_${kind}_$corner.txt
     }
   }
 }
-
-puts $summary "cells [llength [get_cells *]]"
-puts $summary "area [format %.1f [rsz::design_area]]"
 
 if {[llength $failures] == 0} {
   puts $summary "result pass"
