@@ -89,7 +89,8 @@ pnr-check:
 PNR_EQ       = $(PNR_DIR)/eq
 PNR_EQ_LIBS  = $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                $(foreach name,$(SYN_LIB_NAMES),$(SYN_LIB_DIR)/$(name).lib) $(PNR_MACRO_LIBS)
-pnr_quote_list = [$(subst $(syn_space),$(syn_empty),$(foreach item,$(1),'$(item)',))]
+pnr_comma := ,
+pnr_quote_list = [$(subst $(syn_space),$(pnr_comma)$(syn_space),$(strip $(patsubst %,'%',$(1))))]
 
 pnr-eqcheck: synth-libs
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist, run make pnr-layout"; exit 1; }
