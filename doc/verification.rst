@@ -783,6 +783,126 @@ runs stay out of the set for their run time (doc/known_issues.rst).
 excluded functions are not in the table. doc/known_issues.rst lists the
 missed cover points and the folders below 90%.
 
+Formal proofs
+-------------
+
+SymbiYosys proves three invariants of the design at small sizes, each in a
+harness of its own under ``dv/formal``. Every proved property is also written
+as concurrent SVA in the unit's bound checker, so each simulation run checks
+it too (the unit READMEs give the names).
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - unit and harness
+     - strength
+   * - each element visits every address exactly once
+     - address walk, ``dv/formal/addr_gen``
+     - unbounded (abc pdr), depths 4 to 9 in CI and 16 in ``make formal-full``
+   * - the running batches never exceed the power budget, repair passes
+       included
+     - scheduler, ``dv/formal/sched``
+     - bounded at 24 cycles from reset (abc bmc3)
+   * - a memory is never reported repaired while a fail of the pass is
+       uncovered
+     - redundancy analysis, ``dv/formal/ra``
+     - bounded at 13 (ta), 16 (tb) and 24 (tc) cycles from reset (abc bmc3)
+
+The scheduler harness lets ``retest`` come back free at every ``ctx_done`` in
+repair mode and replaces the program check and the backfill limit by free
+values (``dv/formal/sched/README.rst`` says why this only adds behaviour).
+Its unbounded proofs (k-induction over the launcher's power account) are in
+``make formal-full`` and have no result yet.
+
+``make formal`` runs the tasks tagged ``ci`` in the three ``.sby`` files
+through ``dv/formal/run_proofs``, at most two at a time (``FORMAL_JOBS``), and
+``make formal-full`` those tagged ``full``. Each task has a time limit (8
+minutes in CI, 30 in the full set). A task passes only when sby reports PASS;
+a failure, an undecided proof, a time-out or an error fails the target. The
+script prints one line per proof (name, engine, depth or "unbounded",
+result, wall seconds, CPU seconds) and the wall time of the whole run. Work
+folders and logs are in ``build/formal/<unit>/<task>``.
+
+The times below were taken on the shared 8-core development machine under a
+load average of 55 to 100, where a task gets about a tenth of a core, so the
+wall times are many times the CPU times and no run here is a measure of CI
+time. The CPU times are the ones sby reports for each task. They add up to
+about 410 seconds, and the longest task takes about a minute, so at two tasks
+at a time ``make formal`` should take about four to five minutes on an idle
+two-core machine. That figure is an estimate from the CPU times, and it has not
+been measured.
+
+.. list-table:: ``make formal`` tasks (CPU seconds from sby)
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - result
+     - CPU (s)
+   * - ``sched/bmc_g2_c2``
+     - abc bmc3
+     - 24
+     - pass
+     - 55
+   * - ``sched/bmc_g1_c4``
+     - abc bmc3
+     - 24
+     - pass
+     - 28
+   * - ``sched/cover_g2_c2``
+     - smtbmc yices
+     - cover, 26 steps
+     - all covers reached (before the layout types were added to the type
+       table); time-out after the merge, see below
+     - 13
+   * - ``ra/bmc_ta``
+     - abc bmc3
+     - 13
+     - pass
+     - 32
+   * - ``ra/bmc_tb``
+     - abc bmc3
+     - 16
+     - pass
+     - 32
+   * - ``ra/bmc_tc``
+     - abc bmc3
+     - 24
+     - pass
+     - 45
+   * - ``addr_gen/d4_m1``, ``d4_m2``, ``d5_m1``, ``d6_m2``, ``d7_m1``
+     - abc pdr
+     - unbounded
+     - proved
+     - 3, 6, 19, 21, 24
+   * - ``addr_gen/d8_m2_twist``, ``d8_m4_reverse``
+     - abc pdr
+     - unbounded
+     - proved in 44 and 31 s of wall time on a quieter machine
+       (doc/addr_gen.rst); time-out at 8 minutes of wall time under the
+       load above
+     - not reported
+   * - ``addr_gen/d9_m1``
+     - abc pdr
+     - unbounded
+     - proved
+     - 54
+   * - ``addr_gen/cover_d6_m2``
+     - smtbmc
+     - cover, 24 steps
+     - both covers reached
+     - 1
+
+The whole of ``make formal`` has not passed in one run on this machine. The
+first run (before the merge of the layout types) took 26 minutes of wall
+time, with the two d8 address walk proofs timed out. In the second run, the
+scheduler checks passed in 408 s of wall time each. The scheduler cover and
+``ra/bmc_ta`` then reached their 8 minute limit after 54 and 48 s of CPU
+time. The scheduler tasks passed in a run of their own at 375 to 422 s of
+wall time.
+
 Running
 -------
 
