@@ -9,10 +9,13 @@ PARAMS      ?=
 SYN_DIR     ?= build/syn
 SYN_LIST    ?= rtl/$(BUILD).f
 SYN_THREADS ?= $(shell nproc)
+SYN_UNIT_SDC ?= syn/unit.sdc
+SYN_SPLIT_DIR = $(SYN_DIR)/$(BUILD)_split
+SYN_GROUPS  ?= $(shell sed -n 's/.*NUM_GROUPS *= *\([0-9][0-9]*\);.*/\1/p' rtl/cfg/$(BUILD)/cmb_cfg_pkg.sv)
 
 ASAP7_DIR   = $(FLOW_HOME)/platforms/asap7
 ASAP7_NLDM  = $(ASAP7_DIR)/lib/NLDM
-SYN_LIB_DIR = $(SYN_DIR)/lib
+SYN_LIB_DIR ?= $(SYN_DIR)/lib
 
 # The sequential library comes first because it sets the time unit (ps).
 SYN_LIB_NAMES = asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
@@ -35,17 +38,18 @@ syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
 SYN_UNIT_TAG = $(UNIT)$(if $(strip $(PARAMS)),_$(subst =,,$(subst $(syn_space),_,$(strip $(PARAMS)))))
 
-# syn_run: top, file list, constraints, output folder, parameters.
-# The summary gets the wall time and the layout estimate from the log. The
-# run fails on a latch, an untimed clock, negative setup slack or a stop in
-# synthesis, after every report is written.
+# syn_run: top, file list, constraints, output folder, parameters, black
+# boxes. The summary gets the wall time, the peak memory and the layout
+# estimate from the log. The run fails on a latch, an untimed clock, negative
+# setup slack or a stop in synthesis, after every report is written.
 define syn_run
 	@rm -rf $(4) && mkdir -p $(4)
 	@echo "synth: $(1) $(5) from $(2), reports in $(4)"
 	@start=$$(date +%s); \
-	TMPDIR=/tmp gatesyn tools/synth.tcl top=$(1) list=$(2) sdc=$(3) out=$(4) \
+	TMPDIR=/tmp /usr/bin/time -f "peak_memory_mb %M" -o $(4)/memory.txt \
+	  gatesyn tools/synth.tcl top=$(1) list=$(2) sdc=$(3) out=$(4) \
 	  "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" "keep=$(SYN_KEEP)" "params=$(5)" \
-	  threads=$(SYN_THREADS) > $(4)/synth.log 2>&1; \
+	  "blackbox=$(6)" threads=$(SYN_THREADS) > $(4)/synth.log 2>&1; \
 	status=$$?; \
 	if [ ! -s $(4)/summary.txt ]; then \
 	  grep -E "ERROR|Error" $(4)/synth.log | head -20; \
@@ -53,16 +57,18 @@ define syn_run
 	  status=1; \
 	fi; \
 	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(4)/summary.txt; \
+	awk '/^peak_memory_mb/ {print $$1, int($$2 / 1024)}' $(4)/memory.txt >> $(4)/summary.txt; \
 	grep -o "\[FLOW-040\] .*" $(4)/synth.log | sed "s/^.FLOW-040. /estimate /" >> $(4)/summary.txt; \
 	cat $(4)/summary.txt; \
 	if [ -s $(4)/units.txt ]; then echo "worst units:"; sort -g -k2 $(4)/units.txt | head -10; fi; \
 	exit $$status
 endef
 
-.PHONY: synth synth-unit synth-libs synth-check
+.PHONY: synth synth-unit synth-split synth-split-top synth-libs synth-check
 
 synth-check:
 	@command -v gatesyn >/dev/null || { echo "synth: gatesyn is not on PATH"; exit 1; }
+	@test -x /usr/bin/time || { echo "synth: /usr/bin/time is missing"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test -f $(SYN_LIST) || { echo "synth: no file list $(SYN_LIST)"; exit 1; }
 
@@ -77,6 +83,25 @@ synth: synth-libs
 	$(call syn_run,cmb_top,$(SYN_LIST),syn/cmb.sdc,$(SYN_DIR)/$(BUILD),)
 
 synth-unit: synth-libs
-	$(call syn_run,$(UNIT),$(SYN_LIST),syn/unit.sdc,$(SYN_DIR)/unit/$(SYN_UNIT_TAG),$(PARAMS))
+	$(call syn_run,$(UNIT),$(SYN_LIST),$(SYN_UNIT_SDC),$(SYN_DIR)/unit/$(SYN_UNIT_TAG),$(PARAMS))
+
+# The build in parts, one process after the other: every group alone under
+# group.sdc, then the top with the groups as black boxes under cmb.sdc. The
+# figures are summed into SYN_SPLIT_DIR/summary.txt and units.txt.
+synth-split: synth-libs
+	@test -n "$(SYN_GROUPS)" || { echo "synth: no NUM_GROUPS in rtl/cfg/$(BUILD)"; exit 1; }
+	@status=0; \
+	for group in $$(seq 0 $$(( $(SYN_GROUPS) - 1 ))); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=cmb_group PARAMS=GROUP=$$group \
+	    BUILD=$(BUILD) SYN_LIST=$(SYN_LIST) SYN_UNIT_SDC=syn/group.sdc \
+	    SYN_DIR=$(SYN_SPLIT_DIR) SYN_LIB_DIR=$(SYN_LIB_DIR) SYN_THREADS=$(SYN_THREADS) || status=1; \
+	done; \
+	$(MAKE) --no-print-directory synth-split-top BUILD=$(BUILD) SYN_LIST=$(SYN_LIST) \
+	  SYN_DIR=$(SYN_DIR) SYN_LIB_DIR=$(SYN_LIB_DIR) SYN_THREADS=$(SYN_THREADS) || status=1; \
+	tools/synth-sum $(SYN_SPLIT_DIR) $(SYN_GROUPS) || status=1; \
+	exit $$status
+
+synth-split-top: synth-libs
+	$(call syn_run,cmb_top,$(SYN_LIST),syn/cmb.sdc,$(SYN_SPLIT_DIR)/top,,cmb_group)
 
 .DEFAULT_GOAL := $(syn_default_goal)

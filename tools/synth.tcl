@@ -1,8 +1,8 @@
 # Synthesis and timing reports of one build or one unit, called from synth.mk
 
-# Words: top, list, sdc, out, libs, lefs, keep, params and threads, each as
-# key=value. Lists of several names are separated by spaces.
-set settings [dict create keep {} params {} lefs {} threads 2]
+# Words: top, list, sdc, out, libs, lefs, keep, params, blackbox and threads,
+# each as key=value. Lists of several names are separated by spaces.
+set settings [dict create keep {} params {} lefs {} blackbox {} threads 2]
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -62,6 +62,9 @@ set read_options [list -top $top]
 foreach param [dict get $settings params] {
   lappend read_options -parameter $param
 }
+foreach box [dict get $settings blackbox] {
+  lappend read_options -blackbox $box
+}
 set sources [list_sources [dict get $settings list]]
 read_rtl {*}$read_options {*}$sources
 set_design_rules -same_polarity -no_loops
@@ -86,6 +89,9 @@ set below {}
 set pending [list $top]
 while {[llength $pending] > 0} {
   set pending [lassign $pending module]
+  if {[lsearch -exact [dict get $settings blackbox] $module] >= 0} {
+    continue
+  }
   if {[dict exists $children $module]} {
     foreach child [dict get $children $module] {
       if {[lsearch -exact $below $child] < 0} {
@@ -96,7 +102,7 @@ while {[llength $pending] > 0} {
   }
 }
 foreach module [dict get $settings keep] {
-  if {[lsearch -exact $below $module] >= 0} {
+  if {[lsearch -exact $below $module] >= 0 && [lsearch -exact [dict get $settings blackbox] $module] < 0} {
     set_keep_hierarchy $module
   }
 }
@@ -120,6 +126,7 @@ set latches [llength [all_registers -cells -level_sensitive]]
 set cells   [llength [get_cells *]]
 puts $summary "top $top"
 puts $summary "params [join [dict get $settings params] ,]"
+puts $summary "blackbox [join [dict get $settings blackbox] ,]"
 puts $summary "cells $cells"
 puts $summary "flops $flops"
 puts $summary "latches $latches"
@@ -185,6 +192,24 @@ foreach unit [lsort [array names unit_worst]] {
   puts $unit_report [format "%-60s %10.1f  %s" $unit $unit_worst($unit) $unit_ends($unit)]
 }
 close $unit_report
+
+# Flops by unit instance, not counting the units below it
+array set unit_flops {}
+foreach cell [all_registers -cells -edge_triggered] {
+  set unit [join [lrange [split [get_full_name $cell] /] 0 end-1] /]
+  if {$unit eq ""} {
+    set unit "(top)"
+  }
+  if {![info exists unit_flops($unit)]} {
+    set unit_flops($unit) 0
+  }
+  incr unit_flops($unit)
+}
+set flop_report [open $out/flops.txt w]
+foreach unit [lsort [array names unit_flops]] {
+  puts $flop_report [format "%-60s %8d" $unit $unit_flops($unit)]
+}
+close $flop_report
 
 if {[llength $failures] == 0} {
   puts $summary "result pass"
