@@ -110,8 +110,10 @@ the plan.
      - The flop estimate of 350,000 is short of the real count.
      - minor
      - Estimate raised to about 500,000.
-     - not measured: the chip build's synthesis was not re-run with the analysis,
-       log and fuse controller in place (doc/known_issues.rst)
+     - measured at 583,024 flops, over the raised estimate, in the chip
+       synthesized in parts (``make synth-split BUILD=chip``, syn/README.rst);
+       the fail queues hold 137,408 of them. The whole build
+       (``make synth BUILD=chip``) has not finished a run.
    * - S1
      - One bad fuse in an image's length field hides every later image at
        power-up.
