@@ -534,13 +534,19 @@ busy" means refused while STATUS.BUSY is set.
      - every present memory enabled
      - bit i enables memory 32w + i; bits of absent memories read 0 and
        ignore writes
-   * - 0x060, 0x064, 0x068
-     - LOG_DATA0, LOG_DATA1, LOG_DATA2
+   * - 0x060
+     - LOG_DATA0
      - RO
      - 0
-     - words 0 to 2 of the record at the head of the diagnosis log (see
-       "Diagnosis records"), all 0 when the log is empty; reading has no side
-       effect
+     - word 0 of the record at the head of the diagnosis log (see
+       "Diagnosis records"), 0 when the log is empty; a read also takes the
+       reading master's snapshot of the head record (see "Reading the log")
+   * - 0x064, 0x068
+     - LOG_DATA1, LOG_DATA2
+     - RO
+     - 0
+     - words 1 and 2 of the reading master's snapshot, 0 when the snapshot
+       was taken of an empty log; reading has no side effect
    * - 0x06C
      - LOG_STATUS
      - RO
@@ -551,9 +557,10 @@ busy" means refused while STATUS.BUSY is set.
      - LOG_POP
      - WO
      - 0
-     - a write with bit 0 set removes the head record, and has no effect when
-       the log is empty; a write with bit 0 clear does nothing; other bits
-       are ignored; accepted while busy; reads return 0
+     - a write with bit 0 set removes the head record if the writing master
+       holds a live snapshot of it, and is refused otherwise (see "Reading
+       the log"); a write with bit 0 clear does nothing; other bits are
+       ignored; accepted while busy; reads return 0
    * - 0x080
      - RESULT_SEL
      - RW
@@ -680,7 +687,9 @@ order between the two masters is their arrival order with that rule. A
 command written while another is still in progress is handled in the state
 it finds: PAUSE then ABORT aborts; START during an ABORT drain is refused
 because BUSY is still set. A RESULT_SEL write while busy is served and returns
-the results as they stand.
+the results as they stand. Both masters may drain the diagnosis log at once,
+and "Reading the log" gives the outcome of every interleaving of their
+accesses.
 
 JTAG access
 -----------
@@ -1510,15 +1519,63 @@ memory, record by record.
 Reading the log
 ~~~~~~~~~~~~~~~
 
-The log holds 32 records. LOG_DATA0 to LOG_DATA2 show the head record and
-LOG_STATUS.COUNT the number of records. The head changes only by LOG_POP, or
-when a record arrives in an empty log. So a host reads LOG_DATA0 (VALID set),
-LOG_DATA1 and LOG_DATA2, then writes LOG_POP, and gets one whole record. A
-pop has taken effect before the next access is decoded. APB and JTAG read
-the same log. Only one host should drain it at a time, since a pop by the
-other master between two reads of one record tears it. The JTAG access
-protocol runs every access exactly once (see "JTAG access"), so back-to-back
-scans at full TCK rate neither lose nor repeat a record.
+The log holds 32 records and LOG_STATUS.COUNT gives the number held. The
+head record changes only by an accepted LOG_POP, by an accepted START, or
+when a record arrives in an empty log. A host takes one record like this:
+
+1. Read LOG_DATA0. If VALID is clear the log is empty. Otherwise the read
+   also copies the whole head record into the snapshot of the master that
+   read it (APB and JTAG each have one), and the snapshot is live.
+2. Read LOG_DATA1 and LOG_DATA2. They return words 1 and 2 of the same
+   master's snapshot, so they always belong to the LOG_DATA0 word read
+   before them, whatever the other master does in between.
+3. Write LOG_POP with bit 0 set. If the master's snapshot is still live the
+   head record is removed, the write completes normally and the record now
+   belongs to this host. Otherwise the write is refused (APB ``pslverr``,
+   JTAG ``JST_ERR``), nothing is removed and no ERROR bit sets. The host then
+   drops the words it read, because the record was taken by the other master
+   or cleared by START, and goes back to step 1.
+
+A snapshot stays live until the next accepted LOG_POP by either master or
+the next accepted START, so it always names the current head record. A pop by
+one master therefore ends the snapshots of both. A LOG_DATA0 read of an empty
+log leaves the master with no live snapshot and LOG_DATA1 and LOG_DATA2 read
+0, so a LOG_POP written to an empty log is always refused. Reading LOG_DATA0
+again renews the snapshot. Reads of LOG_STATUS and pops with bit 0 clear
+change no snapshot. A system reset ends both snapshots and clears them to 0,
+and a JTAG reset alone changes neither.
+
+The register block serves one access at a time (see "Concurrent requests"),
+so two hosts that drain the log at once see it as follows. Every record is
+removed by exactly one accepted LOG_POP, and the host whose pop was accepted
+has read that record whole. No record is torn, lost or taken twice. The order
+in which the two hosts get records is free, and one host may see several of
+its pops refused while the other takes records. For example, with records r0
+and r1 in the log:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - result
+   * - APB reads LOG_DATA0
+     - r0 word 0, APB snapshot r0
+   * - JTAG reads LOG_DATA0, LOG_DATA1, LOG_DATA2
+     - r0 words 0 to 2, JTAG snapshot r0
+   * - JTAG writes LOG_POP
+     - accepted, r0 removed, both snapshots end
+   * - APB reads LOG_DATA1, LOG_DATA2
+     - r0 words 1 and 2 from the APB snapshot
+   * - APB writes LOG_POP
+     - refused, r1 stays; APB drops r0
+   * - APB reads LOG_DATA0, LOG_DATA1, LOG_DATA2 and writes LOG_POP
+     - r1, accepted
+
+A single host that reads the three words and pops for each record, as above,
+sees every pop accepted. A pop has taken effect before the next access is
+decoded. The JTAG access protocol runs every access exactly once (see "JTAG
+access"), so back-to-back scans at full TCK rate neither lose nor repeat a
+record.
 
 LOG_STATUS.DRAINED is set when the log is empty, no record is queued anywhere
 between the collars and the log, and no group has an op in flight or a
@@ -1543,7 +1600,8 @@ memory contents as the held ops left them. A CONTINUE while DRAINED is low, or
 while LOG_FULL is clear, has no effect: the engine stays held and the host
 writes CONTINUE again later. LOG_FULL sets again (with a new IRQ_STATUS.LOG_FULL
 event) each time the log fills after a CONTINUE. An accepted START empties the
-log and every queue and clears LOG_FULL (IRQ_STATUS is left as it is).
+log and every queue and clears LOG_FULL (IRQ_STATUS is left as it is). The
+log reads empty from the next access on.
 
 The scheduler keeps launching batches while LOG_FULL is set. A batch launched
 then holds before its first op. Every memory's op stream is the same as in a
@@ -1580,9 +1638,9 @@ Log full with other events
      - The log, every queue and LOG_FULL clear, and IRQ_STATUS resets, like
        every other register. Records not yet read are lost.
    * - JTAG reset alone
-     - No effect on the log, LOG_FULL or the hold. A LOG_POP already handed to
-       the system side completes there once, and its answer is discarded, so
-       the host reads LOG_STATUS again before going on. A test held by
+     - No effect on the log, the snapshots, LOG_FULL or the hold. A LOG_POP
+       already handed to the system side completes there once, and its answer
+       is discarded, so the host reads LOG_STATUS again before going on. A test held by
        LOG_FULL stays held until CONTINUE from either master.
 
 Repair registers and fuses
