@@ -36,6 +36,7 @@ collar/cmb_collar.sv
 fuse/cmb_chain_seg.sv
 fuse/cmb_fuse_walk.sv
 fuse/cmb_fuse_ctrl.sv
+diag/cmb_rr_arbiter.sv
 diag/cmb_fail_collect.sv
 group/cmb_seq_context.sv
 group/cmb_group_seq.sv

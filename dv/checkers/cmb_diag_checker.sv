@@ -292,3 +292,49 @@ bind cmb_diag_log cmb_diag_rr_checker #(
     .more (more),
     .grant(ready_q)
 );
+
+// Round-robin arbiter: the registered grant is one-hot and goes only to a
+// requester that had an entry left when it was chosen
+module cmb_rr_arbiter_checker #(
+    parameter int unsigned N = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         clear,
+    input logic         room,
+    input logic [N-1:0] valid,
+    input logic [N-1:0] more,
+    input logic [N-1:0] grant
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_grant_one_hot :
+  assert property ($onehot0(grant))
+  else $error("arbiter: grant not one-hot: %b", $sampled(grant));
+
+  a_grant_requester :
+  assert property ((grant & ~valid) == '0)
+  else $error("arbiter: grant %b to a requester without an entry (valid %b)", $sampled(grant),
+               $sampled(valid));
+
+  a_grant_chosen :
+  assert property (!clear ##1 grant != '0 |->
+                   $past(room) && (grant & ~$past(valid & ~(grant & ~more))) == '0)
+  else $error("arbiter: grant %b without room or to a queue already emptied", $sampled(grant));
+
+endmodule
+
+bind cmb_rr_arbiter cmb_rr_arbiter_checker #(
+    .N(N)
+) u_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .room (room),
+    .valid(valid),
+    .more (more),
+    .grant(grant)
+);

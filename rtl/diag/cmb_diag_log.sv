@@ -28,11 +28,6 @@ module cmb_diag_log
   log_record_t [     NG-1:0] record;
   logic        [     NG-1:0] pending;
 
-  logic        [     NG-1:0] eligible;
-  logic        [     NG-1:0] upper;
-  logic        [     NG-1:0] candidates;
-  logic        [     NG-1:0] pick;
-  logic        [     NG-1:0] above_last;
   logic        [     NG-1:0] ready_q;
   logic                      room;
 
@@ -76,26 +71,23 @@ module cmb_diag_log
     end
   end
 
-  assign clear      = start_delay[1];
+  assign clear = start_delay[1];
 
-  // Round-robin grant over the groups, as in the collectors
-  assign eligible   = valid & ~(ready_q & ~more);
-  assign upper      = eligible & above_last;
-  assign candidates = (upper != '0) ? upper : eligible;
-  assign pick       = candidates & (~candidates + NG'(1));
-  assign room       = (count + COUNT_W'(ready_q != '0)) < FULL_COUNT;
+  // Round-robin grant over the groups. One is granted only while the count
+  // plus the grant in flight leaves room.
+  assign room  = (count + COUNT_W'(ready_q != '0)) < FULL_COUNT;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      ready_q    <= '0;
-      above_last <= '0;
-    end else begin
-      ready_q <= room ? pick : '0;
-      if (room && (pick != '0)) begin
-        above_last <= ~(pick | (pick - NG'(1)));
-      end
-    end
-  end
+  cmb_rr_arbiter #(
+      .N(NG)
+  ) u_arbiter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .room (room),
+      .valid(valid),
+      .more (more),
+      .grant(ready_q)
+  );
 
   always_comb begin
     record_in = '0;

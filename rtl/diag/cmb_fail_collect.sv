@@ -29,11 +29,6 @@ module cmb_fail_collect
   fail_entry_t [         NC-1:0] entry;
   logic        [         NC-1:0] over_threshold;
 
-  logic        [         NC-1:0] eligible;
-  logic        [         NC-1:0] upper;
-  logic        [         NC-1:0] candidates;
-  logic        [         NC-1:0] pick;
-  logic        [         NC-1:0] above_last;
   logic        [         NC-1:0] pop_q;
   logic                          room;
 
@@ -67,30 +62,23 @@ module cmb_fail_collect
     end
   end
 
-  assign threshold  = |over_threshold;
+  assign threshold = |over_threshold;
 
-  // Round-robin grant. A queue popped this cycle stays eligible only with a
-  // second entry, because its count falls one cycle after the grant.
-  assign eligible   = valid & ~(pop_q & ~more);
-  assign upper      = eligible & above_last;
-  assign candidates = (upper != '0) ? upper : eligible;
-  assign pick       = candidates & (~candidates + NC'(1));
+  // Round-robin grant. One entry is granted only while the output queue has
+  // room for it and for the grant already in flight.
+  assign room = (out_count + OUT_COUNT_W'(pop_q != '0)) < OUT_COUNT_W'(OUT_DEPTH);
 
-  // One entry is granted only while the output queue has room for it and for
-  // the grant already in flight
-  assign room       = (out_count + OUT_COUNT_W'(pop_q != '0)) < OUT_COUNT_W'(OUT_DEPTH);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      pop_q      <= '0;
-      above_last <= '0;
-    end else begin
-      pop_q <= room ? pick : '0;
-      if (room && (pick != '0)) begin
-        above_last <= ~(pick | (pick - NC'(1)));
-      end
-    end
-  end
+  cmb_rr_arbiter #(
+      .N(NC)
+  ) u_arbiter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .room (room),
+      .valid(valid),
+      .more (more),
+      .grant(pop_q)
+  );
 
   // Granted head plus memory number
   always_comb begin
