@@ -21,6 +21,9 @@ is not repeated here.
        status, and the access sequence
    * - ``cmb_reg_arbiter``
      - the choice between APB and JTAG, and the latched access fields
+       with the granted master
+   * - ``cmb_regs_snapshot``
+     - each master's snapshot of the log's head record and its live flag
    * - ``cmb_results_window``
      - the memory-to-group table, the readback request and the stored result
    * - ``cmb_prog_store``
@@ -89,6 +92,9 @@ bit named in the table.
      - refused
    * - RESULT_SEL write with bits 7:0 not below the number of memories
      - refused
+   * - LOG_POP write with bit 0 set while the writing master's snapshot is
+       not live
+     - refused
    * - CTRL write that is not exactly one of bits 5:0, with bits 31:6 zero
      - refused, ERROR.CMD_ERR
    * - START or BURN before ``repair_ready``
@@ -127,6 +133,32 @@ only IRQ_STATUS still raises the interrupt. IRQ_STATUS.DONE sets on
 Both registers are write-one-to-clear. When an event and a clear of the same
 bit fall in the same cycle, the event wins, so no event is lost. ``irq`` is a
 register of ``|(IRQ_STATUS & IRQ_EN)`` and follows IRQ_STATUS by one cycle.
+
+Log snapshots
+-------------
+
+Each master has its own snapshot of the log's head record, so two hosts can
+drain the log at once without tearing a record. A LOG_DATA0 read (``take``)
+copies words 1 and 2 of the head, as the register map lays them out, into
+the reading master's snapshot and sets its live flag if the log holds a
+record. Word 0 comes straight from the log's head register and is not kept.
+LOG_DATA1 and LOG_DATA2 are then read from the snapshot. A LOG_POP with bit 0
+set is accepted only while the writing master's live flag is set, and an
+accepted pop clears both live flags in the same cycle that it is decoded. The
+log itself pops one cycle later, on the registered ``pop``, which is still
+before the next access is decoded.
+
+For example, APB reads LOG_DATA0 and JTAG then reads and pops the same
+record. JTAG's pop clears APB's live flag, so APB's next LOG_POP is refused,
+while its LOG_DATA1 and LOG_DATA2 reads still return the record it started on.
+
+START needs care. The log clears two cycles after the command pulse, to match
+the collars' queues (doc/diag.rst), and until then its head and count still
+show the records that START removes. The log therefore reports ``clearing``
+from the pulse to its clear, and the register block shows an empty log
+(LOG_DATA0, LOG_STATUS.COUNT, LOG_FULL) and clears both live flags while it is
+high. The only access that can be decoded in that window is the other
+master's, in the clear cycle itself.
 
 Results window
 --------------
@@ -264,6 +296,12 @@ answer reads 0. It also checks one answer per grant, no answer in reset, that a
 JTAG request waiting at an APB ack is answered before the next APB ack, that
 command pulses are one-hot and last one cycle, and one readback answer per
 fetch.
+
+``cmb_regs_snapshot_checker`` is bound to ``cmb_regs_snapshot`` and checks
+that a pop goes to the log only on a live snapshot of a non-empty log, that a
+pop or START ends both snapshots, that a LOG_DATA0 read renews the reading
+master's snapshot, that a live snapshot never belongs to an empty log, and
+that a snapshot changes only on a LOG_DATA0 read.
 
 ``cmb_prog_store_checker`` is bound to ``cmb_prog_store`` and checks, for every
 port, that the request is held until ``gnt``, that ``gnt`` is a one-cycle pulse

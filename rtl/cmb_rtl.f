@@ -18,6 +18,7 @@ access/cmb_jtag_bridge.sv
 access/cmb_apb_slave.sv
 access/cmb_reg_arbiter.sv
 access/cmb_results_window.sv
+access/cmb_regs_snapshot.sv
 access/cmb_regs.sv
 prog/cmb_prog_rom.sv
 prog/cmb_prog_store.sv

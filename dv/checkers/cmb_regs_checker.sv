@@ -114,3 +114,62 @@ bind cmb_regs cmb_regs_checker u_checker (
   .fetch        (fetch),
   .fetched      (fetched)
 );
+
+// Log snapshots: a pop goes to the log only on the popping master's live
+// snapshot, every pop or START ends both, and a live snapshot is never of an
+// empty log
+module cmb_regs_snapshot_checker #(
+  parameter int unsigned WIDTH = 64
+) (
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic                  clearing,
+  input logic                  take,
+  input logic                  pop,
+  input logic                  master,
+  input logic                  head_valid,
+  input logic                  live,
+  input logic [1:0]            live_q,
+  input logic [1:0][WIDTH-1:0] snapshot
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_pop_live :
+  assert property (pop |-> live && head_valid)
+  else $error("snapshot: pop without a live snapshot of a full head");
+
+  a_pop_ends :
+  assert property (pop || clearing |=> live_q == '0)
+  else $error("snapshot: a snapshot outlived a pop or START");
+
+  a_take_live :
+  assert property (take && !clearing |=> live_q[$past(master)] == $past(head_valid))
+  else $error("snapshot: LOG_DATA0 read did not renew the snapshot");
+
+  a_live_not_empty :
+  assert property (live_q != '0 && !clearing |-> head_valid)
+  else $error("snapshot: live snapshot of an empty log");
+
+  a_snapshot_stable :
+  assert property (!take |=> $stable(snapshot))
+  else $error("snapshot: changed without a LOG_DATA0 read");
+
+endmodule
+
+bind cmb_regs_snapshot cmb_regs_snapshot_checker #(
+  .WIDTH(WIDTH)
+) u_checker (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .clearing  (clearing),
+  .take      (take),
+  .pop       (pop),
+  .master    (master),
+  .head_valid(head_valid),
+  .live      (live),
+  .live_q    (live_q),
+  .snapshot  (snapshot)
+);

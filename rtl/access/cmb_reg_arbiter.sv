@@ -24,6 +24,7 @@ module cmb_reg_arbiter
   output logic [REG_ADDR_W-1:0] access_addr,
   output logic [REG_DATA_W-1:0] access_wdata,
   output logic [           3:0] access_strb,
+  output logic                  access_master,
   input  logic                  access_done
 );
 
@@ -33,7 +34,6 @@ module cmb_reg_arbiter
   logic active;
   logic grant;
   logic grant_port;
-  logic access_port;
 
   // Grant
   always_comb begin
@@ -54,12 +54,12 @@ module cmb_reg_arbiter
     if (!rst_n) begin
       active <= 1'b0;
       access_start <= 1'b0;
-      access_port <= PORT_APB;
+      access_master <= PORT_APB;
     end else begin
       access_start <= grant;
       if (grant) begin
         active <= 1'b1;
-        access_port <= grant_port;
+        access_master <= grant_port;
       end else if (access_done) begin
         active <= 1'b0;
       end
@@ -84,7 +84,7 @@ module cmb_reg_arbiter
   // Answer
   // The ack is also gated by reset, so that no master sees an access complete
   // in the first cycle of a reset, before the flops have cleared.
-  assign ack[PORT_APB]  = rst_n && access_done && active && access_port == PORT_APB;
-  assign ack[PORT_JTAG] = rst_n && access_done && active && access_port == PORT_JTAG;
+  assign ack[PORT_APB]  = rst_n && access_done && active && access_master == PORT_APB;
+  assign ack[PORT_JTAG] = rst_n && access_done && active && access_master == PORT_JTAG;
 
 endmodule

@@ -149,6 +149,7 @@ module cmb_regs
   /* verilator lint_on UNUSEDSIGNAL */
   logic [REG_DATA_W-1:0] access_wdata;
   logic [3:0] access_strb;
+  logic access_master;
   logic access_done;
   logic [REG_DATA_W-1:0] access_rdata;
   logic access_err;
@@ -191,6 +192,15 @@ module cmb_regs
   logic prog_rd;
   logic log_pop;
 
+  // Diagnosis log view
+  logic log_empty;
+  logic log_full;
+  logic log_take;
+  logic log_pop_accept;
+  logic log_live;
+  logic [1:0][REG_DATA_W-1:0] log_words;
+  logic [1:0][REG_DATA_W-1:0] log_record;
+
   // Results window
   logic fetch;
   logic fetched;
@@ -212,20 +222,21 @@ module cmb_regs
   assign jtag.err = access_err;
 
   cmb_reg_arbiter u_arbiter (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .req         (req),
-    .write       (write),
-    .addr        (addr),
-    .wdata       (wdata),
-    .strb        (strb),
-    .ack         (ack),
-    .access_start(access_start),
-    .access_write(access_write),
-    .access_addr (access_addr),
-    .access_wdata(access_wdata),
-    .access_strb (access_strb),
-    .access_done (access_done)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req          (req),
+    .write        (write),
+    .addr         (addr),
+    .wdata        (wdata),
+    .strb         (strb),
+    .ack          (ack),
+    .access_start (access_start),
+    .access_write (access_write),
+    .access_addr  (access_addr),
+    .access_wdata (access_wdata),
+    .access_strb  (access_strb),
+    .access_master(access_master),
+    .access_done  (access_done)
   );
 
   // Address decode
@@ -311,6 +322,8 @@ module cmb_regs
         refused = 1'b1;
       end else if (target == REG_FUSE_PULSE && fuse.burning) begin
         refused = 1'b1;
+      end else if (target == REG_LOG_POP && access_wdata[0] && !log_live) begin
+        refused = 1'b1;
       end else if (target == REG_RESULT_SEL &&
                    access_wdata[RESULT_SEL_W-1:0] >= RESULT_SEL_W'(NUM_MEMS)) begin
         refused = 1'b1;
@@ -348,7 +361,7 @@ module cmb_regs
         read_value[3] = ctrl.aborted;
         read_value[4] = ctrl.done && !ctrl.aborted && !ctrl.any_fail;
         read_value[5] = ctrl.any_fail;
-        read_value[6] = diag.full;
+        read_value[6] = log_full;
         read_value[7] = repair_ready;
         read_value[8] = fuse.busy;
         read_value[9] = error_view != '0;
@@ -369,25 +382,19 @@ module cmb_regs
       REG_GROUP_FAIL: read_value[NUM_GROUPS-1:0] = ctrl.group_fail;
       REG_MEM_EN: read_value = mem_enable_padded[bank_word];
       REG_LOG_DATA0: begin
-        read_value[0+:SESSION_W] = diag.head.entry.session;
-        read_value[10+:MEM_NUM_W] = diag.head.mem;
-        read_value[18+:ADDR_W] = diag.head.entry.addr;
-        read_value[31] = diag.count != '0;
+        if (!log_empty) begin
+          read_value[0+:SESSION_W] = diag.head.entry.session;
+          read_value[10+:MEM_NUM_W] = diag.head.mem;
+          read_value[18+:ADDR_W] = diag.head.entry.addr;
+          read_value[31] = 1'b1;
+        end
       end
-      REG_LOG_DATA1: begin
-        read_value[0+:ELEM_IDX_W] = diag.head.entry.elem;
-        read_value[6+:ITER_W] = diag.head.entry.iteration;
-        read_value[18:16] = diag.head.entry.op_index;
-      end
-      REG_LOG_DATA2: begin
-        read_value[0+:IO_W] = diag.head.entry.syndrome.low_bit;
-        read_value[8+:IO_W] = diag.head.entry.syndrome.high_bit;
-        read_value[16+:SYND_COUNT_W] = diag.head.entry.syndrome.count;
-      end
+      REG_LOG_DATA1: read_value = log_record[0];
+      REG_LOG_DATA2: read_value = log_record[1];
       REG_LOG_STATUS: begin
-        read_value[5:0] = diag.count;
+        read_value[5:0] = log_empty ? '0 : diag.count;
         read_value[8] = diag.drained;
-        read_value[9] = diag.full;
+        read_value[9] = log_full;
       end
       REG_RESULT_SEL: read_value[RESULT_SEL_W-1:0] = result_sel;
       REG_RESULT_STATUS: begin
@@ -531,7 +538,7 @@ module cmb_regs
       log_pop <= 1'b0;
     end else begin
       command_pulse <= access_start ? command_accept : '0;
-      log_pop <= write_ok && target == REG_LOG_POP && access_wdata[0];
+      log_pop <= log_pop_accept;
       if (access_start && command_accept[CMD_START]) begin
         start_pending <= 1'b1;
       end else if (ctrl.busy || ctrl.prog_err || ctrl.budget_err || ctrl.done_pulse) begin
@@ -559,6 +566,39 @@ module cmb_regs
   assign diag.start = command_pulse[CMD_START];
   assign diag.cont = command_pulse[CMD_CONTINUE];
   assign diag.pop = log_pop;
+
+  // Log snapshots. The log still shows what an accepted START removes until
+  // its clear, two cycles after the command pulse, so the register view hides
+  // it from the pulse on.
+  assign log_empty = (diag.count == '0) || diag.clearing;
+  assign log_full = diag.full && !diag.clearing;
+  assign log_take = access_start && !access_write && target == REG_LOG_DATA0;
+  assign log_pop_accept = write_ok && target == REG_LOG_POP && access_wdata[0];
+
+  always_comb begin
+    log_words = '0;
+    log_words[0][0+:ELEM_IDX_W] = diag.head.entry.elem;
+    log_words[0][6+:ITER_W] = diag.head.entry.iteration;
+    log_words[0][18:16] = diag.head.entry.op_index;
+    log_words[1][0+:IO_W] = diag.head.entry.syndrome.low_bit;
+    log_words[1][8+:IO_W] = diag.head.entry.syndrome.high_bit;
+    log_words[1][16+:SYND_COUNT_W] = diag.head.entry.syndrome.count;
+  end
+
+  cmb_regs_snapshot #(
+    .WIDTH(2 * REG_DATA_W)
+  ) u_snapshot (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clearing  (diag.clearing),
+    .take      (log_take),
+    .pop       (log_pop_accept),
+    .master    (access_master),
+    .head_valid(!log_empty),
+    .head      (log_words),
+    .record    (log_record),
+    .live      (log_live)
+  );
 
   // Error and interrupt status
   // A new event wins over a write-one-to-clear in the same cycle, so that no

@@ -158,4 +158,7 @@ module cmb_diag_log
   assign host.full       = full;
   assign host.full_event = full_event;
 
+  // From the START pulse to the clear the log still shows what START removes
+  assign host.clearing   = host.start || (start_delay != '0);
+
 endmodule

@@ -14,6 +14,7 @@ interface cmb_diag_if;
   logic                      drained;
   logic                      full;
   logic                      full_event;
+  logic                      clearing;
 
   modport regs(
       output diag_mode,
@@ -24,7 +25,8 @@ interface cmb_diag_if;
       input count,
       input drained,
       input full,
-      input full_event
+      input full_event,
+      input clearing
   );
 
   modport log(
@@ -36,6 +38,7 @@ interface cmb_diag_if;
       output count,
       output drained,
       output full,
-      output full_event
+      output full_event,
+      output clearing
   );
 endinterface

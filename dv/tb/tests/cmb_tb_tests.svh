@@ -6,6 +6,7 @@
 `include "tests/cmb_tb_tests_perf.svh"
 `include "tests/cmb_tb_tests_fuse_path.svh"
 `include "tests/cmb_tb_tests_log_path.svh"
+`include "tests/cmb_tb_tests_log_snapshot.svh"
 `include "tests/cmb_tb_tests_repair_path.svh"
 `include "tests/cmb_tb_tests_repair.svh"
 `include "tests/cmb_tb_tests_diag.svh"
@@ -51,6 +52,7 @@
 `CMB_TEST("delay_gap",             test_delay_gap(test_seed))
 `CMB_TEST("log_path",              test_log_path(test_seed))
 `CMB_TEST("log_fairness",          test_log_fairness(test_seed))
+`CMB_TEST("log_snapshot",          test_log_snapshot(test_seed))
 `CMB_TEST("repair_path",           test_repair_path(test_seed))
 `CMB_TEST("repair_random",         test_repair_random(test_seed))
 `CMB_TEST("repair_cases",          test_repair_cases(test_seed))

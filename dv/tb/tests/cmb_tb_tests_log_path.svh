@@ -184,8 +184,8 @@ task automatic test_log_path(input int seed);
   reg_expect(REG_LOG_DATA0, 32'h0, '1, "LOG_DATA0 of an empty log");
   reg_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after reset");
   reg_expect(REG_STATUS, 32'h0, 32'h40, "STATUS.LOG_FULL after reset");
-  reg_write(REG_LOG_POP, 32'h1);
-  reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after a pop of an empty log");
+  reg_write(REG_LOG_POP, 32'h1, 1'b1);
+  reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after a refused pop of an empty log");
 
   // Full log with enough stuck cells to fill the log several times
   model_setup(2);
