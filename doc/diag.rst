@@ -28,9 +28,15 @@ registers are in doc/interface.rst ("Diagnosis records").
      - central
      - round-robin grant over the groups, 32-entry log, head register,
        LOG_FULL, CONTINUE, drained flag
+   * - ``cmb_rr_arbiter``
+     - one in each collector and one in the log
+     - the registered round-robin grant
 
 The log talks to the register block through ``cmb_diag_if`` (mode, pop,
-CONTINUE and START out; head record, count, drained and full back).
+CONTINUE and START out; head record, count, drained, full and ``clearing``
+back). ``clearing`` is high from the START pulse until the log has cleared, and
+the register block shows an empty log while it is high (doc/regs.rst, "Log
+snapshots").
 
 Fail queue
 ----------
@@ -119,7 +125,8 @@ Fail collector
 --------------
 
 The collector grants one collar per cycle in round-robin order, starting after
-the last winner. A queue that holds an entry therefore waits at most
+the last winner. The grant is made by ``cmb_rr_arbiter``, which the central log
+uses too. A queue that holds an entry therefore waits at most
 NUM_COLLARS-1 grants to other queues of its group before its own. For example,
 in a group of four with queues 1, 2 and 3 all holding entries, the grants go
 1, 2, 3, 1, 2, 3 and never 1, 2, 1, 2.
@@ -230,6 +237,11 @@ The checkers are in ``dv/checkers/cmb_diag_checker.sv``.
      - ``cmb_fail_collect``, ``cmb_diag_log``
      - a requester with an entry waits at most N-1 grants of the others,
        counted from ``valid``, ``more`` and the grant register alone
+   * - ``cmb_rr_arbiter_checker``
+     - ``cmb_rr_arbiter``
+     - the grant is one-hot, goes only to a requester that still holds an
+       entry, and was chosen with room and against a queue that was not
+       emptied by the grant before
 
 Synthesis
 ---------
@@ -266,7 +278,9 @@ UNIT=... PARAMS=...``:
      - 2,351
      - 395.9 ps
 
-The whole chip build has not been synthesized with the log in place.
+The whole chip build has not been synthesized with the log in place. These
+figures were taken before the round-robin grant moved into ``cmb_rr_arbiter``
+and have not been taken again since. The logic is the same.
 
 Verification
 ------------
@@ -279,7 +293,7 @@ with every read of the last group failing (4,256 records and 106 CONTINUE
 cycles on tb_mix). They compare
 each memory's record count with the model's fail prediction, and the session,
 address, syndrome, element and op index of the first 16 records of each
-memory. The mutants M60 to M64 run against ``top_mix_log_path``.
+memory. Mutant M60 runs against ``top_mix_log_path``.
 
 The round-robin bound needs a waiting queue beside two busy ones, which the
 dense run does not give on tb_mix. There a group has three collars, and in the
@@ -291,6 +305,7 @@ and 2 stay busy while queue 3 (and in the second run also queue 0) waits, and
 ``cmb_diag_rr_checker`` checks the bound above. The test also fails if no
 cycle had three queues holding entries, so that it cannot pass without the
 contention it is for (347 and 1,863 such cycles in the two runs of
-``top_one_log_fairness``). Mutant M65 runs against ``top_one_log_fairness``.
+``top_one_log_fairness``). Mutants M91 to M96, drawn on the lines of the
+shared arbiter and its hook-up, run against ``top_one_log_fairness``.
 ``top_mix_log_fairness`` runs the same on tb_mix and fails that contention
 check (doc/known_issues.rst).
