@@ -309,3 +309,15 @@ contention it is for (347 and 1,863 such cycles in the two runs of
 shared arbiter and its hook-up, run against ``top_one_log_fairness``.
 ``top_mix_log_fairness`` runs the same on tb_mix and fails that contention
 check (doc/known_issues.rst).
+
+``top_one_log_snapshot`` (dv/tb/tests/cmb_tb_tests_log_snapshot.svh) walks
+through the snapshot rules of the register block with APB and JTAG on one
+log. It fills the log in full-log mode, lets both masters snapshot the same
+head, pops it by JTAG, checks that APB still reads the rest of its own
+snapshot and that its pop is refused, pops twice by APB after one read, and
+checks that a pop without a snapshot (before any record, and after an
+accepted START) is refused. The records taken by accepted pops and the rest
+of the log, drained as usual, are then compared with the model as in
+``top_*_log_path``, so a record lost or taken twice fails the test. Mutants
+M97 to M102 run against it. The accesses are issued one at a time, so the
+test does not cover two hosts draining at full rate.

@@ -131,7 +131,9 @@
 #define CMB_CYCLES_HI_MASK          0xFFu
 #define CMB_SESSIONS_MASK           0x3FFu
 
-/* Diagnosis record: LOG_DATA0 to LOG_DATA2 hold words 0 to 2 of the head record */
+/* Diagnosis record. LOG_DATA0 holds word 0 of the head record and its read
+   takes the master's snapshot; LOG_DATA1 and LOG_DATA2 hold words 1 and 2 of
+   that snapshot. */
 #define CMB_LOG_WORDS               3u
 #define CMB_LOG0_SESSION_SHIFT      0u
 #define CMB_LOG0_SESSION_MASK       (0x3FFu << CMB_LOG0_SESSION_SHIFT)
@@ -153,7 +155,9 @@
 #define CMB_LOG2_COUNT_SHIFT        16u
 #define CMB_LOG2_COUNT_MASK         (0xFu << CMB_LOG2_COUNT_SHIFT)
 
-/* LOG_STATUS, LOG_POP */
+/* LOG_STATUS, LOG_POP. A pop is refused with a bus error unless the snapshot
+   of the master's last LOG_DATA0 read is still live; the host then drops the
+   words it read and reads LOG_DATA0 again. */
 #define CMB_LOG_STATUS_COUNT_MASK   0x3Fu
 #define CMB_LOG_STATUS_DRAINED      (1u << 8)
 #define CMB_LOG_STATUS_LOG_FULL     (1u << 9)
