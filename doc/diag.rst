@@ -284,13 +284,18 @@ memory. The mutants M60 to M64 run against ``top_mix_log_path``.
 The round-robin bound needs a waiting queue beside two busy ones, which the
 dense run does not give on tb_mix. There a group has three collars, and in the
 dense run collar 0 of the last group never held an entry while collars 1 and
-2 did. ``top_one_log_fairness`` and ``top_one_log_fairness_vl`` therefore
-run MATS+ in full-log mode on tb_one with every read of collars 1, 2 and 3 failing, and
-then of all four collars, with the log filling and being continued. Queues 1
-and 2 stay busy while queue 3 (and in the second run also queue 0) waits, and
-``cmb_diag_rr_checker`` checks the bound above. The test also fails if no
-cycle had three queues holding entries, so that it cannot pass without the
-contention it is for (347 and 1,863 such cycles in the two runs of
-``top_one_log_fairness``). Mutant M65 runs against ``top_one_log_fairness``.
-``top_mix_log_fairness`` runs the same on tb_mix and fails that contention
-check (doc/known_issues.rst).
+2 did. ``top_one_log_fairness``, ``top_one_log_fairness_vl`` and
+``top_mix_log_fairness`` therefore make every read of the first 64 words of
+collars 1 to 3 of group 0 fail (of collars 1 and 2 on tb_mix), and then of
+every collar, in full-log mode, with the log filling and being continued. The
+program is a single element that writes each word and reads it three times.
+A ROM program would not do on tb_mix, because the memories of a group run in
+step (they launch together and share every hold) and each ROM program starts
+with a write pass as long as the memory, so under MATS+ tb's reads (ops 40 to
+199) are over before rf's begin (op 256) and rf's before buf's (op 1,536).
+With reads from the second op on, the three memories fail in the same cycles.
+``cmb_diag_rr_checker`` checks the bound above, and the test also fails if a
+run with three or more failing collars never had three queues holding entries,
+so that it cannot pass without the contention it is for (1,261 and 2,986 such
+cycles in the two runs of ``top_one_log_fairness``, 3,956 in the second run of
+``top_mix_log_fairness``). Mutant M65 runs against ``top_one_log_fairness``.

@@ -227,21 +227,42 @@ always @(posedge clk) begin
   if ($countones(dut.g_group[0].u_group.u_collect.valid) >= 3) log_contended++;
 end
 
-// Every read of the chosen collars of the first group fails, in full-log mode
+// The memories of a group run in step, since their contexts start together
+// and share every hold, so their fails meet only in the same op numbers. A
+// ROM program starts with a write pass as long as the memory, which on tb_mix
+// keeps tb's reads (ops 40 to 199 of MATS+) clear of rf's (from op 256) and
+// buf's (from op 1,536). This program reads from the second op on instead,
+// and the faulty words are the first FAIR_SPAN of each memory, so the three
+// memories fail together from the start.
+localparam int FAIR_SPAN = 64;
+
+task automatic log_fairness_program();
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 4, op_w(SRC_D), op_r(SRC_D),
+                         op_r(SRC_D), op_r(SRC_D)));
+  program_add(end_elem());
+endtask
+
+// Every read of the first FAIR_SPAN words of the chosen collars of the first
+// group fails, in full-log mode
 task automatic log_fairness_run(input logic [NUM_COLLARS-1:0] collars, input string what);
   logic [NUM_MEMS-1:0] busy;
-  model_setup(1);
+  int                  span;
+  log_fairness_program();
+  model_setup(0);
   busy = '0;
   for (int c = 0; c < NUM_COLLARS; c++) begin
     if (!collars[c]) continue;
     busy[c] = 1'b1;
-    for (int a = 0; a < int'(MEM_TYPES[type_of(c)].depth); a++) begin
+    span    = int'(MEM_TYPES[type_of(c)].depth);
+    if (span > FAIR_SPAN) span = FAIR_SPAN;
+    for (int a = 0; a < span; a++) begin
       void'(cmb_model_add_fault(c, FAULT_STUCK_AT, a, 0, 0, 0, 1, 0));
       void'(cmb_model_add_fault(c, FAULT_STUCK_AT, a, 1, 0, 0, 0, 0));
     end
   end
   log_contended = 0;
-  log_run(1, 2, what, busy);
+  log_run(0, 2, what, busy);
   $display("%s: %0d cycles with three or more queues holding entries", what, log_contended);
   if ($countones(collars) >= 3 && log_contended == 0) begin
     fail($sformatf("%s: never three queues with entries at once", what));
