@@ -7,7 +7,8 @@
 struct memory_log {
   int count;
   int size;
-  int session;
+  int firsts;
+  int session[CMB_MAX_PASSES + 1];
   struct cmb_log_record *item;
 };
 
@@ -26,14 +27,21 @@ void cmb_log_forget(void)
   diag_mode = CMB_DIAG_GONOGO;
 }
 
+/* A memory launched alone numbers its passes' sessions 0, 1, 2 and so on */
 void cmb_log_begin(int mem)
 {
-  if (valid_mem(mem))
-    logs[mem].count = 0;
+  int p;
+
+  if (!valid_mem(mem))
+    return;
+  logs[mem].count = 0;
+  logs[mem].firsts = 0;
+  for (p = 1; p <= CMB_MAX_PASSES; p++)
+    logs[mem].session[p] = p - 1;
 }
 
 /* Every failing read is kept; the diagnosis mode only decides what is shown */
-void cmb_log_fail(int mem, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
+void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
                   const cmb_word *actual)
 {
   struct memory_log *log;
@@ -49,6 +57,9 @@ void cmb_log_fail(int mem, const struct cmb_pass *pass, long long number, const 
   }
   record = &log->item[log->count++];
   memset(record, 0, sizeof(*record));
+  record->run = run;
+  record->first = log->count == 1 || log->item[log->count - 2].run != run;
+  log->firsts += record->first;
   record->op_number = number;
   record->mem = mem;
   record->address = op->address;
@@ -74,7 +85,7 @@ int cmb_log_shown(int mem)
     return 0;
   switch (diag_mode) {
   case CMB_DIAG_FIRST_FAIL:
-    return logs[mem].count > 0 ? 1 : 0;
+    return logs[mem].firsts;
   case CMB_DIAG_FULL_LOG:
     return logs[mem].count;
   default:
@@ -82,11 +93,19 @@ int cmb_log_shown(int mem)
   }
 }
 
+/* In first-fail mode record n is the first failing read of pass n + 1 that failed */
 const struct cmb_log_record *cmb_log_get(int mem, int number)
 {
+  int i;
+
   if (!valid_mem(mem) || number < 0 || number >= cmb_log_shown(mem))
     return NULL;
-  return &logs[mem].item[number];
+  if (diag_mode != CMB_DIAG_FIRST_FAIL)
+    return &logs[mem].item[number];
+  for (i = 0; i < logs[mem].count; i++)
+    if (logs[mem].item[i].first && number-- == 0)
+      return &logs[mem].item[i];
+  return NULL;
 }
 
 void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3])
@@ -119,8 +138,31 @@ void cmb_model_set_diag_mode(int mode) { diag_mode = mode; }
 
 void cmb_model_set_session(int mem, int session)
 {
+  int p;
+
   if (valid_mem(mem))
-    logs[mem].session = session;
+    for (p = 1; p <= CMB_MAX_PASSES; p++)
+      logs[mem].session[p] = session;
+}
+
+void cmb_model_set_pass_session(int mem, int pass, int session)
+{
+  if (valid_mem(mem) && pass >= 1 && pass <= CMB_MAX_PASSES)
+    logs[mem].session[pass] = session;
+}
+
+int cmb_model_pass_session(int mem, int pass)
+{
+  if (!valid_mem(mem) || pass < 1 || pass > CMB_MAX_PASSES)
+    return -1;
+  return logs[mem].session[pass];
+}
+
+int cmb_model_log_pass(int mem, int number)
+{
+  const struct cmb_log_record *found = cmb_log_get(mem, number);
+
+  return found ? found->run : -1;
 }
 
 int cmb_model_log_count(int mem)
@@ -136,7 +178,7 @@ int cmb_model_get_log(int mem, int number, svBitVecVal *record)
   uint32_t words[3] = {0, 0, 0};
 
   if (found)
-    cmb_log_pack(found, logs[mem].session, words);
+    cmb_log_pack(found, logs[mem].session[found->run], words);
   record[0] = words[0];
   record[1] = words[1];
   record[2] = words[2];

@@ -109,6 +109,18 @@ int cmb_model_log_count(int mem);
 int cmb_model_get_log(int mem, int number, svBitVecVal *record);
 int cmb_model_log_well_formed(const svBitVecVal *record);
 
+/* Repair passes: MODE.REPAIR_MODE and MAX_PASSES, the repair register at
+   START, faulty spare cells, and the predicted passes and their sessions */
+void cmb_model_set_repair_mode(int enable, int max_passes);
+void cmb_model_set_repair(int mem, const svBitVecVal *live);
+int cmb_model_add_spare_fault(int mem, int column_spare, int spare, int position, int column, int io, int value);
+int cmb_model_passes(int mem);
+int cmb_model_pass_fail_count(int mem, int pass);
+int cmb_model_repair_result(int mem, svBitVecVal *repair);
+void cmb_model_set_pass_session(int mem, int pass, int session);
+int cmb_model_pass_session(int mem, int pass);
+int cmb_model_log_pass(int mem, int number);
+
 /* Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17 */
 void cmb_fuse_clear(void);
 void cmb_fuse_set_word(int index, int value);
@@ -182,6 +194,16 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function int cmb_model_log_count(int mem);
  *   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
  *   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+ *   import "DPI-C" function void cmb_model_set_repair_mode(int enable, int max_passes);
+ *   import "DPI-C" function void cmb_model_set_repair(int mem, input bit [67:0] live);
+ *   import "DPI-C" function int cmb_model_add_spare_fault(int mem, int column_spare, int spare,
+ *                                                       int position, int column, int io, int value);
+ *   import "DPI-C" function int cmb_model_passes(int mem);
+ *   import "DPI-C" function int cmb_model_pass_fail_count(int mem, int pass);
+ *   import "DPI-C" function int cmb_model_repair_result(int mem, output bit [67:0] repair);
+ *   import "DPI-C" function void cmb_model_set_pass_session(int mem, int pass, int session);
+ *   import "DPI-C" function int cmb_model_pass_session(int mem, int pass);
+ *   import "DPI-C" function int cmb_model_log_pass(int mem, int number);
  *   import "DPI-C" function void cmb_fuse_clear();
  *   import "DPI-C" function void cmb_fuse_set_word(int index, int value);
  *   import "DPI-C" function int cmb_fuse_get_word(int index);

@@ -19,6 +19,9 @@
 #define CMB_LOG_VALID     0x80000000u
 #define CMB_MAX_SPARE_ROWS 4
 #define CMB_MAX_SPARE_COLS 2
+#define CMB_MAX_PASSES     15
+#define CMB_RA_PREDICT_SLOT 256
+#define CMB_MAX_SPARE_FAULTS 16
 
 /* Organization */
 enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY = 2 };
@@ -206,6 +209,8 @@ uint64_t cmb_random_next(uint64_t *state);
 
 /* Fail log */
 struct cmb_log_record {
+  int run;
+  int first;
   long long op_number;
   int mem;
   int address;
@@ -220,7 +225,7 @@ int cmb_model_declared(int mem);
 int cmb_model_type_of(int mem);
 void cmb_log_forget(void);
 void cmb_log_begin(int mem);
-void cmb_log_fail(int mem, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
+void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
                   const cmb_word *actual);
 int cmb_log_shown(int mem);
 const struct cmb_log_record *cmb_log_get(int mem, int number);

@@ -11,6 +11,17 @@ struct fail_read {
   cmb_word actual;
 };
 
+/* A spare cell that always reads value: spare row k at (column, io), or
+   spare column k at (position, column) */
+struct spare_fault {
+  int column_spare;
+  int spare;
+  int position;
+  int column;
+  int io;
+  int value;
+};
+
 struct memory {
   int declared;
   int type;
@@ -21,9 +32,19 @@ struct memory {
   cmb_word col_fail;
   int fail_reads;
   struct fail_read first[CMB_FAIL_KEEP];
+  int spare_faults;
+  struct spare_fault spare_fault[CMB_MAX_SPARE_FAULTS];
+  struct cmb_repair start;
+  struct cmb_repair repair;
+  int passes;
+  int pass_fails[CMB_MAX_PASSES + 1];
+  int repaired;
+  int unrepairable;
 };
 
 static struct memory memories[CMB_MAX_MEMS];
+static int repair_mode;
+static int max_passes = 1;
 
 static struct memory *declared(int mem)
 {
@@ -49,6 +70,8 @@ void cmb_model_reset(void)
     free(memories[m].faults.item);
   }
   memset(memories, 0, sizeof(memories));
+  repair_mode = 0;
+  max_passes = 1;
   cmb_prog_clear();
   cmb_stream_forget();
   cmb_log_forget();
@@ -128,51 +151,192 @@ void cmb_model_random_faults(int mem, int kind, int count, int seed)
   }
 }
 
-/* Prediction: one memory alone on a private faulty memory starting from zeros */
-static void predict_one(struct memory *memory)
+/* Repair passes */
+void cmb_model_set_repair_mode(int enable, int passes)
 {
+  repair_mode = enable != 0;
+  max_passes = passes < 1 ? 1 : passes > CMB_MAX_PASSES ? CMB_MAX_PASSES : passes;
+}
+
+void cmb_model_set_repair(int mem, const svBitVecVal *live)
+{
+  struct memory *memory = declared(mem);
+
+  if (!memory)
+    return;
+  cmb_repair_from_sv(&memory->start, live);
+  memory->predicted = 0;
+}
+
+int cmb_model_add_spare_fault(int mem, int column_spare, int spare, int position, int column, int io, int value)
+{
+  struct memory *memory = declared(mem);
+  const struct cmb_type *type;
+  struct spare_fault *fault;
+
+  if (!memory || memory->spare_faults == CMB_MAX_SPARE_FAULTS || column < 0 || (value & ~1) != 0)
+    return -1;
+  type = &cmb_types[memory->type];
+  if (column >= type->mux || spare < 0)
+    return -1;
+  if (column_spare ? spare >= type->spare_cols || position < 0 || position >= type->rows + type->spare_rows
+                   : spare >= type->spare_rows || io < 0 || io >= type->width)
+    return -1;
+  fault = &memory->spare_fault[memory->spare_faults];
+  fault->column_spare = column_spare != 0;
+  fault->spare = spare;
+  fault->position = column_spare ? position : 0;
+  fault->column = column;
+  fault->io = column_spare ? 0 : io;
+  fault->value = value;
+  memory->predicted = 0;
+  return memory->spare_faults++;
+}
+
+/* Contents of the spares during the prediction, zero at its start as in the
+   testbench's macro models */
+struct spare_store {
+  const struct cmb_type *type;
+  cmb_word row[CMB_MAX_SPARE_ROWS][CMB_MAX_MUX];
+  uint8_t *col[CMB_MAX_SPARE_COLS];
+};
+
+static void spare_store_init(struct spare_store *store, const struct cmb_type *type)
+{
+  int k;
+
+  memset(store, 0, sizeof(*store));
+  store->type = type;
+  for (k = 0; k < type->spare_cols; k++)
+    store->col[k] = (uint8_t *)calloc((size_t)(type->rows + type->spare_rows) * (size_t)type->mux, 1);
+}
+
+static void spare_store_free(struct spare_store *store)
+{
+  int k;
+
+  for (k = 0; k < CMB_MAX_SPARE_COLS; k++)
+    free(store->col[k]);
+}
+
+static int spare_stuck(const struct memory *memory, int column_spare, int spare, int position, int column, int io,
+                       int *value)
+{
+  int f;
+
+  for (f = 0; f < memory->spare_faults; f++) {
+    const struct spare_fault *fault = &memory->spare_fault[f];
+
+    if (fault->column_spare == column_spare && fault->spare == spare && fault->column == column &&
+        (column_spare ? fault->position == position : fault->io == io)) {
+      *value = fault->value;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* A bit under an enabled spare column comes from its cell at the row's
+   position (a spare row's own position when one serves the row), and
+   otherwise from an enabled spare row */
+static void spare_read(const struct memory *memory, struct spare_store *store, const struct cmb_repair *repair,
+                       int address, cmb_word *data)
+{
+  const struct cmb_type *type = store->type;
+  int row, column, spare_row, position, io, value;
+
+  if (type->spare_rows + type->spare_cols == 0)
+    return;
+  cmb_coord_of(type, address, &row, &column);
+  spare_row = cmb_repair_row_winner(repair, type->spare_rows, row);
+  position = spare_row >= 0 ? type->rows + spare_row : row;
+  for (io = 0; io < type->width; io++) {
+    int spare_col = cmb_repair_col_winner(repair, type->spare_cols, io);
+
+    if (spare_col >= 0) {
+      if (!spare_stuck(memory, 1, spare_col, position, column, io, &value))
+        value = store->col[spare_col][position * type->mux + column];
+    } else if (spare_row >= 0) {
+      if (!spare_stuck(memory, 0, spare_row, position, column, io, &value))
+        value = cmb_word_bit(&store->row[spare_row][column], io);
+    } else {
+      continue;
+    }
+    cmb_word_set_bit(data, io, value);
+  }
+}
+
+/* A write reaches the main array as well, which no read sees while the spare is on */
+static void spare_write(struct spare_store *store, const struct cmb_repair *repair, int address,
+                        const cmb_word *data, uint32_t mask)
+{
+  const struct cmb_type *type = store->type;
+  int row, column, spare_row, position, io;
+  cmb_word enabled;
+
+  if (type->spare_rows + type->spare_cols == 0)
+    return;
+  cmb_mask_bits(type, mask, &enabled);
+  cmb_coord_of(type, address, &row, &column);
+  spare_row = cmb_repair_row_winner(repair, type->spare_rows, row);
+  position = spare_row >= 0 ? type->rows + spare_row : row;
+  for (io = 0; io < type->width; io++) {
+    int spare_col = cmb_repair_col_winner(repair, type->spare_cols, io);
+
+    if (!cmb_word_bit(&enabled, io))
+      continue;
+    if (spare_col >= 0)
+      store->col[spare_col][position * type->mux + column] = (uint8_t)cmb_word_bit(data, io);
+    else if (spare_row >= 0)
+      cmb_word_set_bit(&store->row[spare_row][column], io, cmb_word_bit(data, io));
+  }
+}
+
+/* One run of the program under a repair register, every failing read going
+   to the log and the analysis. Returns the failing reads. */
+static int predict_pass(struct memory *memory, int run, struct cmb_fmem *work, struct spare_store *store,
+                        const struct cmb_repair *repair, long long *cycle)
+{
+  const struct cmb_type *type = &cmb_types[memory->type];
   struct cmb_stream *stream = cmb_stream_of(memory->type);
-  struct cmb_fmem work;
-  long long cycle = 0;
   long long index = 0;
   int mem = (int)(memory - memories);
+  int fails = 0;
   int p, i;
-
-  cmb_log_begin(mem);
-  memory->fail = 0;
-  memory->fail_reads = 0;
-  cmb_word_zero(&memory->col_fail);
-  cmb_fmem_init(&work, memory->type, &memory->faults);
 
   for (p = 0; p < stream->npass; p++) {
     const struct cmb_pass *pass = &stream->pass[p];
     long long offset;
 
     if (pass->is_delay) {
-      cycle += pass->delay;
+      *cycle += pass->delay;
       continue;
     }
-    for (offset = 0; offset < pass->ops; offset++, index++, cycle++) {
+    for (offset = 0; offset < pass->ops; offset++, index++, (*cycle)++) {
       struct cmb_op op;
-      cmb_word actual;
-      int differs = 0;
+      cmb_word actual, diff;
+      int differs = 0, row, column;
 
       cmb_stream_op(memory->type, pass, offset, &op);
       if (op.write) {
-        cmb_fmem_write(&work, op.address, &op.data, op.mask, cycle);
+        cmb_fmem_write(work, op.address, &op.data, op.mask, *cycle);
+        spare_write(store, repair, op.address, &op.data, op.mask);
         continue;
       }
-      cmb_fmem_read(&work, op.address, &actual, cycle);
+      cmb_fmem_read(work, op.address, &actual, *cycle);
+      spare_read(memory, store, repair, op.address, &actual);
       for (i = 0; i < CMB_DATA_WORDS; i++) {
-        uint32_t diff = actual.w[i] ^ op.data.w[i];
-
-        memory->col_fail.w[i] |= diff;
-        differs |= diff != 0;
+        diff.w[i] = actual.w[i] ^ op.data.w[i];
+        memory->col_fail.w[i] |= diff.w[i];
+        differs |= diff.w[i] != 0;
       }
       if (!differs)
         continue;
+      fails++;
       memory->fail = 1;
-      cmb_log_fail(mem, pass, index, &op, &actual);
+      cmb_log_fail(mem, run, pass, index, &op, &actual);
+      cmb_coord_of(type, op.address, &row, &column);
+      cmb_ra_fail_word(CMB_RA_PREDICT_SLOT, row, &diff);
       if (memory->fail_reads < CMB_FAIL_KEEP) {
         struct fail_read *record = &memory->first[memory->fail_reads];
 
@@ -184,6 +348,55 @@ static void predict_one(struct memory *memory)
       memory->fail_reads++;
     }
   }
+  return fails;
+}
+
+/* Prediction: one memory alone on a private faulty memory starting from
+   zeros. In repair mode each pass ends as the interface's table of repair
+   passes says, and a soft repair brings the next pass, which starts where the
+   last one left the storage and the cycle count. */
+static void predict_one(struct memory *memory)
+{
+  const struct cmb_type *type = &cmb_types[memory->type];
+  struct cmb_fmem work;
+  struct spare_store store;
+  long long cycle = 0;
+  int mem = (int)(memory - memories);
+
+  cmb_log_begin(mem);
+  memory->fail = 0;
+  memory->fail_reads = 0;
+  memory->passes = 0;
+  memory->repaired = 0;
+  memory->unrepairable = 0;
+  memset(memory->pass_fails, 0, sizeof(memory->pass_fails));
+  memory->repair = memory->start;
+  cmb_word_zero(&memory->col_fail);
+  cmb_fmem_init(&work, memory->type, &memory->faults);
+  spare_store_init(&store, type);
+
+  for (;;) {
+    struct cmb_repair solution;
+    int fails, new_alloc, unrepairable;
+
+    memory->passes++;
+    cmb_ra_begin_pass(CMB_RA_PREDICT_SLOT, memory->type, &memory->repair);
+    fails = predict_pass(memory, memory->passes, &work, &store, &memory->repair, &cycle);
+    memory->pass_fails[memory->passes] = fails;
+    cmb_ra_end_pass(CMB_RA_PREDICT_SLOT, &solution, &new_alloc, &unrepairable);
+    if (!repair_mode)
+      break;
+    if (fails == 0) {
+      memory->repaired = memory->passes > 1;
+      break;
+    }
+    if (unrepairable || !new_alloc || memory->passes >= max_passes) {
+      memory->unrepairable = 1;
+      break;
+    }
+    memory->repair = solution;
+  }
+  spare_store_free(&store);
   cmb_fmem_free(&work);
   memory->predicted = 1;
 }
@@ -265,6 +478,33 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
   *addr = none.address;
   cmb_word_to_sv(&none.expected, expected);
   cmb_word_to_sv(&none.actual, actual);
+}
+
+int cmb_model_passes(int mem)
+{
+  struct memory *memory = declared(mem);
+
+  return memory ? memory->passes : 0;
+}
+
+int cmb_model_pass_fail_count(int mem, int pass)
+{
+  struct memory *memory = declared(mem);
+
+  if (!memory || pass < 1 || pass > memory->passes)
+    return -1;
+  return memory->pass_fails[pass];
+}
+
+/* Bit 0 REPAIRED, bit 1 UNREPAIRABLE, and the repair register at the end */
+int cmb_model_repair_result(int mem, svBitVecVal *repair)
+{
+  struct memory *memory = declared(mem);
+  struct cmb_repair none;
+
+  memset(&none, 0, sizeof(none));
+  cmb_repair_to_sv(memory ? &memory->repair : &none, repair);
+  return memory ? memory->repaired | memory->unrepairable << 1 : 0;
 }
 
 long long cmb_model_ops_per_memory(int mem_type)

@@ -150,11 +150,12 @@ struct ra_slot {
   long long fails;
 };
 
-static struct ra_slot ra_slots[RA_SLOTS];
+/* The testbench's slots, then CMB_RA_PREDICT_SLOT for the repair-pass prediction */
+static struct ra_slot ra_slots[RA_SLOTS + 1];
 
 static struct ra_slot *slot_of(int slot)
 {
-  if (slot < 0 || slot >= RA_SLOTS)
+  if (slot < 0 || slot > CMB_RA_PREDICT_SLOT)
     return NULL;
   return &ra_slots[slot];
 }
@@ -847,7 +848,7 @@ long long cmb_ra_map_thin(int slot, const struct cmb_repair *repair)
   struct ra_sub before[RA_MAX_SUBS];
   long long n, kept = 0, quiet = 0;
 
-  if (!ra)
+  if (!ra || slot >= RA_SLOTS)
     return -1;
   map = &ra_maps[slot];
   cmb_ra_begin_pass(slot, map->type, repair);

@@ -70,6 +70,16 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function int cmb_model_log_count(int mem);
   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+  import "DPI-C" function void cmb_model_set_repair_mode(int enable, int max_passes);
+  import "DPI-C" function void cmb_model_set_repair(int mem, input bit [67:0] live);
+  import "DPI-C" function int cmb_model_add_spare_fault(int mem, int column_spare, int spare, int position,
+                                                        int column, int io, int value);
+  import "DPI-C" function int cmb_model_passes(int mem);
+  import "DPI-C" function int cmb_model_pass_fail_count(int mem, int pass);
+  import "DPI-C" function int cmb_model_repair_result(int mem, output bit [67:0] repair);
+  import "DPI-C" function void cmb_model_set_pass_session(int mem, int pass, int session);
+  import "DPI-C" function int cmb_model_pass_session(int mem, int pass);
+  import "DPI-C" function int cmb_model_log_pass(int mem, int number);
 
   // Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17
   localparam int MODEL_FUSE_KEEP = 0, MODEL_FUSE_LOAD = 1, MODEL_FUSE_RETIRE = 2;
