@@ -793,6 +793,76 @@ static void test_log(void)
   expect_ll("first fail of the loop", cmb_model_log_count(0), 1);
 }
 
+/* Repair passes on tb (20 rows, mux 2, spare rows 2, spare column 1): IO 3
+   stuck at 1 in rows 2, 4 and 6 takes the spare column, whose cell at row 9
+   is stuck at 1, so the re-test fails there once and a spare row on row 9
+   moves that read to a good cell of the column */
+static void repair_setup(int enable, int max_passes)
+{
+  struct elem_spec spec;
+  int row;
+
+  cmb_model_reset();
+  cmb_model_add_memory(0, TB);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_D), 0);
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  load_elem(1, &spec);
+  load_end(2);
+  for (row = 2; row <= 6; row += 2)
+    cmb_model_add_fault(0, CMB_FAULT_STUCK_AT, cmb_model_address(TB, row, 0), 3, 0, 0, 1, 0);
+  cmb_model_add_spare_fault(0, 1, 0, 9, 0, 0, 1);
+  cmb_model_set_repair_mode(enable, max_passes);
+  cmb_model_predict();
+}
+
+static void test_repair_passes(void)
+{
+  svBitVecVal repair[3];
+  uint32_t words[3];
+  int op;
+
+  repair_setup(1, 4);
+  expect_ll("re-test of a faulty spare column: passes", cmb_model_passes(0), 3);
+  expect_ll("pass 1 fails", cmb_model_pass_fail_count(0, 1), 3);
+  expect_ll("pass 2 fails at the spare column's bad cell", cmb_model_pass_fail_count(0, 2), 1);
+  expect_ll("pass 3 is clean", cmb_model_pass_fail_count(0, 3), 0);
+  expect_ll("no pass 4", cmb_model_pass_fail_count(0, 4), -1);
+  expect_ll("repaired", cmb_model_repair_result(0, repair), 1);
+  expect_ll("column 0 on IO 3, row 0 on row 9", repair[0], 0x40900103);
+  expect_ll("nothing else", repair[1] | repair[2], 0);
+
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  expect_ll("full log of the three passes", cmb_model_log_count(0), 4);
+  expect_ll("record 2 from pass 1", cmb_model_log_pass(0, 2), 1);
+  expect_ll("record 3 from pass 2", cmb_model_log_pass(0, 3), 2);
+  log_fields(0, 3, &op, words);
+  expect_ll("pass 2 record op", op, 40 + cmb_model_address(TB, 9, 0));
+  expect_ll("pass 2 record session (launched alone)", words[0],
+            CMB_LOG_VALID | 1 | (uint32_t)cmb_model_address(TB, 9, 0) << 18);
+  expect_ll("pass 2 record syndrome", words[2], 3 | 3 << 8 | 1 << 16);
+  cmb_model_set_pass_session(0, 2, 7);
+  log_fields(0, 3, &op, words);
+  expect_ll("pass 2 record under session 7", words[0] & 0x3ff, 7);
+  log_fields(0, 0, &op, words);
+  expect_ll("pass 1 record keeps session 0", words[0] & 0x3ff, 0);
+  cmb_model_set_diag_mode(CMB_DIAG_FIRST_FAIL);
+  expect_ll("first fail of each failing pass", cmb_model_log_count(0), 2);
+  expect_ll("first-fail record 1 from pass 2", cmb_model_log_pass(0, 1), 2);
+
+  repair_setup(1, 2);
+  expect_ll("max passes 2: passes", cmb_model_passes(0), 2);
+  expect_ll("max passes 2: unrepairable", cmb_model_repair_result(0, repair), 2);
+  expect_ll("max passes 2 keeps the column only", repair[0], 0x103);
+
+  repair_setup(0, 4);
+  expect_ll("outside repair mode: one pass", cmb_model_passes(0), 1);
+  expect_ll("outside repair mode: flags", cmb_model_repair_result(0, repair), 0);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  expect_ll("outside repair mode: records", cmb_model_log_count(0), 3);
+}
+
 /* Fuse images */
 static void test_fuse(void)
 {
@@ -1247,6 +1317,7 @@ int main(void)
   test_retention();
   test_results();
   test_log();
+  test_repair_passes();
   test_fuse();
   test_ra_cases();
   test_ra_random();

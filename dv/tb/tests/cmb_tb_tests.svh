@@ -11,6 +11,7 @@
 `include "tests/cmb_tb_tests_diag.svh"
 `include "tests/cmb_tb_tests_diag_events.svh"
 `include "tests/cmb_tb_tests_log_hosts.svh"
+`include "tests/cmb_tb_tests_diag_retest.svh"
 `include "tests/cmb_tb_tests_fuse.svh"
 `include "tests/cmb_tb_tests_timing.svh"
 `include "tests/cmb_tb_tests_word.svh"
@@ -70,6 +71,7 @@
 `CMB_TEST("diag_full_events",      test_diag_full_events(test_seed))
 `CMB_TEST("diag_repair_sessions",  test_diag_repair_sessions(test_seed))
 `CMB_TEST("log_hosts",             test_log_hosts(test_seed))
+`CMB_TEST("diag_repair_retest",    test_diag_repair_retest(test_seed))
 `CMB_TEST("fuse_load",             test_fuse_load(test_seed))
 `CMB_TEST("fuse_not_ready",        test_fuse_not_ready(test_seed))
 `CMB_TEST("fuse_burn",             test_fuse_burn(test_seed))
