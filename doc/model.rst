@@ -269,6 +269,15 @@ real block a memory also waits at element barriers, holds and batch launches,
 so tests choose retention thresholds far from every such gap, and the outcome
 cannot depend on the schedule.
 
+The model does not count log-full holds either. Such a hold lasts from the
+cycle the log fills until the host has drained it and written CONTINUE, so
+its length is the host's choice, and the cycle in which the log fills
+depends on how every memory's records meet in the collectors' and the log's
+round robins, on the queue thresholds and on the batch launch times. Counting
+it would take a cycle-accurate copy of the scheduler, the sequencers and the
+log path, driven by the host's own access timing, so full-log runs with many
+fails leave retention faults out.
+
 Fail log
 ~~~~~~~~
 
@@ -283,11 +292,43 @@ go/no-go, the first one in first-fail mode and all of them in full-log mode.
 The mode can be set before or after the prediction.
 
 The session is not a property of the op stream, because it counts batch
-launches and so depends on the schedule. The testbench reads each memory's
-SESSION from the result window and hands it to ``cmb_model_set_session``,
-which puts it into every record of that memory (0 until set). The model runs
-one session per memory. A repair re-test, which launches the memory again
-with its spares in place, is not predicted yet.
+launches and so depends on the schedule. Pass p of a memory is given session
+p - 1, which is right for a memory launched alone. Otherwise the testbench
+reads each memory's SESSION from the result window and hands it to
+``cmb_model_set_session``, which puts it into every record of that memory, or
+sets one pass's session with ``cmb_model_set_pass_session``.
+
+Repair passes
+~~~~~~~~~~~~~
+
+With ``cmb_model_set_repair_mode`` on, each memory runs the program again
+for every re-test, as the interface's table of repair passes says. Pass 1
+starts from the register given by ``cmb_model_set_repair`` (all spares free
+by default). Every failing read of a pass goes to the RA model below with
+its physical row and fail vector, and the end of the pass follows the table:
+a clean pass ends the memory (REPAIRED when p > 1), an unrepairable pass, a
+solution that adds nothing or a pass p = MAX_PASSES ends it as UNREPAIRABLE,
+and otherwise the solution becomes the register of pass p + 1. A type without
+spares has an RA with no spare, so any fail makes it unrepairable.
+
+The passes run on one faulty memory in a row, so the main array keeps its
+contents from one pass to the next and the retention clock runs on. The
+spares have storage of their own, zero at the start of the prediction, and
+follow the macro rules of doc/ra.rst: a spare column serves its IO in every
+row, spare rows included, a spare row serves the rest of its row, and the
+higher-numbered of two enabled spares wins. A write reaches the main array
+too, as in the testbench's macro models. ``cmb_model_add_spare_fault`` makes
+a spare cell read a fixed value, a cell of spare row k being (column select,
+IO) and a cell of spare column k being (position, column select), where the
+positions are the main rows followed by one per spare row.
+
+The fail log keeps the records of every pass, pass by pass. In first-fail
+mode it shows the first failing read of each pass that failed. The fail flag
+and the column-fail vector gather over all passes. For example, tb under
+March C- with IO 3 stuck in rows 2, 4 and 6 and the spare column's cell at
+row 9 stuck at 1 runs three passes: the first takes the spare column, the
+second fails three reads at row 9 and takes a spare row there, and the third
+is clean (``top_*_diag_repair_retest``).
 
 For example, a stuck-at-1 at address 10, bit 13 of ta under March C- gives
 three records in full-log mode, at elements 1, 3 and 5 with op index 0, each
@@ -381,6 +422,21 @@ API
        beyond the count
    * - ``int cmb_model_log_well_formed(input bit [95:0] record)``
      - 1 when VALID is set and the bits that no record field uses are 0
+   * - ``void cmb_model_set_repair_mode(int enable, int max_passes)``
+     - MODE.REPAIR_MODE and MAX_PASSES for the next prediction
+   * - ``void cmb_model_set_repair(int mem, input bit [67:0] live)``
+     - the repair register at START, as in the RA model below
+   * - ``int cmb_model_add_spare_fault(int mem, int column_spare, int spare, int position, int column, int io, int value)``
+     - a spare cell that reads value (position for a spare column, IO for a
+       spare row); its number, or -1
+   * - ``int cmb_model_passes(int mem)``, ``int cmb_model_pass_fail_count(int mem, int pass)``
+     - passes of the memory, and the failing reads of one pass (-1 beyond)
+   * - ``int cmb_model_repair_result(int mem, output bit [67:0] repair)``
+     - bit 0 REPAIRED, bit 1 UNREPAIRABLE, and the register at the end
+   * - ``void cmb_model_set_pass_session(int mem, int pass, int session)``, ``int cmb_model_pass_session(int mem, int pass)``
+     - one pass's session
+   * - ``int cmb_model_log_pass(int mem, int number)``
+     - the pass of a record, or -1
    * - ``void cmb_fuse_clear()``
      - empties the array, the fused values and the plan
    * - ``void cmb_fuse_set_word(int index, int value)``, ``int cmb_fuse_get_word(int index)``
@@ -528,6 +584,9 @@ detection properties of MATS+ and March C-:
 - the fail log in each mode: the three records of a stuck-at cell under
   March C- with their op numbers and words, a saturated syndrome on rf, and
   the iterations of a fixed loop;
+- repair passes: the three passes of the faulty spare column above, with
+  their records, sessions and final register, the same case stopped by
+  MAX_PASSES = 2, and one pass outside repair mode;
 - fuse images: the specification's worked example word for word, the largest
   ``tb_one`` image (58 bits), the later of two images winning, an image whose
   LENGTH lost a bit skipped with the one after it loaded, burn deltas

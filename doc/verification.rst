@@ -392,6 +392,25 @@ with ``cmb_top`` started from a random two-state state.
        so the re-test is clean and the memory ends REPAIRED; then the same in
        first-fail mode
      - R12
+   * - ``diag_repair_retest``
+     - one, mix
+     - repair mode on tb alone under March C-: IO 3 stuck in three rows
+       takes the spare column, whose cell at row 9 is stuck, so the first
+       re-test fails and a spare row repairs it in the third pass; passes,
+       flags, sessions, the repair register and every pass's records against
+       the model's repair-pass prediction, in full-log and first-fail mode,
+       and with MAX_PASSES = 2 (UNREPAIRABLE after the failing re-test)
+     - R12
+   * - ``log_hosts``
+     - one, mix
+     - every memory below 512 words reads the inverse of what it wrote,
+       looped to about 2,000 records in full-log mode, while APB and JTAG
+       drain the log at once, APB pausing now and then before a record or
+       inside one; every record the model predicts must be taken whole by
+       exactly one accepted pop, the words a host read before a refused pop
+       must be a record the other host took, both hosts must take records
+       and both must see a pop refused, and ERROR stays 0
+     - R12
 
 Figures
 ~~~~~~~
