@@ -520,16 +520,28 @@ task automatic test_diag_last_read(input int seed);
   end
 endtask
 
-// First-fail and full-log runs on sampled faults of every model. Retention
-// faults are left out of the full-log rounds, because a log-full hold keeps
-// cells unwritten for longer than the model's clock counts.
+// First-fail and full-log runs on sampled faults of every model. A log-full
+// hold keeps cells unwritten for longer than the model's clock counts, so the
+// full-log rounds give retention faults a threshold of 1 to 3 cycles in the
+// middle half of the memory. Under March C- every write there is followed by
+// at least 3a+1 and 4n-3-4a ops before the next access of word a (element 4
+// to 5, element 2 to 3), so every access after a write finds the decayed
+// value in the model, and a hold, which only lengthens the gap, cannot change
+// that. Long thresholds stay in the first-fail rounds.
 task automatic inject_log_faults(input int round, input int seed, input bit with_retention);
   for (int m = 0; m < NUM_MEMS; m++) begin
     for (int k = 0; k < 2; k++) begin
       int kind;
+      int depth;
       kind = (round + m + k * 3) % FAULT_KINDS;
-      if (kind == FAULT_RETENTION && !with_retention) kind = FAULT_READ_DISTURB;
-      cmb_model_random_faults(m, kind, 1 + (seed + m + k) % 2, seed * 131 + round * 17 + m * 7 + k);
+      if (kind == FAULT_RETENTION && !with_retention) begin
+        depth = int'(MEM_TYPES[type_of(m)].depth);
+        void'(cmb_model_add_fault(m, FAULT_RETENTION, depth / 4 + (seed + round + k) % (depth / 2),
+                                  (seed + m + k) % int'(MEM_TYPES[type_of(m)].width), 0, 0, (seed + k) % 2,
+                                  1 + (seed + m + k) % 3));
+      end else begin
+        cmb_model_random_faults(m, kind, 1 + (seed + m + k) % 2, seed * 131 + round * 17 + m * 7 + k);
+      end
     end
   end
 endtask
