@@ -18,6 +18,7 @@ access/cmb_jtag_bridge.sv
 access/cmb_apb_slave.sv
 access/cmb_reg_arbiter.sv
 access/cmb_results_window.sv
+access/cmb_regs_snapshot.sv
 access/cmb_regs.sv
 prog/cmb_prog_rom.sv
 prog/cmb_prog_store.sv
@@ -36,6 +37,7 @@ collar/cmb_collar.sv
 fuse/cmb_chain_seg.sv
 fuse/cmb_fuse_walk.sv
 fuse/cmb_fuse_ctrl.sv
+diag/cmb_rr_arbiter.sv
 diag/cmb_fail_collect.sv
 group/cmb_seq_context.sv
 group/cmb_group_seq.sv
