@@ -113,7 +113,7 @@ task automatic hosts_compare(input logic [NUM_MEMS-1:0] enables, input string wh
 
   errors = 0;
   for (int m = 0; m < NUM_MEMS; m++) begin
-    foreach (diag_seen[m][r]) begin
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
       if (!predicted.exists(diag_seen[m][r])) begin
         if (errors++ < 5) fail($sformatf("%s: taken record %s is not in the model's log (torn?)", what,
                                          record_text(diag_seen[m][r])));
