@@ -65,7 +65,8 @@ last op back to the queue, is:
      - event
    * - Y
      - ``threshold`` low at the collar output (count at most S); the group
-       ORs the thresholds into ``ctx_hold``
+       ORs the thresholds of each context's batch into that context's
+       ``ctx_hold``
    * - Y+1
      - the sequencer's ``hold_q`` register still low, so a context may issue
    * - Y+2
@@ -168,8 +169,9 @@ Holds
 ~~~~~
 
 A context holds when any of its hold sources is high: the scheduler's
-PAUSE or ABORT hold, the log's ``hold`` and the OR of the group's queue
-thresholds. The log's hold is registered once in the group and again in the
+PAUSE or ABORT hold, the log's ``hold`` and the OR of the queue thresholds
+of the collars in its own batch. A threshold never holds the other contexts
+of the group, since their ops do not reach that queue. The log's hold is registered once in the group and again in the
 sequencer, so a context issues nothing from the second cycle after ``hold``
 rises at the log (cycle F+2), its last op reaches the collar in F+2 and the
 pins in F+4. The threshold hold takes one register less, because it is
@@ -218,8 +220,8 @@ The checkers are in ``dv/checkers/cmb_diag_checker.sv``.
        with a record
    * - ``cmb_diag_hold_checker``
      - ``cmb_group``
-     - no op leaves a context two cycles after a threshold is seen in the
-       group, or two cycles after the group's registered log hold
+     - no op leaves a context two cycles after a threshold of a collar in its
+       batch, or two cycles after the group's registered log hold
    * - ``cmb_diag_log_checker``
      - ``cmb_diag_log``
      - at most one grant per cycle and only with ``valid``, no write into a

@@ -271,10 +271,18 @@ the context. The op counters do not
 move while the context holds, so no op is split, dropped or repeated, and the
 hammer repeats of an op resume where they stopped. A retention delay keeps
 counting under hold, and the context holds at the first op after it.
-Descriptors may still go out during a hold. ``cmb_group`` holds all four
-contexts on the OR of three sources: the scheduler's hold (PAUSE and ABORT),
-the diagnosis log's hold (LOG_FULL, registered once in the group) and the
-threshold flags of the group's fail queues (see doc/diag.rst).
+Descriptors may still go out during a hold.
+
+``cmb_group`` holds a context on the OR of three sources. The scheduler's hold
+(PAUSE and ABORT) and the diagnosis log's hold (LOG_FULL, registered once in
+the group) go to all four contexts. The threshold flag of a collar's fail
+queue (see doc/diag.rst) goes only to the context that the collar follows,
+that is the context selected at its launch while the collar is a member of
+that batch. A context whose own collars keep their queues low goes on
+issuing while another context of the group holds, because its ops cannot add
+to the full queue. For example, with batch A (ta, tb) on context 0 and batch
+B (tc) on context 1, a threshold of tb holds context 0 alone, and context 1
+holds only once tc's own queue rises past its threshold.
 
 A context counts as held when it is idle, or when hold is high, four cycles
 have passed since its last op and the head of its queue is a march pass, so

@@ -1910,7 +1910,8 @@ element, iteration, op index, syndrome) and offers its head on
 ``entry``. The collector answers with ``pop``, a register that takes the head
 at the end of the cycle and is only high with ``valid``. ``threshold`` is a
 register that is high while the queue holds more than two entries. The group
-ORs the thresholds of its collars into the hold of all four contexts.
+ORs the thresholds of the collars of each batch into the hold of the context
+that runs the batch.
 
 The group's collector adds the memory number and offers ``log_record_t`` to
 the central log on ``cmb_log_if`` with ``valid``, ``more`` and ``record``. The

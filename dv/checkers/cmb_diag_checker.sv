@@ -110,22 +110,37 @@ bind cmb_fail_collect cmb_fail_collect_checker #(
 // Hold latency from the thresholds and the log to the contexts' op output
 module cmb_diag_hold_checker
   import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        fail_threshold,
-    input logic                        log_hold,
-    input op_word_t [NUM_CONTEXTS-1:0] ctx_op
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic     [ NUM_COLLARS-1:0]           collar_threshold,
+    input logic     [ NUM_COLLARS-1:0]           member,
+    input logic     [ NUM_COLLARS-1:0][CTX_W-1:0] select,
+    input logic                                  log_hold,
+    input op_word_t [NUM_CONTEXTS-1:0]           ctx_op
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
+  // A threshold holds the context of the batch its collar belongs to
+  logic [NUM_CONTEXTS-1:0] own_threshold;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_CONTEXTS; k++) begin
+      own_threshold[k] = 1'b0;
+      for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+        own_threshold[k] |= collar_threshold[c] && member[c] && (select[c] == CTX_W'(k));
+      end
+    end
+  end
+
   for (genvar k = 0; k < NUM_CONTEXTS; k++) begin : g_ctx
     a_threshold_hold :
-    assert property (fail_threshold |-> ##2 !ctx_op[k].valid)
-    else $error("context %0d issued two cycles after a queue threshold", k);
+    assert property (own_threshold[k] |-> ##2 !ctx_op[k].valid)
+    else $error("context %0d issued two cycles after a threshold of its own collars", k);
 
     a_log_hold :
     assert property (log_hold |-> ##2 !ctx_op[k].valid)
@@ -135,11 +150,13 @@ module cmb_diag_hold_checker
 endmodule
 
 bind cmb_group cmb_diag_hold_checker u_diag_hold_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .fail_threshold(fail_threshold),
-    .log_hold      (log_hold),
-    .ctx_op        (ctx_op)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .collar_threshold(collar_threshold),
+    .member          (member),
+    .select          (select),
+    .log_hold        (log_hold),
+    .ctx_op          (ctx_op)
 );
 
 // Central log

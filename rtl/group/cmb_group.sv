@@ -102,7 +102,12 @@ module cmb_group
   logic seq_held;
   logic seq_stopped;
   logic log_hold;
+  logic [NC-1:0] collar_threshold;
+  logic [NUM_CONTEXTS-1:0] ctx_threshold;
+  // The contexts take the thresholds per collar, so the collector's OR of them is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic fail_threshold;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cmb_fail_collect #(
       .GROUP(GROUP)
@@ -125,8 +130,18 @@ module cmb_group
     seq_rst_n <= rst_n;
   end
 
+  // A queue threshold holds only the context that its collar follows
+  always_comb begin
+    ctx_threshold = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (member[c] && collar_threshold[c]) begin
+        ctx_threshold[select[c]] = 1'b1;
+      end
+    end
+  end
+
   // Hold sources
-  assign ctx_hold = {NUM_CONTEXTS{launch.hold || log_hold || fail_threshold}};
+  assign ctx_hold = {NUM_CONTEXTS{launch.hold || log_hold}} | ctx_threshold;
 
   cmb_group_seq #(
       .GROUP(GROUP)
@@ -202,6 +217,7 @@ module cmb_group
     assign collar_fail[c] = op_bus[c].fail;
     assign collar_retest[c] = op_bus[c].retest;
     assign collar_result[c] = op_bus[c].result;
+    assign collar_threshold[c] = fail_bus[c].threshold;
 
     // Functional side
     assign func_bus[c].rd_en = func_rd_en[c];
