@@ -37,6 +37,8 @@ fuse/cmb_chain_seg.sv
 fuse/cmb_fuse_walk.sv
 fuse/cmb_fuse_ctrl.sv
 diag/cmb_fail_collect.sv
+group/cmb_seq_pkg.sv
+group/cmb_seq_walker.sv
 group/cmb_seq_context.sv
 group/cmb_group_seq.sv
 group/cmb_group.sv

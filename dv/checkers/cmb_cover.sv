@@ -243,7 +243,7 @@ bind cmb_collar cmb_cover_collar #(
   .passes      (passes)
 );
 
-// Hammer counts as planned by a context
+// Hammer counts as planned by a context's walker
 module cmb_cover_context
   import cmb_pkg::*;
 (
@@ -259,7 +259,7 @@ module cmb_cover_context
   cover property (@(posedge clk) disable iff (!rst_n) planned && hammer && hammer_count == 8'd3);
 endmodule
 
-bind cmb_seq_context cmb_cover_context u_cover (
+bind cmb_seq_walker cmb_cover_context u_cover (
   .clk         (clk),
   .rst_n       (rst_n),
   .planned     (push && plan_march),
