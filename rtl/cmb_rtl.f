@@ -34,6 +34,7 @@ collar/cmb_compare.sv
 diag/cmb_fail_fifo.sv
 collar/cmb_collar.sv
 fuse/cmb_chain_seg.sv
+fuse/cmb_fuse_pkg.sv
 fuse/cmb_fuse_walk.sv
 fuse/cmb_fuse_ctrl.sv
 diag/cmb_fail_collect.sv

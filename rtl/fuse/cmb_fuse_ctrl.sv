@@ -1,15 +1,11 @@
-// Fuse controller. After every system reset we search the eFuse array for
-// image markers, decode each image into the repair chain and, when its check
-// word matches, update the repair registers; then repair-ready rises. BURN
-// captures the repair registers, decodes the existing images against them to
-// find what changed, and programs the change as a new image after the last
-// programmed word, reading back every word, then searches the array again to
-// confirm a load would find the new image. The bit-level work is done by
-// cmb_fuse_walk; this module holds the array search, the header and check
-// word, the word buffer and the eFuse port.
+// Fuse controller. After every system reset it finds the images in the eFuse array and loads
+// each one with a good check word into the repair registers through the chain. BURN programs
+// what changed since those images as a new image after the last programmed word, reads every
+// word back and searches the array again. The chain walk itself is in cmb_fuse_walk.
 module cmb_fuse_ctrl
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
+  import cmb_fuse_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -32,14 +28,6 @@ module cmb_fuse_ctrl
   localparam logic [WORD_W-1:0] ARRAY_END = WORD_W'(EFUSE_WORDS);
   localparam int unsigned READ_WAIT = 2;
   localparam int unsigned CHAIN_WAIT = 4;
-
-  // Walk modes, as in cmb_fuse_walk
-  localparam logic [2:0] MODE_LOAD = 3'd0;
-  localparam logic [2:0] MODE_CHECK = 3'd1;
-  localparam logic [2:0] MODE_INIT = 3'd2;
-  localparam logic [2:0] MODE_MATCH = 3'd3;
-  localparam logic [2:0] MODE_SIZE = 3'd4;
-  localparam logic [2:0] MODE_ENCODE = 3'd5;
 
   // Burn results
   localparam logic [2:0] RESULT_NONE = 3'd0;
@@ -95,7 +83,7 @@ module cmb_fuse_ctrl
   logic [EFUSE_DATA_W-1:0] word;
 
   // Search
-  logic [2:0] scan_mode;
+  walk_mode_e scan_mode;
   logic [WORD_W-1:0] scan_addr;
   logic [WORD_W-1:0] image_addr;
   logic [WORD_W-1:0] fetch_addr;
@@ -123,7 +111,7 @@ module cmb_fuse_ctrl
 
   // Walker
   logic walk_start;
-  logic [2:0] walk_mode;
+  walk_mode_e walk_mode;
   logic walk_commit;
   logic walk_running;
   logic walk_dead;

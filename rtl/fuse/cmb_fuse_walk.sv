@@ -7,13 +7,14 @@
 module cmb_fuse_walk
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
+  import cmb_fuse_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // Control
     input logic start,
-    input logic [2:0] mode,
+    input walk_mode_e mode,
     input logic commit,
     output logic running,
     output logic dead,
@@ -31,14 +32,6 @@ module cmb_fuse_walk
     output logic chain_si,
     input  logic chain_so
 );
-
-  // Modes
-  localparam logic [2:0] MODE_LOAD = 3'd0;
-  localparam logic [2:0] MODE_CHECK = 3'd1;
-  localparam logic [2:0] MODE_INIT = 3'd2;
-  localparam logic [2:0] MODE_MATCH = 3'd3;
-  localparam logic [2:0] MODE_SIZE = 3'd4;
-  localparam logic [2:0] MODE_ENCODE = 3'd5;
 
   localparam int unsigned SHIFT_WAIT = 3;
   localparam int unsigned MAX_SPARES = MAX_SPARE_ROWS + MAX_SPARE_COLS;
@@ -87,7 +80,7 @@ module cmb_fuse_walk
   end
 
   walk_e state;
-  logic [2:0] walk_mode;
+  walk_mode_e walk_mode;
   logic [MEM_W-1:0] mem;
   logic [SPARE_IDX_W-1:0] mem_rows;
   logic [SPARE_IDX_W-1:0] mem_spares;
