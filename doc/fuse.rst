@@ -22,6 +22,9 @@ this chapter explains how the hardware does it.
    * - ``cmb_fuse_walk``
      - the walk over memories, spares and field bits, with the chain shift
        and the per-spare flags used by the burn
+   * - ``cmb_fuse_pkg``
+     - the walk modes (``walk_mode_e``), which the controller sets and the
+       walk follows
 
 Chain
 -----

@@ -22,7 +22,13 @@ The modules are:
      - four contexts, the program-port arbiter and the input registers for
        hold, abort and the collars' busy and test-mode flags
    * - ``cmb_seq_context``
-     - one context: the element walker, the pass queue and the op issuer
+     - one context: the pass queue, the op issuer and the context state
+   * - ``cmb_seq_walker``
+     - the element walker of a context: fetch, loops, take-part and barrier,
+       and the planned pass it offers to the queue
+   * - ``cmb_seq_pkg``
+     - the planned pass (``pass_t``) and its field widths, shared by the
+       context and its walker
 
 Context states
 --------------
@@ -81,6 +87,12 @@ two more are planned and the walker may already be fetching the element after
 them. That is the "current and next element" of the plan, with room to spare.
 A march pass in which no collar of the batch takes part and a delay of zero
 cycles are dropped by the walker and never reach the queue.
+
+The walker is a module of its own, ``cmb_seq_walker``, inside the context.
+The context tells it of the launch, of its own state (idle or running), of an
+abort and of room in the last queue slot. The walker offers the planned pass
+with ``push``, and it reports ``stopped`` from END or an abort until the next
+START or launch, so that the drain can wait for a fetch still in flight.
 
 Each dropped pass still costs the walker one fetch, about five cycles. On chip
 depths this never shows at the pins. The shortest pass there is 256 cycles (rf
