@@ -249,7 +249,7 @@ module cmb_seq_walker
   assign fetch_req = ((running && !stopping) || prefetching) && (walk_state == WALK_FETCH);
   assign fetch_index = work_index;
 
-  // Walker
+  // Walk states
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_state <= WALK_STOP;
