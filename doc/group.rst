@@ -22,7 +22,13 @@ The modules are:
      - four contexts, the program-port arbiter and the input registers for
        hold, abort and the collars' busy and test-mode flags
    * - ``cmb_seq_context``
-     - one context: the element walker, the pass queue and the op issuer
+     - one context: the pass queue, the op issuer and the context state
+   * - ``cmb_seq_walker``
+     - the element walker of a context: fetch, loops, take-part and barrier,
+       and the planned pass it offers to the queue
+   * - ``cmb_seq_pkg``
+     - the planned pass (``pass_t``) and its field widths, shared by the
+       context and its walker
 
 Context states
 --------------
@@ -81,6 +87,12 @@ two more are planned and the walker may already be fetching the element after
 them. That is the "current and next element" of the plan, with room to spare.
 A march pass in which no collar of the batch takes part and a delay of zero
 cycles are dropped by the walker and never reach the queue.
+
+The walker is a module of its own, ``cmb_seq_walker``, inside the context.
+The context tells it of the launch, of its own state (idle or running), of an
+abort and of room in the last queue slot. The walker offers the planned pass
+with ``push``, and it reports ``stopped`` from END or an abort until the next
+START or launch, so that the drain can wait for a fetch still in flight.
 
 Each dropped pass still costs the walker one fetch, about five cycles. On chip
 depths this never shows at the pins. The shortest pass there is 256 cycles (rf
@@ -271,10 +283,18 @@ the context. The op counters do not
 move while the context holds, so no op is split, dropped or repeated, and the
 hammer repeats of an op resume where they stopped. A retention delay keeps
 counting under hold, and the context holds at the first op after it.
-Descriptors may still go out during a hold. ``cmb_group`` holds all four
-contexts on the OR of three sources: the scheduler's hold (PAUSE and ABORT),
-the diagnosis log's hold (LOG_FULL, registered once in the group) and the
-threshold flags of the group's fail queues (see doc/diag.rst).
+Descriptors may still go out during a hold.
+
+``cmb_group`` holds a context on the OR of three sources. The scheduler's hold
+(PAUSE and ABORT) and the diagnosis log's hold (LOG_FULL, registered once in
+the group) go to all four contexts. The threshold flag of a collar's fail
+queue (see doc/diag.rst) goes only to the context that the collar follows,
+that is the context selected at its launch while the collar is a member of
+that batch. A context whose own collars keep their queues low goes on
+issuing while another context of the group holds, because its ops cannot add
+to the full queue. For example, with batch A (ta, tb) on context 0 and batch
+B (tc) on context 1, a threshold of tb holds context 0 alone, and context 1
+holds only once tc's own queue rises past its threshold.
 
 A context counts as held when it is idle, or when hold is high, four cycles
 have passed since its last op and the head of its queue is a march pass, so

@@ -38,18 +38,13 @@ module cmb_seq_context_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  // The context takes its reset through a register of the group, whose value
-  // before the first clock edge is arbitrary in a two-state simulator, so the
-  // checks start once that reset has been seen low
   bit reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  cmb_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   default disable iff (!rst_n || !reset_seen);
 
@@ -111,10 +106,10 @@ bind cmb_seq_context cmb_seq_context_checker #(
     .idle          (state == CTX_IDLE),
     .head_delay    (head_delay),
     .batch         (batch),
-    .present       (present),
+    .present       (u_walker.present),
     .abort_seen    (abort_seen),
-    .in_loop       (in_loop),
-    .iteration     (iteration),
+    .in_loop       (u_walker.in_loop),
+    .iteration     (u_walker.iteration),
     .slot_valid    (slot_valid),
     .slot_described(slot_described),
     .issue_count   ({step, op_index, repeat_count}),
