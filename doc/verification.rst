@@ -686,24 +686,49 @@ reached it in any test of the coverage run.
        spare (``cmb_ra_checker``)
    * - ``c_fuse_read``, ``c_fuse_program``
      - the eFuse array read at power-up load, and a bit programmed by BURN
+   * - ``c_rom_{mats,march,march_lr,lr_ucfdst,cm_ucfst,cm_rcfst,cm_crcfst,cm_ccfst,lr_crcfdst}_{adjacent,interleaved,subarray}``
+     - a session that ends without ABORT with that ROM program selected and
+       a memory of that organization enabled
+   * - ``c_fault_{stuck_at,transition,addr_none,addr_multi,addr_alias,state_cpl,idem_cpl,disturb_cpl,read_disturb,retention,cr_state,cr_disturb,c_state}_{buf,fifo,rf,ta,tb,tc,td}``
+     - a session that ends without ABORT with a memory of that type enabled
+       that holds a fault of that kind (``cmb_cover_faults``)
+   * - ``c_word_{saf,tf,cfin,ucfst,ucfid,ucfdst,rcfst,rcfdst,crcfst,crcfdst,ccfst}``
+     - the same for an intra-word fault of that class that the program
+       targets on the memory (``word_faults``). No ROM program targets rCFid
 
-Three items of the plan have no cover point yet: every fault kind injected
-on every type (by ``mats_faults`` and ``march_faults``, a choice made in the
-test code that reaches no port), every ROM program on one type of each
-organization, and an intra-word fault of each class that a program targets.
+A label with braces stands for each of its choices, so
+``c_word_{saf,tf}`` is ``c_word_saf`` and ``c_word_tf``. The fault kinds and
+classes are chosen in the test code and reach no port of the design, so the
+tests record them per memory in ``session_fault_kinds`` and
+``session_word_classes`` (cleared by every model set-up), and the cover
+module bound into ``tb_top`` samples them at the end of a session.
 
 Coverage
 --------
 
 ``make coverage`` measures the line and branch coverage of the RTL and the
-cover points above. It runs every Verilator test whose name ends in ``_vl``
-(the top-level tests on both test builds and the unit tests) with
-Verilator's ``--coverage-line --coverage-user``, and each test writes its own
-coverage file into ``build/coverage/tests/<name>/``. The files are merged with
-``verilator_coverage``, and ``dv/coverage/report`` prints the figures of the
-files under ``rtl/``, per folder and in total, and every cover point as hit
-or missed. The missed points are listed in ``build/coverage/misses.txt`` and
-the annotated sources are in ``build/coverage/annotate``.
+cover points above over the Verilator tests, whose names end in ``_vl`` (the
+top-level tests on both test builds and the unit tests). Every Verilator model
+that ``dv/bin/run_tests`` builds carries ``--coverage-line
+--coverage-user``, so a ``_vl`` test writes its coverage file into
+``build/tests/<name>/`` whenever it runs, in ``make test`` as well. Beside
+the file it records whether it passed and a stamp of the tree (every file
+under ``rtl/`` and ``dv/``, the runner and the Verilator version) and of its
+own line in ``tests.list``.
+
+``make coverage`` calls ``dv/bin/run_tests --coverage``, which takes each
+``_vl`` test from that record when the test passed on the same tree and runs
+it again otherwise. After ``make test`` it therefore only merges and reports,
+and on a fresh clone it builds the models and runs every ``_vl`` test itself.
+A model is converted again only when the tree stamp has changed, and one
+model builds at a time with as many compile jobs as test workers (``-j``),
+because a top-level testbench takes about 3 GB to build.
+
+The coverage files are merged with ``verilator_coverage``, and
+``dv/coverage/report`` prints the figures of the files under ``rtl/``, per
+folder and in total, and every cover point as hit or missed. The missed
+points are listed in ``build/coverage/misses.txt`` and the annotated sources
+are in ``build/coverage/annotate``.
 
 Verilator decides what a point is. A line point is a block of statements
 (an always body, a case item, a function body, the first arm of an

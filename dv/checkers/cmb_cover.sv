@@ -75,6 +75,32 @@ module cmb_cover_top
   `CMB_COVER_PROGRAMS(td, TYPE_TD)
 `undef CMB_COVER_PROGRAMS
 
+  // Session ends with each ROM program on each organization
+  function automatic logic [NUM_MEMS-1:0] mems_of_org(input org_e org);
+    logic [NUM_MEMS-1:0] result = '0;
+    for (int m = 0; m < NUM_MEMS; m++) result[m] = MEM_TYPES[mem_type(m / NC, m % NC)].org == org;
+    return result;
+  endfunction
+
+`define CMB_COVER_ROM(NAME, SEL) \
+  c_rom_``NAME``_adjacent : cover property (@(posedge clk) disable iff (!rst_n) \
+      session_end && prog_sel == SEL && (mem_enable & mems_of_org(ORG_ADJACENT)) != '0); \
+  c_rom_``NAME``_interleaved : cover property (@(posedge clk) disable iff (!rst_n) \
+      session_end && prog_sel == SEL && (mem_enable & mems_of_org(ORG_INTERLEAVED)) != '0); \
+  c_rom_``NAME``_subarray : cover property (@(posedge clk) disable iff (!rst_n) \
+      session_end && prog_sel == SEL && (mem_enable & mems_of_org(ORG_SUBARRAY)) != '0);
+
+  `CMB_COVER_ROM(mats, PROG_MATS_PLUS)
+  `CMB_COVER_ROM(march, PROG_MARCH_CM)
+  `CMB_COVER_ROM(march_lr, PROG_MARCH_LR)
+  `CMB_COVER_ROM(lr_ucfdst, PROG_LR_UCFDST)
+  `CMB_COVER_ROM(cm_ucfst, PROG_CM_UCFST)
+  `CMB_COVER_ROM(cm_rcfst, PROG_CM_RCFST)
+  `CMB_COVER_ROM(cm_crcfst, PROG_CM_CRCFST)
+  `CMB_COVER_ROM(cm_ccfst, PROG_CM_CCFST)
+  `CMB_COVER_ROM(lr_crcfdst, PROG_LR_CRCFDST)
+`undef CMB_COVER_ROM
+
   // Latency-1 and latency-3 collars in one cycle
   if (LATENCY_1 != '0 && LATENCY_3 != '0) begin : g_latency
     c_read_latency_1_3 :
@@ -380,4 +406,114 @@ bind cmb_diag_log cmb_cover_diag_log u_cover (
   .push      (push),
   .full_event(full_event),
   .resume    (full && resume)
+);
+
+// Faults that the tests placed in the memories of a session that ended without ABORT:
+// every fault kind on every type, and each intra-word class that a program targets
+module cmb_cover_faults
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+(
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      done_pulse,
+  input logic                      aborted,
+  input logic [  NUM_MEMS-1:0]     mem_enable,
+  input logic [NUM_MEMS-1:0][15:0] fault_kinds,
+  input logic [NUM_MEMS-1:0][15:0] word_classes
+);
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int unsigned NC = NUM_COLLARS;
+
+  logic session_end;
+  assign session_end = done_pulse && !aborted;
+
+  // Memories enabled in the session that hold a fault of each kind, and of each class
+  logic [15:0][NUM_MEMS-1:0] with_kind;
+  logic [15:0][NUM_MEMS-1:0] with_class;
+  for (genvar k = 0; k < 16; k++) begin : g_kind
+    for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
+      assign with_kind[k][m]  = mem_enable[m] && fault_kinds[m][k];
+      assign with_class[k][m] = mem_enable[m] && word_classes[m][k];
+    end
+  end
+
+  function automatic logic [NUM_MEMS-1:0] mems_of_type(input int unsigned type_id);
+    logic [NUM_MEMS-1:0] result = '0;
+    for (int m = 0; m < NUM_MEMS; m++) result[m] = mem_type(m / NC, m % NC) == type_id;
+    return result;
+  endfunction
+
+  // Kind numbers as in the model's fault list
+`define CMB_COVER_FAULTS(NAME, TYPE_ID) \
+  if (mems_of_type(TYPE_ID) != '0) begin : g_``NAME \
+    localparam logic [NUM_MEMS-1:0] MEMS = mems_of_type(TYPE_ID); \
+    c_fault_stuck_at_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[0] & MEMS) != '0); \
+    c_fault_transition_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[1] & MEMS) != '0); \
+    c_fault_addr_none_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[2] & MEMS) != '0); \
+    c_fault_addr_multi_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[3] & MEMS) != '0); \
+    c_fault_addr_alias_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[4] & MEMS) != '0); \
+    c_fault_state_cpl_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[5] & MEMS) != '0); \
+    c_fault_idem_cpl_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[6] & MEMS) != '0); \
+    c_fault_disturb_cpl_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[7] & MEMS) != '0); \
+    c_fault_read_disturb_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[8] & MEMS) != '0); \
+    c_fault_retention_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[9] & MEMS) != '0); \
+    c_fault_cr_state_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[10] & MEMS) != '0); \
+    c_fault_cr_disturb_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[11] & MEMS) != '0); \
+    c_fault_c_state_``NAME : cover property (@(posedge clk) disable iff (!rst_n) \
+        session_end && (with_kind[12] & MEMS) != '0); \
+  end
+
+  `CMB_COVER_FAULTS(spad, TYPE_SPAD)
+  `CMB_COVER_FAULTS(cache, TYPE_CACHE)
+  `CMB_COVER_FAULTS(buf, TYPE_BUF)
+  `CMB_COVER_FAULTS(fifo, TYPE_FIFO)
+  `CMB_COVER_FAULTS(rf, TYPE_RF)
+  `CMB_COVER_FAULTS(ta, TYPE_TA)
+  `CMB_COVER_FAULTS(tb, TYPE_TB)
+  `CMB_COVER_FAULTS(tc, TYPE_TC)
+  `CMB_COVER_FAULTS(td, TYPE_TD)
+`undef CMB_COVER_FAULTS
+
+  // Class numbers as in the model's intra-word fault list. No ROM program targets rCFid.
+`define CMB_COVER_CLASS(NAME, CLASS) \
+  c_word_``NAME : cover property (@(posedge clk) disable iff (!rst_n) session_end && with_class[CLASS] != '0);
+
+  `CMB_COVER_CLASS(saf, 0)
+  `CMB_COVER_CLASS(tf, 1)
+  `CMB_COVER_CLASS(cfin, 2)
+  `CMB_COVER_CLASS(ucfst, 3)
+  `CMB_COVER_CLASS(ucfid, 4)
+  `CMB_COVER_CLASS(ucfdst, 5)
+  `CMB_COVER_CLASS(rcfst, 6)
+  `CMB_COVER_CLASS(rcfdst, 8)
+  `CMB_COVER_CLASS(crcfst, 9)
+  `CMB_COVER_CLASS(crcfdst, 10)
+  `CMB_COVER_CLASS(ccfst, 11)
+`undef CMB_COVER_CLASS
+
+endmodule
+
+bind tb_top cmb_cover_faults u_cover_faults (
+  .clk         (clk),
+  .rst_n       (dut.sys_rst_n),
+  .done_pulse  (dut.ctrl.done_pulse),
+  .aborted     (dut.ctrl.aborted),
+  .mem_enable  (dut.ctrl.mem_enable),
+  .fault_kinds (session_fault_kinds),
+  .word_classes(session_word_classes)
 );

@@ -167,8 +167,15 @@ function automatic logic [31:0] program_word(input int elem, input int word);
 endfunction
 
 // Reference model set-up
+// Fault kinds, and intra-word classes that the program targets, placed in each memory
+// since the last model set-up (cover points in dv/checkers/cmb_cover.sv)
+logic [NUM_MEMS-1:0][15:0] session_fault_kinds = '0;
+logic [NUM_MEMS-1:0][15:0] session_word_classes = '0;
+
 task automatic model_setup(input int prog_sel);
   cmb_model_reset();
+  session_fault_kinds  = '0;
+  session_word_classes = '0;
   for (int m = 0; m < NUM_MEMS; m++) cmb_model_add_memory(m, int'(type_of(m)));
   if (prog_sel == 0) begin
     for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
@@ -197,8 +204,9 @@ task automatic inject_faults(input int round, input int seed, input int per_memo
   for (int m = 0; m < NUM_MEMS; m++) begin
     for (int k = 0; k < per_memory; k++) begin
       int kind;
-      kind = (round + m + k * 3) % FAULT_KINDS;
+      kind = (round + m + k) % FAULT_KINDS;
       cmb_model_random_faults(m, kind, 1 + (seed + m + k) % 2, seed * 131 + round * 17 + m * 7 + k);
+      session_fault_kinds[m][kind] = 1'b1;
     end
   end
 endtask

@@ -530,6 +530,7 @@ task automatic inject_log_faults(input int round, input int seed, input bit with
       kind = (round + m + k * 3) % FAULT_KINDS;
       if (kind == FAULT_RETENTION && !with_retention) kind = FAULT_READ_DISTURB;
       cmb_model_random_faults(m, kind, 1 + (seed + m + k) % 2, seed * 131 + round * 17 + m * 7 + k);
+      session_fault_kinds[m][kind] = 1'b1;
     end
   end
 endtask

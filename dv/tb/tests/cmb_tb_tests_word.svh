@@ -229,10 +229,13 @@ task automatic test_word_faults(input int seed);
         int        classes[$];
         mem_type_t mem_type;
         int        addr;
+        int        targeted;
         mem_type = MEM_TYPES[type_of(m)];
         sample_classes(selects[i], mem_type.org, classes);
         addr = $urandom_range(int'(mem_type.depth) - 1);
-        add_word_fault(selects[i], round, m, classes[$urandom_range(classes.size() - 1)], addr);
+        targeted = classes[$urandom_range(classes.size() - 1)];
+        add_word_fault(selects[i], round, m, targeted, addr);
+        session_word_classes[m][targeted] = 1'b1;
 
         // a second fault of any class in another word, which the program may or may not catch
         add_word_fault(selects[i], round, m, $urandom_range(WC_CLASSES - 1),
