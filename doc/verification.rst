@@ -201,19 +201,24 @@ with ``cmb_top`` started from a random two-state state.
      - R6
    * - ``abort``
      - one, mix
-     - ABORT at a random point, and ABORT after PAUSE: each op stream a
-       prefix of the model's, ABORTED and DONE, results as seen at the pins,
-       memories in functional mode; then a full March C-
+     - ABORT in the March C- element that the seed picks (element seed mod 6
+       of the deepest memory, a quarter in), and ABORT after a PAUSE three
+       elements on: each op stream a prefix of the model's, ABORTED and DONE,
+       results as seen at the pins, memories in functional mode; then a full
+       March C-
      -
    * - ``pause``
      - one, mix
-     - three PAUSE and RESUME rounds at random points: PAUSED within 5,000
+     - three PAUSE and RESUME rounds, in March C- elements 0, 2 and 4 of the
+       deepest memory (1, 3 and 5 for odd seeds): PAUSED within 5,000
        cycles, no op and no launch while paused, PAUSED clear after RESUME,
        and a RESUME right behind a PAUSE; the whole op stream in order
      -
    * - ``reset_system``
      - one, mix
-     - system reset just after Update-DR of a JTAG write in mid-test, and a
+     - system reset just after Update-DR of a JTAG write in mid-test, timed
+       from a JTAG write measured before START to fall in March C- element
+       seed mod 6 of the deepest memory where that memory is deep enough, and a
        JTAG write during reset: both not done and never run; memories in
        functional mode at once; APB and JTAG reads in the first cycle after
        reset; register reset values; a full test afterwards

@@ -1,9 +1,25 @@
 // Commands, resets and refused requests in mid-test
 
+// Waits until the deepest memory is a quarter into element e of March C- at its pins, less
+// the cycles that the command to follow takes, so that the command lands in that element
+task automatic wait_in_element(input int element, input int lead = 0);
+  int starts [7] = '{0, 1, 3, 5, 7, 9, 10};
+  int deepest;
+  int depth;
+  int target;
+  deepest = 0;
+  for (int m = 1; m < NUM_MEMS; m++) begin
+    if (MEM_TYPES[type_of(m)].depth > MEM_TYPES[type_of(deepest)].depth) deepest = m;
+  end
+  depth  = int'(MEM_TYPES[type_of(deepest)].depth);
+  target = depth * starts[element] + depth * (starts[element + 1] - starts[element]) / 4 - lead;
+  for (int tries = 0; tries < 1000000 && op_seen[deepest] < target; tries++) @(posedge clk);
+  if (op_seen[deepest] < target) fail($sformatf("mem %0d never reached element %0d", deepest, element));
+endtask
+
 // ABORT in mid-test, then a full run
 task automatic test_abort(input int seed);
   logic [31:0] status;
-  longint      total;
   power_up();
   func_random = 1'b1;
   model_setup(2);
@@ -11,8 +27,7 @@ task automatic test_abort(input int seed);
   host_setup(2, ALL_MEMS);
   clear_irq();
   reg_write(REG_CTRL, CMD_START);
-  total = model_total_ops(ALL_MEMS);
-  repeat (50 + $urandom_range(total / NUM_MEMS)) @(posedge clk);
+  wait_in_element(seed % 6);
   reg_write(REG_CTRL, CMD_ABORT);
   wait_done(20000, status);
   check_results(ALL_MEMS, 1'b1, "aborted March C-");
@@ -23,7 +38,7 @@ task automatic test_abort(input int seed);
   model_setup(2);
   predict_and_arm(ALL_MEMS, 1'b0);
   reg_write(REG_CTRL, CMD_START);
-  repeat (50 + $urandom_range(total / NUM_MEMS)) @(posedge clk);
+  wait_in_element((seed + 3) % 6);
   reg_write(REG_CTRL, CMD_PAUSE);
   wait_status(ST_PAUSED, 1'b1, 5000, status, 1);
   reg_write(REG_CTRL, CMD_ABORT);
@@ -49,7 +64,7 @@ task automatic test_pause(input int seed);
   reg_write(REG_CTRL, CMD_START);
   total = model_total_ops(ALL_MEMS);
   for (int round = 0; round < 3; round++) begin
-    repeat (20 + $urandom_range(total / (4 * NUM_MEMS))) @(posedge clk);
+    wait_in_element(seed % 2 + 2 * round);
     reg_read(REG_STATUS, status);
     if (status[ST_BUSY] !== 1'b1) break;
     reg_write(REG_CTRL, CMD_PAUSE);
@@ -170,14 +185,26 @@ task automatic test_system_reset(input int seed);
   logic [31:0]  data;
   logic         error;
   jtag_status_e jstatus;
+  longint       started;
+  int           lead;
   power_up();
   func_random = 1'b1;
   model_setup(2);
   predict_and_arm(ALL_MEMS, 1'b0);
   host_setup(2, ALL_MEMS);
-  reg_write(REG_IRQ_EN, 32'h0);
+
+  // Cycles from the start of a JTAG write to its Update-DR
+  started = cycle;
+  fork
+    jtag.write(REG_IRQ_EN, 32'h0, jstatus);
+    begin
+      @(jtag.update_dr);
+      lead = int'(cycle - started);
+    end
+  join
+  if (jstatus != JST_OK) fail($sformatf("JTAG write of IRQ_EN: %s", jstatus.name()));
   reg_write(REG_CTRL, CMD_START);
-  repeat (100 + $urandom_range(200)) @(posedge clk);
+  wait_in_element(seed % 6, lead);
 
   // Reset lands just after Update-DR of a JTAG write
   fork
