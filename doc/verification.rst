@@ -717,9 +717,9 @@ top-level tests on both test builds and the unit tests). Every Verilator model
 that ``dv/bin/run_tests`` builds carries ``--coverage-line
 --coverage-user``, so a ``_vl`` test writes its coverage file into
 ``build/tests/<name>/`` whenever it runs, in ``make test`` as well. Beside
-the file it records whether it passed and a stamp of the tree (every file
-under ``rtl/`` and ``dv/``, the runner and the Verilator version) and of its
-own line in ``tests.list``.
+the file it records whether it passed and a stamp of the tree (every source
+file under ``rtl/`` and ``dv/``, the Verilator version and its flags) and of
+its own line in ``tests.list``.
 
 ``make coverage`` calls ``dv/bin/run_tests --coverage``, which takes each
 ``_vl`` test from that record when the test passed on the same tree and runs
