@@ -542,6 +542,7 @@ task automatic inject_log_faults(input int round, input int seed, input bit with
       end else begin
         cmb_model_random_faults(m, kind, 1 + (seed + m + k) % 2, seed * 131 + round * 17 + m * 7 + k);
       end
+      session_fault_kinds[m][kind] = 1'b1;
     end
   end
 endtask
