@@ -123,6 +123,14 @@ aggressor is reached through an address decoder fault still fires.
 A write enables the bits of its mask (every bit on a type without a mask), and
 a cell keeps its value in the other bits. A read returns the whole word.
 
+The macro model leaves out the cells that a live spare replaces, through the
+``_bits`` forms of the storage access. A bit that is not enabled is not
+accessed at all: a write leaves it, and neither a read disturb on it nor a
+coupling with it as aggressor fires, whether the op is a write or a read. A
+neighbour coupling (crCF) fires only with both neighbours enabled. State
+conditions still act on cells that are not accessed, because they depend on
+the values held and not on the op.
+
 .. list-table:: Fault kinds
    :header-rows: 1
 
@@ -417,6 +425,10 @@ API
      - a macro write at a cycle
    * - ``void cmb_mem_read(int mem, int addr, output bit [255:0] data, input longint cycle)``
      - a macro read at a cycle, bits above B are 0
+   * - ``void cmb_mem_write_bits(int mem, int addr, input bit [255:0] data, input bit [255:0] enables, input longint cycle)``
+     - a macro write of the enabled bits only
+   * - ``void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data, input bit [255:0] enables, input longint cycle)``
+     - a macro read of the enabled bits only, the others read 0
 
 Note that a DPI import needs ``input`` written before ``longint cycle`` in
 ``cmb_mem_read``, because an argument without a direction takes the one before

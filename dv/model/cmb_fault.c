@@ -340,16 +340,24 @@ static void add_effect(struct effect *effects, int *count, const struct cmb_faul
 
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle)
 {
-  const struct cmb_type *type = &cmb_types[mem->type];
+  cmb_word bits;
+
+  cmb_mask_bits(&cmb_types[mem->type], mask, &bits);
+  cmb_fmem_write_bits(mem, address, data, &bits, cycle);
+}
+
+/* Only the bits set in bits are written; the others are not accessed at all */
+void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data, const cmb_word *enables,
+                         long long cycle)
+{
   const struct cmb_fault *decoder;
   struct effect effects[MAX_EFFECTS];
   int cells[2], ncells, n, i, effect_count = 0;
-  cmb_word bits;
+  cmb_word bits = *enables;
 
   if (address < 0 || address >= mem->depth)
     return;
   refresh(mem);
-  cmb_mask_bits(type, mask, &bits);
   ncells = targets(mem, address, cells, &decoder);
 
   for (n = 0; n < ncells; n++) {
@@ -402,6 +410,17 @@ void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uin
 
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle)
 {
+  cmb_word all;
+
+  cmb_word_ones(&all, cmb_types[mem->type].width);
+  cmb_fmem_read_bits(mem, address, data, &all, cycle);
+}
+
+/* Bits not set in enables are not sensed: they read 0, and neither a read
+   disturb on them nor a disturb coupling with them as aggressor fires */
+void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const cmb_word *enables,
+                        long long cycle)
+{
   const struct cmb_fault *decoder;
   struct effect effects[MAX_EFFECTS];
   int cells[2], ncells, n, i, effect_count = 0;
@@ -414,6 +433,8 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
   ncells = targets(mem, address, cells, &decoder);
   if (ncells == 0) {
     cmb_word_ones(data, decoder->value ? mem->width : 0);
+    for (i = 0; i < CMB_DATA_WORDS; i++)
+      data->w[i] &= enables->w[i];
     return;
   }
 
@@ -429,7 +450,7 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
     for (link_index = mem->head[w]; link_index >= 0; link_index = mem->link_next[link_index]) {
       const struct cmb_fault *fault = &mem->faults->item[mem->link_fault[link_index]];
 
-      if (fault->kind == CMB_FAULT_READ_DISTURB && fault->addr == w) {
+      if (fault->kind == CMB_FAULT_READ_DISTURB && fault->addr == w && cmb_word_bit(enables, fault->bit)) {
         int held = cell(mem, w, fault->bit);
 
         if (fault->value == 2 || held == fault->value) {
@@ -438,9 +459,11 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
             cmb_word_set_bit(&seen[n], fault->bit, !held);
         }
       }
-      if (fault->kind == CMB_FAULT_DISTURB_CPL && fault->aggr_addr == w && disturbs(fault, 0, &held, &held))
+      if (fault->kind == CMB_FAULT_DISTURB_CPL && fault->aggr_addr == w && cmb_word_bit(enables, fault->aggr_bit) &&
+          disturbs(fault, 0, &held, &held))
         add_effect(effects, &effect_count, fault);
-      if (fault->kind == CMB_FAULT_CR_DISTURB && fault->addr == w && disturbs(fault, 0, &held, &held))
+      if (fault->kind == CMB_FAULT_CR_DISTURB && fault->addr == w && cmb_word_bit(enables, fault->bit - 1) &&
+          cmb_word_bit(enables, fault->bit + 1) && disturbs(fault, 0, &held, &held))
         add_effect(effects, &effect_count, fault);
     }
   }
@@ -449,6 +472,8 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
   if (ncells == 2)
     for (i = 0; i < CMB_DATA_WORDS; i++)
       data->w[i] = decoder->value ? seen[0].w[i] | seen[1].w[i] : seen[0].w[i] & seen[1].w[i];
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    data->w[i] &= enables->w[i];
 
   for (n = 0; n < ncells; n++)
     settle_word(mem, cells[n]);

@@ -132,6 +132,8 @@ int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, in
 void cmb_mem_clear(int mem);
 void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal *mask, long long cycle);
 void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
+void cmb_mem_write_bits(int mem, int addr, const svBitVecVal *data, const svBitVecVal *enables, long long cycle);
+void cmb_mem_read_bits(int mem, int addr, svBitVecVal *data, const svBitVecVal *enables, long long cycle);
 
 /* Redundancy analysis: one slot per memory or testbench instance */
 void cmb_ra_begin(int slot, int mem_type, const svBitVecVal *live);
@@ -204,6 +206,10 @@ void cmb_ra_map_print(int slot);
  *                                              input bit [31:0] mask, longint cycle);
  *   import "DPI-C" function void cmb_mem_read(int mem, int addr, output bit [255:0] data,
  *                                             input longint cycle);
+ *   import "DPI-C" function void cmb_mem_write_bits(int mem, int addr, input bit [255:0] data,
+ *                                                   input bit [255:0] enables, input longint cycle);
+ *   import "DPI-C" function void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data,
+ *                                                  input bit [255:0] enables, input longint cycle);
  *   import "DPI-C" function void cmb_ra_begin(int slot, int mem_type, input bit [67:0] live);
  *   import "DPI-C" function void cmb_ra_fail(int slot, int row, input bit [255:0] vector);
  *   import "DPI-C" function int cmb_ra_end(int slot, output bit [67:0] solution, output int new_alloc,

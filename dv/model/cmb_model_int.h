@@ -202,6 +202,10 @@ void cmb_fmem_free(struct cmb_fmem *mem);
 void cmb_fmem_clear(struct cmb_fmem *mem);
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
+void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data, const cmb_word *enables,
+                         long long cycle);
+void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const cmb_word *enables,
+                        long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
 
 /* Fail log */

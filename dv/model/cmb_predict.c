@@ -333,3 +333,35 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle)
     cmb_fmem_read(&memory->storage, addr, &word, cycle);
   cmb_word_to_sv(&word, data);
 }
+
+/* Accesses limited to some bits: the macro model leaves out the cells that a live spare replaces */
+void cmb_mem_write_bits(int mem, int addr, const svBitVecVal *data, const svBitVecVal *enables, long long cycle)
+{
+  struct memory *memory = declared(mem);
+  cmb_word word, bits, ones;
+  int i;
+
+  if (!memory)
+    return;
+  cmb_word_from_sv(&word, data);
+  cmb_word_from_sv(&bits, enables);
+  cmb_word_ones(&ones, cmb_types[memory->type].width);
+  for (i = 0; i < CMB_DATA_WORDS; i++) {
+    word.w[i] &= ones.w[i];
+    bits.w[i] &= ones.w[i];
+  }
+  cmb_fmem_write_bits(&memory->storage, addr, &word, &bits, cycle);
+}
+
+void cmb_mem_read_bits(int mem, int addr, svBitVecVal *data, const svBitVecVal *enables, long long cycle)
+{
+  struct memory *memory = declared(mem);
+  cmb_word word, bits;
+
+  cmb_word_zero(&word);
+  if (memory) {
+    cmb_word_from_sv(&bits, enables);
+    cmb_fmem_read_bits(&memory->storage, addr, &word, &bits, cycle);
+  }
+  cmb_word_to_sv(&word, data);
+}

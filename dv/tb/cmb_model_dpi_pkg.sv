@@ -101,6 +101,10 @@ package cmb_model_dpi_pkg;
                                              input bit [31:0] mask, input longint cycle);
   import "DPI-C" function void cmb_mem_read(int mem, int addr, output bit [255:0] data,
                                             input longint cycle);
+  import "DPI-C" function void cmb_mem_write_bits(int mem, int addr, input bit [255:0] data,
+                                                  input bit [255:0] enables, input longint cycle);
+  import "DPI-C" function void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data,
+                                                 input bit [255:0] enables, input longint cycle);
 
   // Redundancy analysis
   import "DPI-C" function void cmb_ra_begin(int slot, int mem_type, input bit [67:0] live);

@@ -33,6 +33,7 @@ module cmb_tb_sram
   localparam int unsigned ROWS    = KIND.rows;
   localparam int unsigned SPARE_R = KIND.spare_rows;
   localparam int unsigned SPARE_C = KIND.spare_cols;
+  localparam bit [DATA_W-1:0] WIDTH_MASK = (WIDTH == DATA_W) ? '1 : ((DATA_W'(1) << WIDTH) - 1);
 
   // Spare storage. A spare row holds every column select of its row. A spare
   // column holds one cell per main row and one per spare row (positions ROWS
@@ -114,7 +115,19 @@ module cmb_tb_sram
     end
   endfunction
 
-  // A write also reaches the main array, whose replaced cells are never read while the spare is on
+  // Bits of a word that live spares serve. The main array cells under them
+  // are neither written nor read, so their faults stay silent.
+  function automatic bit [DATA_W-1:0] served_bits(int addr);
+    int row, column;
+    bit [DATA_W-1:0] served;
+    served = '0;
+    if (SPARE_R + SPARE_C == 0) return served;
+    cmb_model_coord(TYPE, addr, row, column);
+    if (row_winner(row) >= 0) served = WIDTH_MASK;
+    else for (int io = 0; io < int'(WIDTH); io++) if (col_winner(io) >= 0) served[io] = 1'b1;
+    return served;
+  endfunction
+
   function automatic void spare_write(int addr, bit [DATA_W-1:0] data, bit [MASK_W-1:0] mask);
     int row, column, spare_row, position;
     if (SPARE_R + SPARE_C == 0) return;
@@ -165,6 +178,8 @@ module cmb_tb_sram
   always @(posedge clk) begin
     bit [DATA_W-1:0] data;
     bit [MASK_W-1:0] mask;
+    bit [DATA_W-1:0] served;
+    bit [DATA_W-1:0] enables;
     logic [DATA_W-1:0] filler;
 
     for (int stage = LATENCY - 1; stage > 0; stage--) begin
@@ -181,7 +196,10 @@ module cmb_tb_sram
     end
 
     if (rd_en === 1'b1 && !$isunknown(rd_addr) && rd_addr < KIND.depth) begin
-      cmb_mem_read(MEM, int'(rd_addr), data, cycle);
+      served = served_bits(int'(rd_addr));
+      if (served == '0) cmb_mem_read(MEM, int'(rd_addr), data, cycle);
+      else if (served == WIDTH_MASK) data = '0;
+      else cmb_mem_read_bits(MEM, int'(rd_addr), data, WIDTH_MASK & ~served, cycle);
       spare_read(int'(rd_addr), data);
       for (int bit_index = WIDTH; bit_index < DATA_W; bit_index++) data[bit_index] = 1'b0;
       pipe_valid[0] = 1'b1;
@@ -191,7 +209,16 @@ module cmb_tb_sram
     if (wr_en === 1'b1 && !$isunknown(wr_addr) && wr_addr < KIND.depth) begin
       mask = (KIND.mask_bytes == 0) ? '1 : wr_mask;
       data = wr_data;
-      cmb_mem_write(MEM, int'(wr_addr), data, mask, cycle);
+      served = served_bits(int'(wr_addr));
+      if (served == '0) begin
+        cmb_mem_write(MEM, int'(wr_addr), data, mask, cycle);
+      end else if (served != WIDTH_MASK) begin
+        enables = WIDTH_MASK & ~served;
+        if (KIND.mask_bytes != 0) begin
+          for (int io = 0; io < int'(WIDTH); io++) if (!mask[io / KIND.byte_bits]) enables[io] = 1'b0;
+        end
+        cmb_mem_write_bits(MEM, int'(wr_addr), data, enables, cycle);
+      end
       spare_write(int'(wr_addr), data, mask);
     end
 
