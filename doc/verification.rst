@@ -94,10 +94,10 @@ cell per main row and per spare row at every column select, so a cell under
 both a spare row and a spare column is read from the spare column. Where two
 enabled spares of one kind name one address, the higher-numbered one wins.
 A test can make any spare cell stuck at 0 or 1 (``bad_spare_row``,
-``bad_spare_col``). The faults of the model's list stay in the main array. A
-write also reaches the main array under a spare, which is harmless for the
-stuck-at faults that the repair tests use but would let a coupling fault
-whose aggressor has been replaced still fire. A test can also make one IO of
+``bad_spare_col``). The faults of the model's list stay in the main array. An
+access reaches only the spares for the bits that live spares serve, and the
+main array cells under them are neither written nor read, so a coupling whose
+aggressor has been replaced no longer fires. A test can also make one IO of
 a whole spare row, or a whole spare column, read a fixed value, and spare
 contents clear whenever a test clears the macro storage.
 
@@ -563,6 +563,32 @@ Fuse tests
        repaired again, burnt as a delta, and after the next reset both
        images loaded and March C- clean
      - R4, R7
+   * - ``fuse_insert_merge``
+     - one, mix
+     - insertions on every repairable memory: a first one with three stuck
+       cells in a word, which need a spare row, BURN, a power-up that loads
+       the image into the registers and the monitors, a second insertion whose
+       new fails take
+       new spares beside the fused ones (which must stay), BURN of the delta
+       after the first image, a third power-up with both images, a clean
+       re-test and a BURN with nothing left. The new image is also decoded on
+       its own and checked against the action rule of BURN
+     - R4
+   * - ``fuse_insert_retire``
+     - one, mix
+     - the fused spare row made faulty in three IOs: the analysis retires it
+       and gives the row another spare row (on tc, with one spare row, one
+       bad cell takes a spare column); the delta carries the retire, the
+       next power-up shows the spare retired and off at the port, and the
+       re-test is clean
+     - R4, R7
+   * - ``fuse_insert_coupling``
+     - one, mix
+     - couplings whose aggressor lies in a fused spare row, and one whose
+       victim does, added in a second insertion: the model shows that they
+       fail March C- without repair, and with the spare row live the
+       insertion is clean and BURN ends with NOTHING
+     -
    * - ``fuse_burn_resets``
      - one
      - system reset in the payload of a burn (the partial image counted bad,

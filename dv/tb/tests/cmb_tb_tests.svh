@@ -13,6 +13,7 @@
 `include "tests/cmb_tb_tests_fuse.svh"
 `include "tests/cmb_tb_tests_timing.svh"
 `include "tests/cmb_tb_tests_word.svh"
+`include "tests/cmb_tb_tests_fuse_insert.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -74,6 +75,9 @@
 `CMB_TEST("fuse_burn_resets",      test_fuse_burn_resets(test_seed))
 `CMB_TEST("fuse_flow",             test_fuse_flow(test_seed))
 `CMB_TEST("scheduling",            test_scheduling(test_seed))
+`CMB_TEST("fuse_insert_merge",     test_fuse_insert_merge(test_seed))
+`CMB_TEST("fuse_insert_retire",    test_fuse_insert_retire(test_seed))
+`CMB_TEST("fuse_insert_coupling",  test_fuse_insert_coupling(test_seed))
 
 `undef CMB_TEST
 
