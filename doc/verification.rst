@@ -582,6 +582,13 @@ Fuse tests
        next power-up shows the spare retired and off at the port, and the
        re-test is clean
      - R4, R7
+   * - ``fuse_insert_retire_column``
+     - one, mix
+     - the same for a fused spare column on IO 5: with two spare columns (ta)
+       four bad cells in it make the analysis retire it and move IO 5 to the
+       other one, and with one spare column one bad cell takes a spare row;
+       the next power-up shows the retire, and the re-test is clean
+     - R4, R7
    * - ``fuse_insert_coupling``
      - one, mix
      - couplings whose aggressor lies in a fused spare row, and one whose

@@ -78,6 +78,7 @@
 `CMB_TEST("fuse_insert_merge",     test_fuse_insert_merge(test_seed))
 `CMB_TEST("fuse_insert_retire",    test_fuse_insert_retire(test_seed))
 `CMB_TEST("fuse_insert_coupling",  test_fuse_insert_coupling(test_seed))
+`CMB_TEST("fuse_insert_retire_column", test_fuse_insert_retire_column(test_seed))
 
 `undef CMB_TEST
 

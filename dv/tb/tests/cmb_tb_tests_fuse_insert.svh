@@ -347,3 +347,64 @@ task automatic test_fuse_insert_coupling(input int seed);
   insert_burn(MODEL_BURN_NOTHING, "coupling, soft repair lost");
   tb_repair_mode = 1'b0;
 endtask
+
+// (b) for spare columns: four failing rows on IO 5 take a spare column in the
+// first insertion. In the second, that column goes bad in four other rows
+// where a second spare column is left, so the analysis retires the bad one and
+// moves IO 5 there. With one spare column it goes bad in one row, which a
+// spare row can take.
+task automatic test_fuse_insert_retire_column(input int seed);
+  bit [67:0] first [NUM_MEMS];
+  bit [67:0] second [NUM_MEMS];
+  int        bad [NUM_MEMS];
+  int        rows;
+
+  insert_start(seed);
+  for (int m = 0; m < NUM_MEMS; m++) if (spare_count(m) > 0) stuck_io(m, 5, 2, 4);
+  insert_run("retire column, first insertion");
+  first = ra_repair;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    bad[m] = -1;
+    if (spare_count(m) == 0) continue;
+    expect_flags(m, 2, 1'b1, 1'b0, "retire column, first insertion");
+    rows = int'(MEM_TYPES[type_of(m)].spare_rows);
+    for (int s = rows; s < spare_count(m); s++) begin
+      int value;
+      value = spare_of_repair(first[m], m, s);
+      if (value[16] && value[15:0] == 5) bad[m] = s - rows;
+    end
+    if (bad[m] < 0) fail($sformatf("retire column: mem %0d has no spare column on IO 5", m));
+  end
+  insert_burn(MODEL_BURN_GOOD, "retire column, first burn");
+  insert_power_up("retire column, second power-up");
+  expect_fused_as(first, "retire column, second power-up");
+
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (bad[m] < 0) continue;
+    for (int r = 6; r < (MEM_TYPES[type_of(m)].spare_cols > 1 ? 10 : 7); r++) bad_spare_col(m, bad[m], r, 0, 1'b1);
+  end
+  insert_run("retire column, second insertion");
+  second = ra_repair;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int value;
+    if (bad[m] < 0) continue;
+    expect_flags(m, 2, 1'b1, 1'b0, "retire column, second insertion");
+    rows  = int'(MEM_TYPES[type_of(m)].spare_rows);
+    value = spare_of_repair(second[m], m, rows + bad[m]);
+    if (MEM_TYPES[type_of(m)].spare_cols > 1 && !value[17]) begin
+      fail($sformatf("retire column: mem %0d spare column %0d is %h after the second insertion", m, bad[m], value));
+    end
+  end
+  insert_burn(MODEL_BURN_GOOD, "retire column, second burn");
+
+  insert_power_up("retire column, third power-up");
+  expect_fused_as(second, "retire column, third power-up");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (bad[m] < 0 || MEM_TYPES[type_of(m)].spare_cols < 2) continue;
+    if (mem_rep_col_en[m][bad[m]] !== 1'b0) fail($sformatf("retire column: mem %0d retired spare column %0d on at the port",
+                                                          m, bad[m]));
+  end
+  insert_clean("retire column, clean re-test");
+  clear_spare_faults();
+  tb_repair_mode = 1'b0;
+endtask
