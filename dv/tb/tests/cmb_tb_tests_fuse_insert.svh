@@ -181,6 +181,7 @@ task automatic insert_first(input string what);
     if (spare_count(m) > 0) expect_flags(m, 2, 1'b1, 1'b0, {what, ", first insertion"});
   end
   insert_burn(MODEL_BURN_GOOD, {what, ", first burn"});
+  insert_burn(MODEL_BURN_NOTHING, {what, ", burn again"});
   insert_power_up({what, ", second power-up"});
   expect_fused_as(ra_repair, {what, ", second power-up"});
 endtask
@@ -285,9 +286,10 @@ task automatic test_fuse_insert_retire(input int seed);
   insert_clean("retire, clean re-test");
 
   // A later row fail finds no free spare row, since the retired one stays spent,
-  // and more failing IOs than spare columns
+  // and more failing IOs than spare columns. It lies in row 0, the address that
+  // the retired spare loads with.
   for (int m = 0; m < NUM_MEMS; m++) begin
-    if (bad[m] >= 0 && MEM_TYPES[type_of(m)].spare_rows > 1) stuck_word(m, 10, 0, 0);
+    if (bad[m] >= 0 && MEM_TYPES[type_of(m)].spare_rows > 1) stuck_word(m, 0, 0, 0);
   end
   insert_run("retire, third insertion");
   for (int m = 0; m < NUM_MEMS; m++) begin
