@@ -1,6 +1,6 @@
 # Chengde-MBIST: lint, test and elaboration of every shipped build.
 
-BUILDS ?= chip tb_one tb_mix
+BUILDS ?= chip tb_one tb_mix pnr
 
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar diag fuse ra
@@ -12,17 +12,23 @@ include tools/tools.mk
 # Synthesis and timing (make synth BUILD=..., make synth-unit UNIT=... PARAMS=...)
 include tools/synth.mk
 
+# Layout of the reduced build (make pnr)
+include tools/pnr.mk
+
 .PHONY: all lint test elab formal formal-quick model-test mutants coverage clean
 
 all: lint test elab
 
+# The layout build's top holds the macros, read from their simulation models
+build_top   = $(if $(filter pnr,$(1)),cmb_pnr_top,cmb_top)
+build_lists = -F rtl/$(1).f $(if $(filter pnr,$(1)),-F dv/macro/models.f)
+
 lint:
-	@for b in $(BUILDS); do \
-	  echo "lint $$b: verilator"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/$$b.f --top-module cmb_top || exit 1; \
-	  echo "lint $$b: slang"; \
-	  slang -q -F rtl/$$b.f --top cmb_top || exit 1; \
-	done
+	@$(foreach b,$(BUILDS), \
+	  echo "lint $(b): verilator" && \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt $(call build_lists,$(b)) --top-module $(call build_top,$(b)) && \
+	  echo "lint $(b): slang" && \
+	  slang -q $(call build_lists,$(b)) --top $(call build_top,$(b)) &&) true
 
 elab: $(addprefix elab-,$(BUILDS))
 
