@@ -324,7 +324,7 @@ reference formulas. The proofs are complete (``abc pdr``), not bounded. A cover
 run shows that whole complement passes in both orders are reachable under the
 assumptions.
 
-.. list-table:: Proof results (``dv/formal/addr_gen/run.sh``)
+.. list-table:: Proof results (``make formal``, ``make formal-full``)
    :header-rows: 1
 
    * - task
@@ -405,7 +405,9 @@ assumptions.
      - both covers reached in 9 steps
      - 2 s
 
-``dv/formal/addr_gen/run.sh`` runs every task of ``addr_gen.sby``, writes
-its work to ``build/addr_gen/formal`` and exits non-zero unless every task
-passes. An undecided or failed task counts as a failure. The times above are
-from one run of the script, which took 5 minutes 41 seconds in all.
+``make formal`` runs every task above but ``d16_m4_scrambled``, which is
+the longest and runs in ``make formal-full``; ``dv/formal/addr_gen/run.sh``
+runs this file's tasks alone. Work goes to ``build/formal/addr_gen`` and the
+run exits non-zero unless every task passes. An undecided or failed task
+counts as a failure. The times above are from an earlier run of every task,
+which took 5 minutes 41 seconds in all.
