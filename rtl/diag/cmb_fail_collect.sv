@@ -12,9 +12,8 @@ module cmb_fail_collect
     input  logic               rst_n,
     input  logic               clear,
     input  logic               held,
-           cmb_fail_if.collect fail     [NUM_COLLARS],
+           cmb_fail_if.collect fail    [NUM_COLLARS],
            cmb_log_if.group    log,
-    output logic               threshold,
     output logic               log_hold
 );
 
@@ -27,7 +26,6 @@ module cmb_fail_collect
   logic        [         NC-1:0] valid;
   logic        [         NC-1:0] more;
   fail_entry_t [         NC-1:0] entry;
-  logic        [         NC-1:0] over_threshold;
 
   logic        [         NC-1:0] pop_q;
   logic                          room;
@@ -46,7 +44,6 @@ module cmb_fail_collect
     assign valid[c]          = fail[c].valid;
     assign more[c]           = fail[c].more;
     assign entry[c]          = fail[c].entry;
-    assign over_threshold[c] = fail[c].threshold;
     assign fail[c].pop       = pop_q[c];
     assign fail[c].diag_mode = mode;
   end
@@ -61,8 +58,6 @@ module cmb_fail_collect
       log_hold <= log.hold;
     end
   end
-
-  assign threshold = |over_threshold;
 
   // Round-robin grant. One entry is granted only while the output queue has
   // room for it and for the grant already in flight.

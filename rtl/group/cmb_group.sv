@@ -104,22 +104,17 @@ module cmb_group
   logic log_hold;
   logic [NC-1:0] collar_threshold;
   logic [NUM_CONTEXTS-1:0] ctx_threshold;
-  // The contexts take the thresholds per collar, so the collector's OR of them is not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic fail_threshold;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cmb_fail_collect #(
       .GROUP(GROUP)
   ) u_collect (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .held     (seq_stopped),
-      .fail     (fail_bus),
-      .log      (log),
-      .threshold(fail_threshold),
-      .log_hold (log_hold)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (clear),
+      .held    (seq_stopped),
+      .fail    (fail_bus),
+      .log     (log),
+      .log_hold(log_hold)
   );
 
   // The sequencer takes its reset through a register of its own, so the reset port drives a

@@ -23,7 +23,6 @@ interface cmb_fail_if;
       input valid,
       input more,
       input entry,
-      output pop,
-      input threshold
+      output pop
   );
 endinterface
