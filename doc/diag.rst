@@ -178,8 +178,8 @@ Holds
 A context holds when any of its hold sources is high: the scheduler's
 PAUSE or ABORT hold, the log's ``hold`` and the OR of the queue thresholds
 of the collars in its own batch. A threshold never holds the other contexts
-of the group, since their ops do not reach that queue. The log's hold is registered once in the group and again in the
-sequencer, so a context issues nothing from the second cycle after ``hold``
+of the group, since their ops do not reach that queue. The log's hold is
+registered once in the group and again in the sequencer, so a context issues nothing from the second cycle after ``hold``
 rises at the log (cycle F+2), its last op reaches the collar in F+2 and the
 pins in F+4. The threshold hold takes one register less, because it is
 already a register in the collar.

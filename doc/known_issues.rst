@@ -122,8 +122,7 @@ reason.
    * - No test or assertion shows that the other contexts of a group
        keep issuing while one context holds on its own queue threshold
      - the hold checker checks that the context whose collar raised the
-       threshold holds; the threshold output of ``cmb_fail_collect`` is
-       no longer read
+       threshold holds
    * - Scheduler proofs (repair passes included) are bounded at 24
        cycles from reset
      - with free program-check results and a free backfill limit; the
