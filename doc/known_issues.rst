@@ -174,3 +174,19 @@ reason.
    * - Mutant M60 had no verdict in one run under load
      - its test floods the log with ``a_grant_valid`` assertion errors
        and ran into the 900 s wall-clock limit on a loaded machine
+   * - ``top_one_user_program_jtag_vl`` and ``top_one_jtag_slow_vl`` run
+       past the test runner's 20-minute wall-clock limit
+     - the Verilator models are compiled without optimization (to keep
+       the C++ compile short) and carry coverage, and these two tests
+       make every register access through JTAG scans, so a run takes
+       hundreds of thousands of cycles at a few hundred cycles per
+       second; ``top_one_log_path_vl`` took 854 s. Both tests pass in
+       the four-state simulator (``top_one_user_program_jtag``,
+       ``top_one_jtag_slow``)
+   * - CI (``.ci/run``) takes about an hour and a quarter on an idle
+       8-core machine, against the half-hour aim
+     - measured in parts on a clean clone: lint about 9 minutes (the
+       chip build's Verilator lint 460 s at 8.3 GB), the four-state
+       tests about 15 minutes, the Verilator tests about 25 minutes with
+       the two time-outs above, the proofs about 4 minutes; the mutant
+       table runs last
