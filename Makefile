@@ -15,7 +15,7 @@ include tools/synth.mk
 # Layout of the reduced build (make pnr)
 include tools/pnr.mk
 
-.PHONY: all lint test elab formal formal-full formal-quick model-test mutants coverage clean
+.PHONY: all lint lint-format test elab formal formal-full formal-quick model-test mutants coverage clean
 
 all: lint test elab
 
@@ -23,7 +23,15 @@ all: lint test elab
 build_top   = $(if $(filter pnr,$(1)),cmb_pnr_top,cmb_top)
 build_lists = -F rtl/$(1).f $(if $(filter pnr,$(1)),-F dv/macro/models.f)
 
-lint:
+RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
+
+# RTL is kept in the formatter's output under rtl/lint/verible.flags
+lint-format:
+	@bad=0; for f in $(RTL_SOURCES); do \
+	  verible-verilog-format --flagfile=rtl/lint/verible.flags $$f | cmp -s - $$f || { echo "not formatted: $$f"; bad=1; }; \
+	done; [ $$bad = 0 ] && echo "lint: every RTL file in the formatter's output"
+
+lint: lint-format
 	@$(foreach b,$(BUILDS), \
 	  echo "lint $(b): verilator" && \
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt $(call build_lists,$(b)) --top-module $(call build_top,$(b)) && \

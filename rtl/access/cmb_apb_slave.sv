@@ -4,24 +4,24 @@
 module cmb_apb_slave
   import cmb_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [REG_ADDR_W-1:0] paddr,
-  input  logic                  psel,
-  input  logic                  penable,
-  input  logic                  pwrite,
-  input  logic [REG_DATA_W-1:0] pwdata,
-  input  logic [3:0]            pstrb,
-  // Protection attributes carry no meaning for this block
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [2:0]            pprot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                  pready,
-  output logic [REG_DATA_W-1:0] prdata,
-  output logic                  pslverr,
+    input  logic [REG_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [REG_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    // Protection attributes carry no meaning for this block
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  pready,
+    output logic [REG_DATA_W-1:0] prdata,
+    output logic                  pslverr,
 
-  cmb_reg_if.master             bus
+    cmb_reg_if.master bus
 );
 
   logic ready;

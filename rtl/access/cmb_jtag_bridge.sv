@@ -7,30 +7,30 @@
 module cmb_jtag_bridge
   import cmb_pkg::*;
 (
-  // TCK side
-  input  logic                  tck,
-  // The TAP handles its own reset and hides the answer of an access it left open,
-  // so the bridge keeps its handshake through TRST and has no use for it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                  trst_n,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // TCK side
+    input logic tck,
+    // The TAP handles its own reset and hides the answer of an access it left open,
+    // so the bridge keeps its handshake through TRST and has no use for it.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic trst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // System side
-  input  logic                  clk,
-  input  logic                  rst_n,
+    // System side
+    input logic clk,
+    input logic rst_n,
 
-  // From the TAP at Update-DR
-  input  logic                  upd_valid,
-  input  jtag_cmd_e             upd_cmd,
-  input  logic [REG_ADDR_W-1:0] upd_addr,
-  input  logic [REG_DATA_W-1:0] upd_wdata,
+    // From the TAP at Update-DR
+    input logic                       upd_valid,
+    input jtag_cmd_e                  upd_cmd,
+    input logic      [REG_ADDR_W-1:0] upd_addr,
+    input logic      [REG_DATA_W-1:0] upd_wdata,
 
-  // To the TAP at Capture-DR
-  output jtag_status_e          cap_status,
-  output logic [REG_ADDR_W-1:0] cap_addr,
-  output logic [REG_DATA_W-1:0] cap_rdata,
+    // To the TAP at Capture-DR
+    output jtag_status_e                  cap_status,
+    output logic         [REG_ADDR_W-1:0] cap_addr,
+    output logic         [REG_DATA_W-1:0] cap_rdata,
 
-  cmb_reg_if.master             bus
+    cmb_reg_if.master bus
 );
 
   localparam logic [3:0] FULL_STROBE = 4'hF;
@@ -42,45 +42,45 @@ module cmb_jtag_bridge
   } sys_state_e;
 
   // TCK side state
-  logic                  tck_req;
-  logic                  tck_write;
-  logic [REG_ADDR_W-1:0] tck_addr;
-  logic [REG_DATA_W-1:0] tck_wdata;
-  jtag_status_e          result_status;
-  logic [REG_ADDR_W-1:0] result_addr;
-  logic [REG_DATA_W-1:0] result_rdata;
-  logic                  ack_seen;
-  logic                  sys_reset_seen;
-  logic                  start_access;
+  logic                          tck_req;
+  logic                          tck_write;
+  logic         [REG_ADDR_W-1:0] tck_addr;
+  logic         [REG_DATA_W-1:0] tck_wdata;
+  jtag_status_e                  result_status;
+  logic         [REG_ADDR_W-1:0] result_addr;
+  logic         [REG_DATA_W-1:0] result_rdata;
+  logic                          ack_seen;
+  logic                          sys_reset_seen;
+  logic                          start_access;
 
   // System side state
-  sys_state_e            sys_state;
-  logic                  sys_blocked;
-  logic                  sys_ack;
-  logic                  sys_err;
-  logic [REG_DATA_W-1:0] sys_rdata;
-  logic                  req_seen;
+  sys_state_e                    sys_state;
+  logic                          sys_blocked;
+  logic                          sys_ack;
+  logic                          sys_err;
+  logic         [REG_DATA_W-1:0] sys_rdata;
+  logic                          req_seen;
 
   // Crossings
   cmb_sync #(
-    .WIDTH      (1),
-    .RESET_VALUE(1'b1)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
   ) u_req_sync (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .d    (tck_req),
-    .q    (req_seen)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (tck_req),
+      .q    (req_seen)
   );
 
   // The TCK side has no reset of its own for these two chains: they flush within
   // two TCK edges, and the request is held low while sys_reset_seen is high.
   cmb_sync #(
-    .WIDTH(2)
+      .WIDTH(2)
   ) u_tck_sync (
-    .clk  (tck),
-    .rst_n(1'b1),
-    .d    ({sys_ack, sys_blocked}),
-    .q    ({ack_seen, sys_reset_seen})
+      .clk  (tck),
+      .rst_n(1'b1),
+      .d    ({sys_ack, sys_blocked}),
+      .q    ({ack_seen, sys_reset_seen})
   );
 
   // TCK side

@@ -7,25 +7,25 @@
 module cmb_reg_arbiter
   import cmb_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Masters, index PORT_APB or PORT_JTAG
-  input  logic [1:0]                 req,
-  input  logic [1:0]                 write,
-  input  logic [1:0][REG_ADDR_W-1:0] addr,
-  input  logic [1:0][REG_DATA_W-1:0] wdata,
-  input  logic [1:0][           3:0] strb,
-  output logic [1:0]                 ack,
+    // Masters, index PORT_APB or PORT_JTAG
+    input  logic [1:0]                 req,
+    input  logic [1:0]                 write,
+    input  logic [1:0][REG_ADDR_W-1:0] addr,
+    input  logic [1:0][REG_DATA_W-1:0] wdata,
+    input  logic [1:0][           3:0] strb,
+    output logic [1:0]                 ack,
 
-  // Access towards the register block
-  output logic                  access_start,
-  output logic                  access_write,
-  output logic [REG_ADDR_W-1:0] access_addr,
-  output logic [REG_DATA_W-1:0] access_wdata,
-  output logic [           3:0] access_strb,
-  output logic                  access_master,
-  input  logic                  access_done
+    // Access towards the register block
+    output logic                  access_start,
+    output logic                  access_write,
+    output logic [REG_ADDR_W-1:0] access_addr,
+    output logic [REG_DATA_W-1:0] access_wdata,
+    output logic [           3:0] access_strb,
+    output logic                  access_master,
+    input  logic                  access_done
 );
 
   localparam logic PORT_APB = 1'b0;

@@ -7,17 +7,17 @@ module cmb_regs
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 repair_ready,
-  output logic                 irq,
-         cmb_reg_if.slave      apb,
-         cmb_reg_if.slave      jtag,
-         cmb_ctrl_if.regs      ctrl,
-         cmb_prog_host_if.regs prog,
-         cmb_rb_if.regs        readback    [NUM_GROUPS],
-         cmb_diag_if.regs      diag,
-         cmb_fuse_if.regs      fuse
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 repair_ready,
+    output logic                 irq,
+           cmb_reg_if.slave      apb,
+           cmb_reg_if.slave      jtag,
+           cmb_ctrl_if.regs      ctrl,
+           cmb_prog_host_if.regs prog,
+           cmb_rb_if.regs        readback    [NUM_GROUPS],
+           cmb_diag_if.regs      diag,
+           cmb_fuse_if.regs      fuse
 );
 
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_0100;
@@ -222,21 +222,21 @@ module cmb_regs
   assign jtag.err = access_err;
 
   cmb_reg_arbiter u_arbiter (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .req          (req),
-    .write        (write),
-    .addr         (addr),
-    .wdata        (wdata),
-    .strb         (strb),
-    .ack          (ack),
-    .access_start (access_start),
-    .access_write (access_write),
-    .access_addr  (access_addr),
-    .access_wdata (access_wdata),
-    .access_strb  (access_strb),
-    .access_master(access_master),
-    .access_done  (access_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (req),
+      .write        (write),
+      .addr         (addr),
+      .wdata        (wdata),
+      .strb         (strb),
+      .ack          (ack),
+      .access_start (access_start),
+      .access_write (access_write),
+      .access_addr  (access_addr),
+      .access_wdata (access_wdata),
+      .access_strb  (access_strb),
+      .access_master(access_master),
+      .access_done  (access_done)
   );
 
   // Address decode
@@ -334,8 +334,7 @@ module cmb_regs
         end else if ((command[CMD_START] || command[CMD_BURN]) && !repair_ready) begin
           refused = 1'b1;
           error_event[ERR_NOT_READY] = 1'b1;
-        end else if ((command[CMD_START] || command[CMD_BURN]) &&
-                     (busy_view || fuse.burning)) begin
+        end else if ((command[CMD_START] || command[CMD_BURN]) && (busy_view || fuse.burning)) begin
           refused = 1'b1;
         end else begin
           command_accept = command;
@@ -393,8 +392,8 @@ module cmb_regs
       REG_LOG_DATA2: read_value = log_record[1];
       REG_LOG_STATUS: begin
         read_value[5:0] = log_empty ? '0 : diag.count;
-        read_value[8] = diag.drained;
-        read_value[9] = log_full;
+        read_value[8]   = diag.drained;
+        read_value[9]   = log_full;
       end
       REG_RESULT_SEL: read_value[RESULT_SEL_W-1:0] = result_sel;
       REG_RESULT_STATUS: begin
@@ -406,22 +405,22 @@ module cmb_regs
         read_value[16+:SESSION_W] = result.session;
       end
       REG_RESULT_ROW01: begin
-        read_value[0+:SPARE_ROW_W] = result.repair.rows[0];
+        read_value[0+:SPARE_ROW_W]  = result.repair.rows[0];
         read_value[16+:SPARE_ROW_W] = result.repair.rows[1];
       end
       REG_RESULT_ROW23: begin
-        read_value[0+:SPARE_ROW_W] = result.repair.rows[2];
+        read_value[0+:SPARE_ROW_W]  = result.repair.rows[2];
         read_value[16+:SPARE_ROW_W] = result.repair.rows[3];
       end
       REG_RESULT_COL: begin
-        read_value[0+:SPARE_COL_W] = result.repair.cols[0];
+        read_value[0+:SPARE_COL_W]  = result.repair.cols[0];
         read_value[16+:SPARE_COL_W] = result.repair.cols[1];
       end
       REG_RESULT_COLFAIL: read_value = col_fail_padded[bank_word];
       REG_FUSE_PULSE: read_value[PULSE_W-1:0] = fuse_pulse;
       REG_FUSE_STATUS: begin
-        read_value[7:0] = fuse.images;
-        read_value[15:8] = fuse.bad_images;
+        read_value[7:0]   = fuse.images;
+        read_value[15:8]  = fuse.bad_images;
         read_value[24:16] = fuse.next_word;
         read_value[27:25] = fuse.burn_result;
       end
@@ -586,18 +585,18 @@ module cmb_regs
   end
 
   cmb_regs_snapshot #(
-    .WIDTH(2 * REG_DATA_W)
+      .WIDTH(2 * REG_DATA_W)
   ) u_snapshot (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clearing  (diag.clearing),
-    .take      (log_take),
-    .pop       (log_pop_accept),
-    .master    (access_master),
-    .head_valid(!log_empty),
-    .head      (log_words),
-    .record    (log_record),
-    .live      (log_live)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clearing  (diag.clearing),
+      .take      (log_take),
+      .pop       (log_pop_accept),
+      .master    (access_master),
+      .head_valid(!log_empty),
+      .head      (log_words),
+      .record    (log_record),
+      .live      (log_live)
   );
 
   // Error and interrupt status
@@ -648,14 +647,14 @@ module cmb_regs
   assign window_clear = ctrl.start;
 
   cmb_results_window u_results (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .fetch    (fetch),
-    .fetch_mem(access_wdata[MEM_W-1:0]),
-    .clear    (window_clear),
-    .fetched  (fetched),
-    .result   (result),
-    .readback (readback)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fetch    (fetch),
+      .fetch_mem(access_wdata[MEM_W-1:0]),
+      .clear    (window_clear),
+      .fetched  (fetched),
+      .result   (result),
+      .readback (readback)
   );
 
 endmodule

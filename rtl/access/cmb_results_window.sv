@@ -6,14 +6,14 @@ module cmb_results_window
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
 (
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  logic                      fetch,
-  input  logic          [MEM_W-1:0] fetch_mem,
-  input  logic                      clear,
-  output logic                      fetched,
-  output result_t                   result,
-         cmb_rb_if.regs             readback [NUM_GROUPS]
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      fetch,
+    input  logic          [MEM_W-1:0] fetch_mem,
+    input  logic                      clear,
+    output logic                      fetched,
+    output result_t                   result,
+           cmb_rb_if.regs             readback [NUM_GROUPS]
 );
 
   localparam int unsigned TABLE_SIZE = 1 << MEM_W;

@@ -6,23 +6,23 @@
 module cmb_tap
   import cmb_pkg::*;
 (
-  input  logic                  tck,
-  input  logic                  trst_n,
-  input  logic                  tms,
-  input  logic                  tdi,
-  output logic                  tdo,
-  output logic                  tdo_en,
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
 
-  // To the bridge, valid in Update-DR
-  output logic                  upd_valid,
-  output jtag_cmd_e             upd_cmd,
-  output logic [REG_ADDR_W-1:0] upd_addr,
-  output logic [REG_DATA_W-1:0] upd_wdata,
+    // To the bridge, valid in Update-DR
+    output logic                       upd_valid,
+    output jtag_cmd_e                  upd_cmd,
+    output logic      [REG_ADDR_W-1:0] upd_addr,
+    output logic      [REG_DATA_W-1:0] upd_wdata,
 
-  // From the bridge, sampled in Capture-DR
-  input  jtag_status_e          cap_status,
-  input  logic [REG_ADDR_W-1:0] cap_addr,
-  input  logic [REG_DATA_W-1:0] cap_rdata
+    // From the bridge, sampled in Capture-DR
+    input jtag_status_e                  cap_status,
+    input logic         [REG_ADDR_W-1:0] cap_addr,
+    input logic         [REG_DATA_W-1:0] cap_rdata
 );
 
   localparam int unsigned IR_W = 4;
@@ -61,18 +61,18 @@ module cmb_tap
 
   localparam int unsigned REGACC_W = $bits(regacc_t);
 
-  tap_state_e      state;
-  tap_state_e      state_next;
-  logic [IR_W-1:0] instruction;
-  logic [IR_W-1:0] ir_shift;
-  regacc_t         dr_shift;
-  logic            bypass;
-  logic            select_regacc;
-  logic            select_idcode;
-  logic            dr_out;
-  regacc_t         capture_word;
-  logic            answer_hidden;
-  logic            pending_captured;
+  tap_state_e            state;
+  tap_state_e            state_next;
+  logic       [IR_W-1:0] instruction;
+  logic       [IR_W-1:0] ir_shift;
+  regacc_t               dr_shift;
+  logic                  bypass;
+  logic                  select_regacc;
+  logic                  select_idcode;
+  logic                  dr_out;
+  regacc_t               capture_word;
+  logic                  answer_hidden;
+  logic                  pending_captured;
 
   // Controller
   always_comb begin
@@ -181,8 +181,8 @@ module cmb_tap
   end
 
   assign upd_valid = (state == UPDATE_DR) && select_regacc && !pending_captured;
-  assign upd_cmd   = jtag_cmd_e'(dr_shift.code);
-  assign upd_addr  = dr_shift.addr;
+  assign upd_cmd = jtag_cmd_e'(dr_shift.code);
+  assign upd_addr = dr_shift.addr;
   assign upd_wdata = dr_shift.data;
 
   // TDO on the falling edge

@@ -6,21 +6,21 @@
 module cmb_collar
   import cmb_pkg::*;
 #(
-  parameter int unsigned TYPE = 0
+    parameter int unsigned TYPE = 0
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  cmb_op_if.collar         op,
-  cmb_mem_if.slave         func,
-  cmb_mem_if.master        mem,
-  cmb_fail_if.collar       fail,
-  output logic             test_mode,
-  // A type without spares has no repair register to update
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic             chain_update,
-  input  repair_t          chain_value,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output repair_t          repair_value
+    input  logic              clk,
+    input  logic              rst_n,
+           cmb_op_if.collar   op,
+           cmb_mem_if.slave   func,
+           cmb_mem_if.master  mem,
+           cmb_fail_if.collar fail,
+    output logic              test_mode,
+    // A type without spares has no repair register to update
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              chain_update,
+    input  repair_t           chain_value,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output repair_t           repair_value
 );
 
   // Type constants
@@ -61,97 +61,97 @@ module cmb_collar
   localparam int unsigned LOG_TAG_W = $bits(log_tag_t);
 
   // Pending descriptor
-  desc_t                 pend_desc;
-  logic                  pend_fresh;
-  logic [ITER_W-1:0]     pend_own_count;
-  logic                  pend_take;
-  logic [BG_INDEX_W-1:0] pend_index;
+  desc_t                        pend_desc;
+  logic                         pend_fresh;
+  logic        [    ITER_W-1:0] pend_own_count;
+  logic                         pend_take;
+  logic        [BG_INDEX_W-1:0] pend_index;
 
   // Current pass
-  logic                  cur_take;
-  bg_set_e               cur_set;
-  logic [BG_INDEX_W-1:0] cur_index;
-  logic [PATTERN_W-1:0]  cur_pattern;
-  logic [ELEM_IDX_W-1:0] cur_elem;
-  logic [ITER_W-1:0]     cur_iteration;
+  logic                         cur_take;
+  bg_set_e                      cur_set;
+  logic        [BG_INDEX_W-1:0] cur_index;
+  logic        [ PATTERN_W-1:0] cur_pattern;
+  logic        [ELEM_IDX_W-1:0] cur_elem;
+  logic        [    ITER_W-1:0] cur_iteration;
 
   // Op register and generation
-  logic                  op_accept;
-  logic                  pass_start;
-  op_word_t              op_q;
-  logic                  walk_active;
-  logic [ADDR_W-1:0]     walk_addr;
-  logic [ROW_W-1:0]      walk_row;
-  logic [COL_W-1:0]      walk_col;
-  logic                  issue;
-  logic [WIDTH-1:0]      write_bg;
-  logic [MASK_W-1:0]     pattern_bytes;
-  logic [MASK_W-1:0]     write_bytes;
+  logic                         op_accept;
+  logic                         pass_start;
+  op_word_t                     op_q;
+  logic                         walk_active;
+  logic        [    ADDR_W-1:0] walk_addr;
+  logic        [     ROW_W-1:0] walk_row;
+  logic        [     COL_W-1:0] walk_col;
+  logic                         issue;
+  logic        [     WIDTH-1:0] write_bg;
+  logic        [    MASK_W-1:0] pattern_bytes;
+  logic        [    MASK_W-1:0] write_bytes;
 
   // Macro input register
-  logic                  mac_rd_en;
-  logic [ADDR_W-1:0]     mac_rd_addr;
-  logic                  mac_wr_en;
-  logic [ADDR_W-1:0]     mac_wr_addr;
-  logic [DATA_W-1:0]     mac_wr_data;
-  logic [MASK_W-1:0]     mac_wr_mask;
+  logic                         mac_rd_en;
+  logic        [    ADDR_W-1:0] mac_rd_addr;
+  logic                         mac_wr_en;
+  logic        [    ADDR_W-1:0] mac_wr_addr;
+  logic        [    DATA_W-1:0] mac_wr_data;
+  logic        [    MASK_W-1:0] mac_wr_mask;
 
   // Reads waiting for the macro, index k is k cycles after the pins
-  logic [LATENCY:0]      read_valid;
-  expect_tag_t           read_expect  [LATENCY+1];
-  log_tag_t              read_log     [LATENCY+1];
-  logic                  read_pending;
+  logic        [     LATENCY:0] read_valid;
+  expect_tag_t                  read_expect     [LATENCY+1];
+  log_tag_t                     read_log        [LATENCY+1];
+  logic                         read_pending;
 
   // Read capture
-  logic [WIDTH-1:0]      expect_bg;
-  logic [WIDTH-1:0]      expect_keep;
-  logic                  capture_valid;
-  logic [WIDTH-1:0]      capture_data;
-  logic [WIDTH-1:0]      capture_expect;
-  log_tag_t              capture_log;
+  logic        [     WIDTH-1:0] expect_bg;
+  logic        [     WIDTH-1:0] expect_keep;
+  logic                         capture_valid;
+  logic        [     WIDTH-1:0] capture_data;
+  logic        [     WIDTH-1:0] capture_expect;
+  log_tag_t                     capture_log;
 
   // Compare outputs. The fail vector goes to the RA with the physical row of
   // its tag, and the read result goes to the log, which takes no physical row.
-  logic                  vector_valid;
-  logic [WIDTH-1:0]      vector;
-  logic [LOG_TAG_W-1:0]  vector_tag;
+  logic                         vector_valid;
+  logic        [     WIDTH-1:0] vector;
+  logic        [ LOG_TAG_W-1:0] vector_tag;
   /* verilator lint_off UNUSEDSIGNAL */
-  log_tag_t              vector_log;
-  log_tag_t              result_log;
+  log_tag_t                     vector_log;
+  log_tag_t                     result_log;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  result_valid;
-  logic                  result_fail;
-  syndrome_t             result_syndrome;
-  logic [LOG_TAG_W-1:0]  result_tag;
-  fail_entry_t           fail_entry;
-  logic                  fail_sticky;
-  logic [WIDTH-1:0]      col_fail;
+  logic                         result_valid;
+  logic                         result_fail;
+  syndrome_t                    result_syndrome;
+  logic        [ LOG_TAG_W-1:0] result_tag;
+  fail_entry_t                  fail_entry;
+  logic                         fail_sticky;
+  logic        [     WIDTH-1:0] col_fail;
 
   // Results
-  logic                  busy;
-  logic                  test_mode_q;
-  logic                  test_en_q;
-  logic                  tested;
-  logic [SESSION_W-1:0]  session;
+  logic                         busy;
+  logic                         test_mode_q;
+  logic                         test_en_q;
+  logic                         tested;
+  logic        [ SESSION_W-1:0] session;
 
   // Repair passes
-  logic                  pass_begin;
-  logic                  pass_end;
-  logic                  pass_open;
-  logic                  pipe_busy;
-  logic                  vector_fail;
-  logic                  pass_fail;
-  logic                  pass_aborted;
-  logic                  analysing;
-  logic                  ra_done;
-  logic                  ra_new_alloc;
-  logic                  ra_unrepairable;
-  logic                  soft_allowed;
-  logic [PASS_W-1:0]     pass_limit;
-  logic [PASS_W-1:0]     passes;
-  logic                  retest;
-  logic                  repaired;
-  logic                  unrepairable;
+  logic                         pass_begin;
+  logic                         pass_end;
+  logic                         pass_open;
+  logic                         pipe_busy;
+  logic                         vector_fail;
+  logic                         pass_fail;
+  logic                         pass_aborted;
+  logic                         analysing;
+  logic                         ra_done;
+  logic                         ra_new_alloc;
+  logic                         ra_unrepairable;
+  logic                         soft_allowed;
+  logic        [    PASS_W-1:0] pass_limit;
+  logic        [    PASS_W-1:0] passes;
+  logic                         retest;
+  logic                         repaired;
+  logic                         unrepairable;
 
   // ---------------------------------------------------------------------------
   // Stage 1: descriptor double buffer and op register
@@ -225,40 +225,40 @@ module cmb_collar
   // Stage 2: address and write data
 
   cmb_addr_gen #(
-    .DEPTH      (DEPTH),
-    .MUX        (MUX),
-    .ROW_TWIST  (MT.row_twist),
-    .COL_REVERSE(MT.col_reverse)
+      .DEPTH      (DEPTH),
+      .MUX        (MUX),
+      .ROW_TWIST  (MT.row_twist),
+      .COL_REVERSE(MT.col_reverse)
   ) u_addr_gen (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .prep           (pend_fresh),
-    .prep_order     (pend_desc.order),
-    .prep_walk      (pend_desc.walk),
-    .prep_complement(pend_desc.complement),
-    .op_valid       (op_q.valid),
-    .op_first       (op_q.first),
-    .op_last        (op_q.last),
-    .active         (walk_active),
-    .addr           (walk_addr),
-    .row            (walk_row),
-    .col            (walk_col)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .prep           (pend_fresh),
+      .prep_order     (pend_desc.order),
+      .prep_walk      (pend_desc.walk),
+      .prep_complement(pend_desc.complement),
+      .op_valid       (op_q.valid),
+      .op_first       (op_q.first),
+      .op_last        (op_q.last),
+      .active         (walk_active),
+      .addr           (walk_addr),
+      .row            (walk_row),
+      .col            (walk_col)
   );
 
   // A shallower collar idles at the barrier once its own walk is done
   assign issue = op_q.valid && (op_q.first || walk_active);
 
   cmb_bg_gen #(
-    .WIDTH     (WIDTH),
-    .MUX       (MUX),
-    .ODD_MIRROR(MT.odd_mirror)
+      .WIDTH     (WIDTH),
+      .MUX       (MUX),
+      .ODD_MIRROR(MT.odd_mirror)
   ) u_write_bg (
-    .set  (cur_set),
-    .index(cur_index),
-    .src  (op_q.src),
-    .row  (walk_row),
-    .col  (walk_col),
-    .data (write_bg)
+      .set  (cur_set),
+      .index(cur_index),
+      .src  (op_q.src),
+      .row  (walk_row),
+      .col  (walk_col),
+      .data (write_bg)
   );
 
   // Byte j of a masked op follows pattern bit j mod 4
@@ -346,16 +346,16 @@ module cmb_collar
   // Stage 4: read data capture and expected data
 
   cmb_bg_gen #(
-    .WIDTH     (WIDTH),
-    .MUX       (MUX),
-    .ODD_MIRROR(MT.odd_mirror)
+      .WIDTH     (WIDTH),
+      .MUX       (MUX),
+      .ODD_MIRROR(MT.odd_mirror)
   ) u_expect_bg (
-    .set  (read_expect[LATENCY].set),
-    .index(read_expect[LATENCY].index),
-    .src  (read_expect[LATENCY].src),
-    .row  (read_expect[LATENCY].row),
-    .col  (read_expect[LATENCY].col),
-    .data (expect_bg)
+      .set  (read_expect[LATENCY].set),
+      .index(read_expect[LATENCY].index),
+      .src  (read_expect[LATENCY].src),
+      .row  (read_expect[LATENCY].row),
+      .col  (read_expect[LATENCY].col),
+      .data (expect_bg)
   );
 
   // A masked read expects the inverse in the bytes its pattern leaves out
@@ -390,25 +390,25 @@ module cmb_collar
   // Stages 5 and 6: compare, syndrome and column fails
 
   cmb_compare #(
-    .WIDTH(WIDTH),
-    .TAG_W(LOG_TAG_W)
+      .WIDTH(WIDTH),
+      .TAG_W(LOG_TAG_W)
   ) u_compare (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear          (op.clear),
-    .in_valid       (capture_valid),
-    .in_data        (capture_data),
-    .in_expect      (capture_expect),
-    .in_tag         (capture_log),
-    .vector_valid   (vector_valid),
-    .vector         (vector),
-    .vector_tag     (vector_tag),
-    .result_valid   (result_valid),
-    .result_fail    (result_fail),
-    .result_syndrome(result_syndrome),
-    .result_tag     (result_tag),
-    .fail           (fail_sticky),
-    .col_fail       (col_fail)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (op.clear),
+      .in_valid       (capture_valid),
+      .in_data        (capture_data),
+      .in_expect      (capture_expect),
+      .in_tag         (capture_log),
+      .vector_valid   (vector_valid),
+      .vector         (vector),
+      .vector_tag     (vector_tag),
+      .result_valid   (result_valid),
+      .result_fail    (result_fail),
+      .result_syndrome(result_syndrome),
+      .result_tag     (result_tag),
+      .fail           (fail_sticky),
+      .col_fail       (col_fail)
   );
 
   // Fail output point. The diagnosis log takes result_valid && result_fail with
@@ -419,33 +419,33 @@ module cmb_collar
   // Fail queue towards the diagnosis log
 
   assign fail_entry = '{
-      session: result_log.session,
-      addr: result_log.addr,
-      elem: result_log.elem,
-      iteration: result_log.iteration,
-      op_index: result_log.op_index,
-      syndrome: result_syndrome
-  };
+          session: result_log.session,
+          addr: result_log.addr,
+          elem: result_log.elem,
+          iteration: result_log.iteration,
+          op_index: result_log.op_index,
+          syndrome: result_syndrome
+      };
 
   cmb_fail_fifo #(
-    .LATENCY(LATENCY)
+      .LATENCY(LATENCY)
   ) u_fail_fifo (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .clear       (op.clear),
-    .arm         (op.test_en && !test_en_q),
-    .result_valid(result_valid),
-    .result_fail (result_fail),
-    .result_entry(fail_entry),
-    .fail        (fail)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (op.clear),
+      .arm         (op.test_en && !test_en_q),
+      .result_valid(result_valid),
+      .result_fail (result_fail),
+      .result_entry(fail_entry),
+      .fail        (fail)
   );
 
   // ---------------------------------------------------------------------------
   // Redundancy analysis and repair register
 
   // test_en may fall with the last reads still in flight, so the pass ends once they are done
-  assign pass_begin  = op.test_en && !test_en_q;
-  assign pass_end    = pass_open && !op.test_en && !pipe_busy;
+  assign pass_begin = op.test_en && !test_en_q;
+  assign pass_end   = pass_open && !op.test_en && !pipe_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -461,41 +461,41 @@ module cmb_collar
   assign vector_log  = log_tag_t'(vector_tag);
 
   if (REPAIRABLE) begin : g_repair
-    logic [DATA_W-1:0] fail_vector;
-    repair_t           ra_solution;
-    logic              soft_load;
+    logic    [DATA_W-1:0] fail_vector;
+    repair_t              ra_solution;
+    logic                 soft_load;
 
     assign fail_vector = {{(DATA_W - WIDTH) {1'b0}}, vector};
 
     cmb_ra #(
-      .TYPE(TYPE)
+        .TYPE(TYPE)
     ) u_ra (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (pass_begin),
-      .live        (repair_value),
-      .fail_valid  (vector_fail),
-      .fail_row    (vector_log.row),
-      .fail_vector (fail_vector),
-      .finish      (pass_end),
-      .done        (ra_done),
-      .new_alloc   (ra_new_alloc),
-      .unrepairable(ra_unrepairable),
-      .solution    (ra_solution)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .start       (pass_begin),
+        .live        (repair_value),
+        .fail_valid  (vector_fail),
+        .fail_row    (vector_log.row),
+        .fail_vector (fail_vector),
+        .finish      (pass_end),
+        .done        (ra_done),
+        .new_alloc   (ra_new_alloc),
+        .unrepairable(ra_unrepairable),
+        .solution    (ra_solution)
     );
 
     assign soft_load = ra_done && soft_allowed;
 
     cmb_repair_reg #(
-      .TYPE(TYPE)
+        .TYPE(TYPE)
     ) u_repair_reg (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .soft_load   (soft_load),
-      .soft_value  (ra_solution),
-      .chain_update(chain_update),
-      .chain_value (chain_value),
-      .value       (repair_value)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .soft_load   (soft_load),
+        .soft_value  (ra_solution),
+        .chain_update(chain_update),
+        .chain_value (chain_value),
+        .value       (repair_value)
     );
 
     always_ff @(posedge clk) begin
@@ -517,7 +517,7 @@ module cmb_collar
   end
 
   // A pass cut short by ABORT is dropped, and a re-test needs a pass left
-  assign pass_limit   = (op.max_passes == '0) ? PASS_W'(1) : op.max_passes;
+  assign pass_limit = (op.max_passes == '0) ? PASS_W'(1) : op.max_passes;
   assign soft_allowed = op.repair_mode && !pass_aborted && pass_fail && ra_new_alloc &&
                         !ra_unrepairable && (passes < pass_limit);
 
@@ -564,7 +564,7 @@ module cmb_collar
   // The analysis after a pass counts as busy in repair mode, so the context's done follows any
   // soft repair. Without repair mode its result is not used, and the test ends without waiting.
   assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
-  assign busy      = pipe_busy | pass_end | (analysing && op.repair_mode);
+  assign busy = pipe_busy | pass_end | (analysing && op.repair_mode);
 
   // Take the macro at once, but give it back only with nothing in flight
   always_ff @(posedge clk) begin
@@ -615,14 +615,14 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Macro pins
 
-  assign mem.rd_en   = test_mode ? mac_rd_en : func.rd_en;
-  assign mem.rd_addr = test_mode ? mac_rd_addr : func.rd_addr;
-  assign mem.wr_en   = test_mode ? mac_wr_en : func.wr_en;
-  assign mem.wr_addr = test_mode ? mac_wr_addr : func.wr_addr;
-  assign mem.wr_data = test_mode ? mac_wr_data : func.wr_data;
-  assign mem.wr_mask = test_mode ? mac_wr_mask : func.wr_mask;
+  assign mem.rd_en              = test_mode ? mac_rd_en : func.rd_en;
+  assign mem.rd_addr            = test_mode ? mac_rd_addr : func.rd_addr;
+  assign mem.wr_en              = test_mode ? mac_wr_en : func.wr_en;
+  assign mem.wr_addr            = test_mode ? mac_wr_addr : func.wr_addr;
+  assign mem.wr_data            = test_mode ? mac_wr_data : func.wr_data;
+  assign mem.wr_mask            = test_mode ? mac_wr_mask : func.wr_mask;
 
-  assign func.rd_data = mem.rd_data;
+  assign func.rd_data           = mem.rd_data;
 
   // Repair port from the repair register in both modes; a retired spare is off
   for (genvar i = 0; i < MAX_SPARE_ROWS; i++) begin : g_rep_row

@@ -6,33 +6,33 @@
 module cmb_compare
   import cmb_pkg::*;
 #(
-  parameter int unsigned WIDTH = 16,
-  parameter int unsigned TAG_W = 1
+    parameter int unsigned WIDTH = 16,
+    parameter int unsigned TAG_W = 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // Captured read
-  input  logic             in_valid,
-  input  logic [WIDTH-1:0] in_data,
-  input  logic [WIDTH-1:0] in_expect,
-  input  logic [TAG_W-1:0] in_tag,
+    // Captured read
+    input logic             in_valid,
+    input logic [WIDTH-1:0] in_data,
+    input logic [WIDTH-1:0] in_expect,
+    input logic [TAG_W-1:0] in_tag,
 
-  // Fail vector, one cycle on
-  output logic             vector_valid,
-  output logic [WIDTH-1:0] vector,
-  output logic [TAG_W-1:0] vector_tag,
+    // Fail vector, one cycle on
+    output logic             vector_valid,
+    output logic [WIDTH-1:0] vector,
+    output logic [TAG_W-1:0] vector_tag,
 
-  // Read result, two cycles on
-  output logic             result_valid,
-  output logic             result_fail,
-  output syndrome_t        result_syndrome,
-  output logic [TAG_W-1:0] result_tag,
+    // Read result, two cycles on
+    output logic                  result_valid,
+    output logic                  result_fail,
+    output syndrome_t             result_syndrome,
+    output logic      [TAG_W-1:0] result_tag,
 
-  // Accumulated results
-  output logic             fail,
-  output logic [WIDTH-1:0] col_fail
+    // Accumulated results
+    output logic             fail,
+    output logic [WIDTH-1:0] col_fail
 );
 
   localparam int unsigned LEVELS = clog2_of(WIDTH);
@@ -85,7 +85,7 @@ module cmb_compare
         logic left_any;
         logic right_any;
 
-        assign left_any  = node_any[level-1][2*node];
+        assign left_any = node_any[level-1][2*node];
         assign right_any = node_any[level-1][2*node+1];
 
         assign node_any[level][node] = left_any | right_any;

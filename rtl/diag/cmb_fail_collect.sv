@@ -36,7 +36,7 @@ module cmb_fail_collect
   logic        [  OUT_PTR_W-1:0] out_wr;
   logic        [  OUT_PTR_W-1:0] out_rd;
   logic        [OUT_COUNT_W-1:0] out_count;
-  log_record_t                   out_storage    [OUT_DEPTH];
+  log_record_t                   out_storage[OUT_DEPTH];
   logic                          pending;
 
   // Collar ports

@@ -42,8 +42,11 @@ module cmb_group
 
   function automatic logic has_segments();
     for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
-      if (MEM_TYPES[cmb_cfg_pkg::mem_type(GROUP, c)].spare_rows +
-          MEM_TYPES[cmb_cfg_pkg::mem_type(GROUP, c)].spare_cols > 0) begin
+      if (MEM_TYPES[cmb_cfg_pkg::mem_type(
+              GROUP, c
+          )].spare_rows + MEM_TYPES[cmb_cfg_pkg::mem_type(
+              GROUP, c
+          )].spare_cols > 0) begin
         return 1'b1;
       end
     end
@@ -169,11 +172,11 @@ module cmb_group
   // Batch membership, set at launch and kept until the batch's context is done
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      member  <= '0;
-      select  <= '0;
+      member <= '0;
+      select <= '0;
       session <= '0;
       test_en <= '0;
-      clear   <= 1'b0;
+      clear <= 1'b0;
       aborting <= 1'b0;
       repair_mode <= 1'b0;
       max_passes <= '0;
@@ -243,15 +246,15 @@ module cmb_group
     cmb_collar #(
         .TYPE(cmb_cfg_pkg::mem_type(GROUP, c))
     ) u_collar (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .op       (op_bus[c].collar),
-        .func     (func_bus[c].slave),
-        .mem      (mem_bus[c].master),
-        .fail     (fail_bus[c].collar),
-        .test_mode(mem_test[c]),
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .op          (op_bus[c].collar),
+        .func        (func_bus[c].slave),
+        .mem         (mem_bus[c].master),
+        .fail        (fail_bus[c].collar),
+        .test_mode   (mem_test[c]),
         .chain_update(collar_chain_update[c]),
-        .chain_value(collar_chain_value[c]),
+        .chain_value (collar_chain_value[c]),
         .repair_value(collar_repair_value[c])
     );
   end

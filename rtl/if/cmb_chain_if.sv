@@ -6,19 +6,7 @@ interface cmb_chain_if;
   logic si;
   logic so;
 
-  modport ctrl(
-    output shift,
-    output capture,
-    output update,
-    output si,
-    input  so
-  );
+  modport ctrl(output shift, output capture, output update, output si, input so);
 
-  modport group(
-    input  shift,
-    input  capture,
-    input  update,
-    input  si,
-    output so
-  );
+  modport group(input shift, input capture, input update, input si, output so);
 endinterface

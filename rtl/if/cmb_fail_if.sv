@@ -18,11 +18,5 @@ interface cmb_fail_if;
       output threshold
   );
 
-  modport collect(
-      output diag_mode,
-      input valid,
-      input more,
-      input entry,
-      output pop
-  );
+  modport collect(output diag_mode, input valid, input more, input entry, output pop);
 endinterface

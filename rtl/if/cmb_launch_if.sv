@@ -5,51 +5,51 @@ interface cmb_launch_if;
 
   logic                    test_start;
   logic                    launch;
-  logic [CTX_W-1:0]        launch_ctx;
-  logic [NUM_COLLARS-1:0]  launch_collars;
-  logic [SESSION_W-1:0]    launch_session;
+  logic [       CTX_W-1:0] launch_ctx;
+  logic [ NUM_COLLARS-1:0] launch_collars;
+  logic [   SESSION_W-1:0] launch_session;
   logic                    hold;
   logic                    abort;
   logic                    repair_mode;
-  logic [PASS_W-1:0]       max_passes;
+  logic [      PASS_W-1:0] max_passes;
 
   logic [NUM_CONTEXTS-1:0] ctx_busy;
   logic [NUM_CONTEXTS-1:0] ctx_done;
   logic                    held;
   logic                    any_fail;
-  logic [NUM_COLLARS-1:0]  retest;
+  logic [ NUM_COLLARS-1:0] retest;
 
   modport sched(
-    output test_start,
-    output launch,
-    output launch_ctx,
-    output launch_collars,
-    output launch_session,
-    output hold,
-    output abort,
-    output repair_mode,
-    output max_passes,
-    input  ctx_busy,
-    input  ctx_done,
-    input  held,
-    input  any_fail,
-    input  retest
+      output test_start,
+      output launch,
+      output launch_ctx,
+      output launch_collars,
+      output launch_session,
+      output hold,
+      output abort,
+      output repair_mode,
+      output max_passes,
+      input ctx_busy,
+      input ctx_done,
+      input held,
+      input any_fail,
+      input retest
   );
 
   modport group(
-    input  test_start,
-    input  launch,
-    input  launch_ctx,
-    input  launch_collars,
-    input  launch_session,
-    input  hold,
-    input  abort,
-    input  repair_mode,
-    input  max_passes,
-    output ctx_busy,
-    output ctx_done,
-    output held,
-    output any_fail,
-    output retest
+      input test_start,
+      input launch,
+      input launch_ctx,
+      input launch_collars,
+      input launch_session,
+      input hold,
+      input abort,
+      input repair_mode,
+      input max_passes,
+      output ctx_busy,
+      output ctx_done,
+      output held,
+      output any_fail,
+      output retest
   );
 endinterface

@@ -2,50 +2,50 @@
 interface cmb_op_if;
   import cmb_pkg::*;
 
-  op_word_t             op;
-  logic                 desc_valid;
-  desc_t                desc;
-  logic                 test_en;
-  logic [SESSION_W-1:0] session;
-  logic                 clear;
-  logic                 aborting;
-  logic                 repair_mode;
-  logic [PASS_W-1:0]    max_passes;
+  op_word_t                 op;
+  logic                     desc_valid;
+  desc_t                    desc;
+  logic                     test_en;
+  logic     [SESSION_W-1:0] session;
+  logic                     clear;
+  logic                     aborting;
+  logic                     repair_mode;
+  logic     [   PASS_W-1:0] max_passes;
 
-  logic                 busy;
-  logic                 fail;
-  logic                 retest;
-  result_t              result;
+  logic                     busy;
+  logic                     fail;
+  logic                     retest;
+  result_t                  result;
 
   modport group(
-    output op,
-    output desc_valid,
-    output desc,
-    output test_en,
-    output session,
-    output clear,
-    output aborting,
-    output repair_mode,
-    output max_passes,
-    input  busy,
-    input  fail,
-    input  retest,
-    input  result
+      output op,
+      output desc_valid,
+      output desc,
+      output test_en,
+      output session,
+      output clear,
+      output aborting,
+      output repair_mode,
+      output max_passes,
+      input busy,
+      input fail,
+      input retest,
+      input result
   );
 
   modport collar(
-    input  op,
-    input  desc_valid,
-    input  desc,
-    input  test_en,
-    input  session,
-    input  clear,
-    input  aborting,
-    input  repair_mode,
-    input  max_passes,
-    output busy,
-    output fail,
-    output retest,
-    output result
+      input op,
+      input desc_valid,
+      input desc,
+      input test_en,
+      input session,
+      input clear,
+      input aborting,
+      input repair_mode,
+      input max_passes,
+      output busy,
+      output fail,
+      output retest,
+      output result
   );
 endinterface

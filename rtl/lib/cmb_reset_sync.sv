@@ -1,8 +1,8 @@
 // Reset synchronizer: asynchronous assertion, release through two flops
 module cmb_reset_sync (
-  input  logic clk,
-  input  logic rst_in_n,
-  output logic rst_out_n
+    input  logic clk,
+    input  logic rst_in_n,
+    output logic rst_out_n
 );
 
   logic [1:0] stage;

@@ -1,13 +1,13 @@
 // Multi-flop synchronizer for level signals, one chain per bit
 module cmb_sync #(
-  parameter int unsigned      WIDTH       = 1,
-  parameter int unsigned      STAGES      = 2,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned             WIDTH       = 1,
+    parameter int unsigned             STAGES      = 2,
+    parameter logic        [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [WIDTH-1:0] d,
-  output logic [WIDTH-1:0] q
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] d,
+    output logic [WIDTH-1:0] q
 );
 
   logic [STAGES-1:0][WIDTH-1:0] stage;

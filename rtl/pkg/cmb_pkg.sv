@@ -2,37 +2,37 @@
 package cmb_pkg;
 
   // Bus and field widths
-  localparam int unsigned ADDR_W          = 13;
-  localparam int unsigned DATA_W          = 256;
-  localparam int unsigned MASK_W          = 32;
-  localparam int unsigned ROW_W           = 10;
-  localparam int unsigned COL_W           = 3;
-  localparam int unsigned IO_W            = 8;
-  localparam int unsigned MAX_SPARE_ROWS  = 4;
-  localparam int unsigned MAX_SPARE_COLS  = 2;
-  localparam int unsigned REG_ADDR_W      = 12;
-  localparam int unsigned REG_DATA_W      = 32;
-  localparam int unsigned ELEM_IDX_W      = 6;
-  localparam int unsigned ITER_W          = 10;
-  localparam int unsigned BG_INDEX_W      = 10;
-  localparam int unsigned SESSION_W       = 10;
-  localparam int unsigned BUDGET_W        = 16;
-  localparam int unsigned WEIGHT_W        = 8;
-  localparam int unsigned CYCLE_W         = 40;
-  localparam int unsigned SYND_COUNT_W    = 4;
-  localparam int unsigned NUM_CONTEXTS    = 4;
-  localparam int unsigned CTX_W           = 2;
-  localparam int unsigned MAX_OPS         = 8;
-  localparam int unsigned PROG_RAM_ELEMS  = 32;
-  localparam int unsigned PROG_SEL_W      = 4;
-  localparam int unsigned IDCODE          = 32'h1C3B_0001;
+  localparam int unsigned ADDR_W = 13;
+  localparam int unsigned DATA_W = 256;
+  localparam int unsigned MASK_W = 32;
+  localparam int unsigned ROW_W = 10;
+  localparam int unsigned COL_W = 3;
+  localparam int unsigned IO_W = 8;
+  localparam int unsigned MAX_SPARE_ROWS = 4;
+  localparam int unsigned MAX_SPARE_COLS = 2;
+  localparam int unsigned REG_ADDR_W = 12;
+  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned ELEM_IDX_W = 6;
+  localparam int unsigned ITER_W = 10;
+  localparam int unsigned BG_INDEX_W = 10;
+  localparam int unsigned SESSION_W = 10;
+  localparam int unsigned BUDGET_W = 16;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned CYCLE_W = 40;
+  localparam int unsigned SYND_COUNT_W = 4;
+  localparam int unsigned NUM_CONTEXTS = 4;
+  localparam int unsigned CTX_W = 2;
+  localparam int unsigned MAX_OPS = 8;
+  localparam int unsigned PROG_RAM_ELEMS = 32;
+  localparam int unsigned PROG_SEL_W = 4;
+  localparam int unsigned IDCODE = 32'h1C3B_0001;
 
   // eFuse array and image words
-  localparam int unsigned EFUSE_WORDS      = 256;
-  localparam int unsigned EFUSE_ADDR_W     = 8;
-  localparam int unsigned EFUSE_DATA_W     = 32;
-  localparam int unsigned EFUSE_BIT_W      = 5;
-  localparam logic [31:0] EFUSE_MARKER     = 32'hC3A5_5A3C;
+  localparam int unsigned EFUSE_WORDS = 256;
+  localparam int unsigned EFUSE_ADDR_W = 8;
+  localparam int unsigned EFUSE_DATA_W = 32;
+  localparam int unsigned EFUSE_BIT_W = 5;
+  localparam logic [31:0] EFUSE_MARKER = 32'hC3A5_5A3C;
   localparam logic [31:0] EFUSE_CHECK_SEED = 32'hFFFF_FFFF;
 
   // Memory organization and port style
@@ -62,64 +62,246 @@ package cmb_pkg;
   } mem_type_t;
 
   // Type numbers
-  localparam int unsigned TYPE_SPAD  = 0;
+  localparam int unsigned TYPE_SPAD = 0;
   localparam int unsigned TYPE_CACHE = 1;
-  localparam int unsigned TYPE_BUF   = 2;
-  localparam int unsigned TYPE_FIFO  = 3;
-  localparam int unsigned TYPE_RF    = 4;
-  localparam int unsigned TYPE_TA    = 5;
-  localparam int unsigned TYPE_TB    = 6;
-  localparam int unsigned TYPE_TC    = 7;
-  localparam int unsigned TYPE_TD    = 8;
-  localparam int unsigned TYPE_LA    = 9;
-  localparam int unsigned TYPE_LB    = 10;
-  localparam int unsigned TYPE_LC    = 11;
-  localparam int unsigned TYPE_LD    = 12;
-  localparam int unsigned NUM_TYPES  = 13;
-  localparam int unsigned TYPE_W     = 4;
+  localparam int unsigned TYPE_BUF = 2;
+  localparam int unsigned TYPE_FIFO = 3;
+  localparam int unsigned TYPE_RF = 4;
+  localparam int unsigned TYPE_TA = 5;
+  localparam int unsigned TYPE_TB = 6;
+  localparam int unsigned TYPE_TC = 7;
+  localparam int unsigned TYPE_TD = 8;
+  localparam int unsigned TYPE_LA = 9;
+  localparam int unsigned TYPE_LB = 10;
+  localparam int unsigned TYPE_LC = 11;
+  localparam int unsigned TYPE_LD = 12;
+  localparam int unsigned NUM_TYPES = 13;
+  localparam int unsigned TYPE_W = 4;
 
   // Memory-type table (chip types, small test types, then the layout build's
   // types, whose shapes are those of the ASAP7 platform macros)
-  localparam mem_type_t MEM_TYPES [NUM_TYPES] = '{
-    '{depth: 4096, width: 144, two_port: 0, mux: 4, rows: 1024, spare_rows: 2, spare_cols: 2,
-      latency: 2, org: ORG_INTERLEAVED, weight: 8, mask_bytes: 16, byte_bits: 9,
-      row_twist: 1, col_reverse: 0, odd_mirror: 1},
-    '{depth: 8192, width: 64, two_port: 0, mux: 8, rows: 1024, spare_rows: 4, spare_cols: 2,
-      latency: 3, org: ORG_INTERLEAVED, weight: 6, mask_bytes: 8, byte_bits: 8,
-      row_twist: 0, col_reverse: 1, odd_mirror: 0},
-    '{depth: 1536, width: 128, two_port: 0, mux: 4, rows: 384, spare_rows: 2, spare_cols: 1,
-      latency: 2, org: ORG_INTERLEAVED, weight: 6, mask_bytes: 0, byte_bits: 0,
-      row_twist: 1, col_reverse: 1, odd_mirror: 0},
-    '{depth: 2048, width: 72, two_port: 1, mux: 4, rows: 512, spare_rows: 2, spare_cols: 1,
-      latency: 1, org: ORG_SUBARRAY, weight: 4, mask_bytes: 8, byte_bits: 9,
-      row_twist: 0, col_reverse: 0, odd_mirror: 1},
-    '{depth: 256, width: 256, two_port: 0, mux: 1, rows: 256, spare_rows: 0, spare_cols: 0,
-      latency: 1, org: ORG_ADJACENT, weight: 3, mask_bytes: 32, byte_bits: 8,
-      row_twist: 0, col_reverse: 0, odd_mirror: 0},
-    '{depth: 64, width: 16, two_port: 0, mux: 4, rows: 16, spare_rows: 2, spare_cols: 2,
-      latency: 1, org: ORG_INTERLEAVED, weight: 2, mask_bytes: 2, byte_bits: 8,
-      row_twist: 1, col_reverse: 1, odd_mirror: 1},
-    '{depth: 40, width: 8, two_port: 0, mux: 2, rows: 20, spare_rows: 2, spare_cols: 1,
-      latency: 3, org: ORG_ADJACENT, weight: 1, mask_bytes: 0, byte_bits: 0,
-      row_twist: 1, col_reverse: 0, odd_mirror: 0},
-    '{depth: 32, width: 12, two_port: 1, mux: 2, rows: 16, spare_rows: 1, spare_cols: 1,
-      latency: 2, org: ORG_SUBARRAY, weight: 1, mask_bytes: 2, byte_bits: 6,
-      row_twist: 0, col_reverse: 0, odd_mirror: 1},
-    '{depth: 16, width: 4, two_port: 0, mux: 2, rows: 8, spare_rows: 0, spare_cols: 0,
-      latency: 1, org: ORG_ADJACENT, weight: 1, mask_bytes: 4, byte_bits: 1,
-      row_twist: 0, col_reverse: 0, odd_mirror: 0},
-    '{depth: 256, width: 32, two_port: 0, mux: 2, rows: 128, spare_rows: 0, spare_cols: 0,
-      latency: 1, org: ORG_ADJACENT, weight: 1, mask_bytes: 0, byte_bits: 0,
-      row_twist: 0, col_reverse: 0, odd_mirror: 0},
-    '{depth: 2048, width: 39, two_port: 0, mux: 2, rows: 1024, spare_rows: 0, spare_cols: 0,
-      latency: 1, org: ORG_ADJACENT, weight: 2, mask_bytes: 0, byte_bits: 0,
-      row_twist: 0, col_reverse: 0, odd_mirror: 0},
-    '{depth: 256, width: 256, two_port: 0, mux: 1, rows: 256, spare_rows: 0, spare_cols: 0,
-      latency: 1, org: ORG_ADJACENT, weight: 3, mask_bytes: 0, byte_bits: 0,
-      row_twist: 0, col_reverse: 0, odd_mirror: 0},
-    '{depth: 128, width: 64, two_port: 1, mux: 2, rows: 64, spare_rows: 0, spare_cols: 0,
-      latency: 1, org: ORG_ADJACENT, weight: 2, mask_bytes: 8, byte_bits: 8,
-      row_twist: 0, col_reverse: 0, odd_mirror: 0}
+  localparam mem_type_t MEM_TYPES[NUM_TYPES] = '{
+      '{
+          depth: 4096,
+          width: 144,
+          two_port: 0,
+          mux: 4,
+          rows: 1024,
+          spare_rows: 2,
+          spare_cols: 2,
+          latency: 2,
+          org: ORG_INTERLEAVED,
+          weight: 8,
+          mask_bytes: 16,
+          byte_bits: 9,
+          row_twist: 1,
+          col_reverse: 0,
+          odd_mirror: 1
+      },
+      '{
+          depth: 8192,
+          width: 64,
+          two_port: 0,
+          mux: 8,
+          rows: 1024,
+          spare_rows: 4,
+          spare_cols: 2,
+          latency: 3,
+          org: ORG_INTERLEAVED,
+          weight: 6,
+          mask_bytes: 8,
+          byte_bits: 8,
+          row_twist: 0,
+          col_reverse: 1,
+          odd_mirror: 0
+      },
+      '{
+          depth: 1536,
+          width: 128,
+          two_port: 0,
+          mux: 4,
+          rows: 384,
+          spare_rows: 2,
+          spare_cols: 1,
+          latency: 2,
+          org: ORG_INTERLEAVED,
+          weight: 6,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 1,
+          col_reverse: 1,
+          odd_mirror: 0
+      },
+      '{
+          depth: 2048,
+          width: 72,
+          two_port: 1,
+          mux: 4,
+          rows: 512,
+          spare_rows: 2,
+          spare_cols: 1,
+          latency: 1,
+          org: ORG_SUBARRAY,
+          weight: 4,
+          mask_bytes: 8,
+          byte_bits: 9,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 1
+      },
+      '{
+          depth: 256,
+          width: 256,
+          two_port: 0,
+          mux: 1,
+          rows: 256,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 3,
+          mask_bytes: 32,
+          byte_bits: 8,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 0
+      },
+      '{
+          depth: 64,
+          width: 16,
+          two_port: 0,
+          mux: 4,
+          rows: 16,
+          spare_rows: 2,
+          spare_cols: 2,
+          latency: 1,
+          org: ORG_INTERLEAVED,
+          weight: 2,
+          mask_bytes: 2,
+          byte_bits: 8,
+          row_twist: 1,
+          col_reverse: 1,
+          odd_mirror: 1
+      },
+      '{
+          depth: 40,
+          width: 8,
+          two_port: 0,
+          mux: 2,
+          rows: 20,
+          spare_rows: 2,
+          spare_cols: 1,
+          latency: 3,
+          org: ORG_ADJACENT,
+          weight: 1,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 1,
+          col_reverse: 0,
+          odd_mirror: 0
+      },
+      '{
+          depth: 32,
+          width: 12,
+          two_port: 1,
+          mux: 2,
+          rows: 16,
+          spare_rows: 1,
+          spare_cols: 1,
+          latency: 2,
+          org: ORG_SUBARRAY,
+          weight: 1,
+          mask_bytes: 2,
+          byte_bits: 6,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 1
+      },
+      '{
+          depth: 16,
+          width: 4,
+          two_port: 0,
+          mux: 2,
+          rows: 8,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 1,
+          mask_bytes: 4,
+          byte_bits: 1,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 0
+      },
+      '{
+          depth: 256,
+          width: 32,
+          two_port: 0,
+          mux: 2,
+          rows: 128,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 1,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 0
+      },
+      '{
+          depth: 2048,
+          width: 39,
+          two_port: 0,
+          mux: 2,
+          rows: 1024,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 2,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 0
+      },
+      '{
+          depth: 256,
+          width: 256,
+          two_port: 0,
+          mux: 1,
+          rows: 256,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 3,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 0
+      },
+      '{
+          depth: 128,
+          width: 64,
+          two_port: 1,
+          mux: 2,
+          rows: 64,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 2,
+          mask_bytes: 8,
+          byte_bits: 8,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 0
+      }
   };
 
   // Microcode element fields
@@ -192,29 +374,29 @@ package cmb_pkg;
 
   // One march element, 128 bits, read as four 32-bit words (word 0 in bits 31:0)
   typedef struct packed {
-    logic [23:0]       delay_count;
-    op_t [MAX_OPS-1:0] ops;
-    logic [6:0]        reserved;
-    logic              intra_invert;
-    logic [3:0]        delay_shift;
-    logic [3:0]        mask_pattern;
-    logic [7:0]        hammer_count;
-    logic [7:0]        loop_count;
-    loop_mode_e        loop_mode;
-    logic              loop_end;
-    logic              loop_begin;
-    intra_e            intra;
+    logic [23:0]           delay_count;
+    op_t [MAX_OPS-1:0]     ops;
+    logic [6:0]            reserved;
+    logic                  intra_invert;
+    logic [3:0]            delay_shift;
+    logic [3:0]            mask_pattern;
+    logic [7:0]            hammer_count;
+    logic [7:0]            loop_count;
+    loop_mode_e            loop_mode;
+    logic                  loop_end;
+    logic                  loop_begin;
+    intra_e                intra;
     logic [BG_INDEX_W-1:0] bg_index;
-    bg_mode_e          bg_mode;
-    bg_set_e           bg_set;
-    logic [3:0]        op_count;
-    logic              complement;
-    walk_e             walk;
-    order_e            order;
-    kind_e             kind;
+    bg_mode_e              bg_mode;
+    bg_set_e               bg_set;
+    logic [3:0]            op_count;
+    logic                  complement;
+    walk_e                 walk;
+    order_e                order;
+    kind_e                 kind;
   } elem_t;
 
-  localparam int unsigned ELEM_W     = $bits(elem_t);
+  localparam int unsigned ELEM_W = $bits(elem_t);
   localparam int unsigned ELEM_WORDS = ELEM_W / REG_DATA_W;
 
   // Op word: one per cycle from a context to its collars
@@ -306,15 +488,15 @@ package cmb_pkg;
   } result_t;
 
   // Program select values
-  localparam logic [PROG_SEL_W-1:0] PROG_RAM        = 4'd0;
-  localparam logic [PROG_SEL_W-1:0] PROG_MATS_PLUS  = 4'd1;
-  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_CM   = 4'd2;
-  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_LR   = 4'd3;
-  localparam logic [PROG_SEL_W-1:0] PROG_LR_UCFDST  = 4'd4;
-  localparam logic [PROG_SEL_W-1:0] PROG_CM_UCFST   = 4'd5;
-  localparam logic [PROG_SEL_W-1:0] PROG_CM_RCFST   = 4'd6;
-  localparam logic [PROG_SEL_W-1:0] PROG_CM_CRCFST  = 4'd7;
-  localparam logic [PROG_SEL_W-1:0] PROG_CM_CCFST   = 4'd8;
+  localparam logic [PROG_SEL_W-1:0] PROG_RAM = 4'd0;
+  localparam logic [PROG_SEL_W-1:0] PROG_MATS_PLUS = 4'd1;
+  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_CM = 4'd2;
+  localparam logic [PROG_SEL_W-1:0] PROG_MARCH_LR = 4'd3;
+  localparam logic [PROG_SEL_W-1:0] PROG_LR_UCFDST = 4'd4;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_UCFST = 4'd5;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_RCFST = 4'd6;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_CRCFST = 4'd7;
+  localparam logic [PROG_SEL_W-1:0] PROG_CM_CCFST = 4'd8;
   localparam logic [PROG_SEL_W-1:0] PROG_LR_CRCFDST = 4'd9;
 
   // Diagnosis modes
@@ -353,9 +535,8 @@ package cmb_pkg;
   endfunction
 
   // Number of iterations a collar of this type runs for a loop
-  function automatic logic [ITER_W-1:0] loop_iterations(input int unsigned type_id,
-                                                        input loop_mode_e mode,
-                                                        input logic [7:0] count);
+  function automatic logic [ITER_W-1:0] loop_iterations(
+      input int unsigned type_id, input loop_mode_e mode, input logic [7:0] count);
     logic [ITER_W-1:0] base;
     case (mode)
       LOOP_LOG2B: base = ITER_W'(type_levels(type_id));

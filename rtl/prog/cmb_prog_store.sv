@@ -162,7 +162,7 @@ module cmb_prog_store
       last_group[NUM_GROUPS-1] <= 1'b1;
     end else begin
       sched_gnt <= sched_wins;
-      group_gnt  <= group_winner;
+      group_gnt <= group_winner;
       if (group_winner != '0) begin
         last_group <= group_winner;
       end

@@ -62,7 +62,7 @@ module cmb_scheduler
   logic         [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_done;
   logic         [ NUM_GROUPS-1:0]                   group_held;
   logic         [ NUM_GROUPS-1:0]                   group_any_fail;
-  logic         [ NUM_GROUPS-1:0][NUM_COLLARS-1:0]  group_retest;
+  logic         [ NUM_GROUPS-1:0][ NUM_COLLARS-1:0] group_retest;
 
   // Group ports
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_port

@@ -2,14 +2,14 @@
 package cmb_cfg_pkg;
   import cmb_pkg::*;
 
-  localparam int unsigned NUM_GROUPS  = 1;
+  localparam int unsigned NUM_GROUPS = 1;
   localparam int unsigned NUM_COLLARS = 4;
-  localparam int unsigned NUM_MEMS    = NUM_GROUPS * NUM_COLLARS;
-  localparam int unsigned GROUP_W     = 1;
-  localparam int unsigned COLLAR_W    = 2;
-  localparam int unsigned MEM_W       = 2;
+  localparam int unsigned NUM_MEMS = NUM_GROUPS * NUM_COLLARS;
+  localparam int unsigned GROUP_W = 1;
+  localparam int unsigned COLLAR_W = 2;
+  localparam int unsigned MEM_W = 2;
 
-  localparam int unsigned GROUP_TYPES [NUM_COLLARS] = '{TYPE_TA, TYPE_TB, TYPE_TC, TYPE_TD};
+  localparam int unsigned GROUP_TYPES[NUM_COLLARS] = '{TYPE_TA, TYPE_TB, TYPE_TC, TYPE_TD};
 
   function automatic int unsigned mem_type(input int unsigned group, input int unsigned collar);
     return (group < NUM_GROUPS) ? GROUP_TYPES[collar] : GROUP_TYPES[0];
