@@ -163,6 +163,7 @@ module tb_access;
   int unsigned           jtag_pending_scans;
   int unsigned           log_at_capture;
   logic                  tdo_en_bit;
+  int                    pause_at;
 
   task automatic clear_shadows();
     for (int i = 0; i < REG_WORDS; i++) begin
@@ -222,6 +223,31 @@ module tb_access;
     trst_n = 1'b1;
   endtask
 
+  // From Exit1 through Pause and Exit2, back to Shift; TDO stays off meanwhile
+  task automatic pause_and_shift();
+    logic unused;
+    tck_cycle(1'b0, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    if (tdo_en_bit !== 1'b0) begin
+      fail("tdo_en high in Pause");
+    end
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    if (tdo_en_bit !== 1'b0) begin
+      fail("tdo_en high in Exit2");
+    end
+  endtask
+
+  // From Exit1 to Update, through Pause and Exit2 while pause_at is set
+  task automatic leave_exit1();
+    logic unused;
+    if (pause_at >= 0) begin
+      tck_cycle(1'b0, 1'b0, unused);
+      tck_cycle(1'b1, 1'b0, unused);
+    end
+    tck_cycle(1'b1, 1'b0, unused);
+  endtask
+
   // From Run-Test/Idle to Run-Test/Idle
   task automatic ir_scan(input logic [3:0] code, output logic [3:0] captured);
     logic unused;
@@ -230,12 +256,15 @@ module tb_access;
     tck_cycle(1'b0, 1'b0, unused);
     tck_cycle(1'b0, 1'b0, unused);
     for (int i = 0; i < 4; i++) begin
-      tck_cycle(i == 3, code[i], captured[i]);
+      tck_cycle(i == 3 || i == pause_at, code[i], captured[i]);
       if (tdo_en_bit !== 1'b1) begin
         fail("tdo_en low in Shift-IR");
       end
+      if (i == pause_at && i != 3) begin
+        pause_and_shift();
+      end
     end
-    tck_cycle(1'b1, 1'b0, unused);
+    leave_exit1();
     tck_cycle(1'b0, 1'b0, unused);
   endtask
 
@@ -258,12 +287,15 @@ module tb_access;
     tck_cycle(1'b0, 1'b0, unused);
     log_at_capture = u_regs.jtag_log.size();
     for (int i = 0; i < width; i++) begin
-      tck_cycle(i == width - 1, data_in[i], data_out[i]);
+      tck_cycle(i == width - 1 || i == pause_at, data_in[i], data_out[i]);
       if (tdo_en_bit !== 1'b1) begin
         fail("tdo_en low in Shift-DR");
       end
+      if (i == pause_at && i != width - 1) begin
+        pause_and_shift();
+      end
     end
-    tck_cycle(1'b1, 1'b0, unused);
+    leave_exit1();
     if (!back_to_back) begin
       tck_cycle(1'b0, 1'b0, unused);
     end
@@ -898,6 +930,49 @@ module tb_access;
     end
   endtask
 
+  // TAP arcs that the plain scans leave out: Pause and Exit2 on both paths, a
+  // capture with no shift, and Update-IR straight into Select-DR
+  task automatic test_tap_paths();
+    logic [63:0] data_out;
+    logic        unused;
+    pause_at = 1;
+    select_instruction(IR_IDCODE);
+    pause_at = 13;
+    dr_scan(32, '0, 1'b0, data_out);
+    if (data_out[31:0] != IDCODE) begin
+      fail($sformatf("IDCODE through Pause-DR %h", data_out[31:0]));
+    end
+    select_instruction(IR_REGACC);
+    pause_at = 20;
+    test_jtag_basic();
+    pause_at = -1;
+
+    // Capture-IR to Exit1-IR keeps the captured 0001, which is IDCODE
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b1, 1'b0, unused);
+    dr_scan(32, '0, 1'b0, data_out);
+    if (data_out[31:0] != IDCODE) begin
+      fail($sformatf("IDCODE after an empty IR scan %h", data_out[31:0]));
+    end
+
+    // Capture-DR to Exit1-DR
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    dr_scan(32, '0, 1'b0, data_out);
+    if (data_out[31:0] != IDCODE) begin
+      fail($sformatf("IDCODE after an empty DR scan %h", data_out[31:0]));
+    end
+    select_instruction(IR_REGACC);
+    jtag_access(JCMD_READ, JTAG_BASE + 12'h10, '0, 1'b0);
+    jtag_poll();
+  endtask
+
   task automatic test_random_mix();
     u_regs.apb_delay_max  = $urandom_range(20, 0);
     u_regs.jtag_delay_max = $urandom_range(80, 0);
@@ -921,6 +996,7 @@ module tb_access;
     jtag_checked = 0;
     jtag_scans = 0;
     jtag_pending_scans = 0;
+    pause_at = -1;
     apb_traffic_on = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -944,6 +1020,7 @@ module tb_access;
       "first_cycle":        test_first_cycle();
       "trst_shift_ir":      test_trst_shift_ir();
       "back_to_back":       test_back_to_back();
+      "tap_paths":          test_tap_paths();
       "random_mix":         test_random_mix();
       default:              fail($sformatf("unknown test %s", name));
     endcase
