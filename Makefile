@@ -25,6 +25,10 @@ build_lists = -F rtl/$(1).f $(if $(filter pnr,$(1)),-F dv/macro/models.f)
 
 RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
 
+# The chip build's Verilator lint takes about 8 GB; HEAVY_LOCK (a flock
+# command, for example) goes in front of it on a shared machine
+HEAVY_LOCK ?=
+
 # RTL is kept in the formatter's output under rtl/lint/verible.flags
 lint-format:
 	@bad=0; for f in $(RTL_SOURCES); do \
@@ -34,7 +38,7 @@ lint-format:
 lint: lint-format
 	@$(foreach b,$(BUILDS), \
 	  echo "lint $(b): verilator" && \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt $(call build_lists,$(b)) --top-module $(call build_top,$(b)) && \
+	  $(if $(filter chip,$(b)),$(HEAVY_LOCK)) verilator --lint-only -Wall rtl/lint/waivers.vlt $(call build_lists,$(b)) --top-module $(call build_top,$(b)) && \
 	  echo "lint $(b): slang" && \
 	  slang -q $(call build_lists,$(b)) --top $(call build_top,$(b)) &&) true
 
@@ -60,7 +64,11 @@ formal-full:
 formal-quick:
 	dv/formal/run_proofs -j $(FORMAL_JOBS) -t quick build/formal dv/formal/ra/ra.sby dv/formal/addr_gen/addr_gen.sby
 
-test: model-test formal-quick
+# CI runs make formal after the tests, which holds every quick proof, so it
+# calls make test with TEST_PROOFS empty
+TEST_PROOFS ?= formal-quick
+
+test: model-test $(TEST_PROOFS)
 	dv/bin/run_tests
 
 mutants:
