@@ -74,8 +74,9 @@ test: model-test $(TEST_PROOFS)
 mutants:
 	dv/mutants/run $(MUTANT_UNITS)
 
-# Verilator tests with line, branch and user coverage; the report runs even
-# when a test failed, and fails on it
+# Line, branch and cover points of the Verilator tests. A test that make test
+# ran on the same tree is taken from its record, so only missing runs simulate.
+# The report runs even when a test failed, and fails on it.
 coverage:
 	@dv/bin/run_tests --coverage -j $(COVERAGE_JOBS); status=$$?; \
 	  dv/coverage/report || exit 1; exit $$status
