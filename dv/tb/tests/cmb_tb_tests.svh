@@ -86,7 +86,7 @@
 `CMB_TEST("fuse_insert_retire",    test_fuse_insert_retire(test_seed))
 `CMB_TEST("fuse_insert_coupling",  test_fuse_insert_coupling(test_seed))
 `CMB_TEST("fuse_insert_retire_column", test_fuse_insert_retire_column(test_seed))
-`CMB_TEST("reset_elements",        test_reset_elements(test_seed))
+`CMB_TEST("elements",              test_elements(test_seed))
 
 `undef CMB_TEST
 

@@ -1,7 +1,7 @@
 // Short runs for the cover points and RTL paths that the other tests leave out
 
-// System reset in each element of March C-, then a full run
-task automatic test_reset_elements(input int seed);
+// PAUSE, ABORT while paused, and a system reset, in each element of March C-
+task automatic test_elements(input int seed);
   logic [31:0] status;
   power_up();
   func_random = 1'b1;
@@ -9,6 +9,18 @@ task automatic test_reset_elements(input int seed);
     model_setup(2);
     predict_and_arm(ALL_MEMS, 1'b0);
     host_setup(2, ALL_MEMS);
+    clear_irq();
+    reg_write(REG_CTRL, CMD_START);
+    wait_in_element(element);
+    reg_write(REG_CTRL, CMD_PAUSE);
+    wait_status(ST_PAUSED, 1'b1, 5000, status, 1);
+    reg_write(REG_CTRL, CMD_ABORT);
+    wait_done(20000, status);
+    check_results(ALL_MEMS, 1'b1, $sformatf("March C- aborted while paused in element %0d", element));
+    clear_irq();
+
+    model_setup(2);
+    predict_and_arm(ALL_MEMS, 1'b0);
     reg_write(REG_CTRL, CMD_START);
     wait_in_element(element);
     @(negedge clk);
