@@ -696,7 +696,9 @@ reached it in any test of the coverage run.
      - the address generator ends a descending complement walk and an
        ascending fast-row walk (``cmb_addr_gen_checker``)
    * - ``c_mask_sat_out_buf``, ``c_mask_sat_out_tb``
-     - a pass with masked writes that a type without a write mask sits out
+     - a march element with masked writes that a context's walker drops for
+       a batch of a type without a write mask (``cmb_cover_context``). A
+       batch holds one type, so its collars never see such a pass
    * - ``c_background_set_0``, ``c_background_set_1``,
        ``c_background_set_2``, ``c_background_set_3``,
        ``c_background_set_4``, ``c_background_set_5``,
@@ -763,29 +765,27 @@ module bound into ``tb_top`` samples them at the end of a session.
 Coverage
 --------
 
-``make coverage`` measures the line and branch coverage of the RTL and the
-cover points above over the Verilator tests, whose names end in ``_vl`` (the
-top-level tests on both test builds and the unit tests). Every Verilator model
-that ``dv/bin/run_tests`` builds carries ``--coverage-line
---coverage-user``, so a ``_vl`` test writes its coverage file into
-``build/tests/<name>/`` whenever it runs, in ``make test`` as well. Beside
-the file it records whether it passed and a stamp of the tree (every source
-file under ``rtl/`` and ``dv/``, the Verilator version and its flags) and of
-its own line in ``tests.list``.
+``make coverage`` measures line and branch coverage of the RTL, and the cover
+points above, over the Verilator tests (the names ending in ``_vl``: the
+top-level tests on both test builds and the unit tests). Every Verilator
+model that ``dv/bin/run_tests`` builds carries ``--coverage-line
+--coverage-user``, so each ``_vl`` run writes its coverage file into
+``build/tests/<name>/``, in ``make test`` as well. Beside it the runner keeps
+a result record: pass or fail, and a stamp of the tree (every source file
+under ``rtl/`` and ``dv/``, the Verilator version and its flags) and of the
+test's line in ``tests.list``.
 
-``make coverage`` calls ``dv/bin/run_tests --coverage``, which takes each
-``_vl`` test from that record when the test passed on the same tree and runs
-it again otherwise. After ``make test`` it therefore only merges and reports,
-and on a fresh clone it builds the models and runs every ``_vl`` test itself.
-A model is converted again only when the tree stamp has changed, and one
-model builds at a time with as many compile jobs as test workers (``-j``),
-because a top-level testbench takes about 3 GB to build.
+``make coverage`` calls ``dv/bin/run_tests --coverage``, which takes every
+``_vl`` test that has a record on the same tree from that record, failed
+runs included, and runs only the ones without. In CI it follows ``make
+test``, so it merges and reports and never simulates again. On a fresh clone
+it builds the models and runs every ``_vl`` test itself.
 
-The coverage files are merged with ``verilator_coverage``, and
-``dv/coverage/report`` prints the figures of the files under ``rtl/``, per
-folder and in total, and every cover point as hit or missed. The missed
-points are listed in ``build/coverage/misses.txt`` and the annotated sources
-are in ``build/coverage/annotate``.
+``dv/coverage/report`` merges the files with ``verilator_coverage`` and
+prints the figures of the files under ``rtl/``, per folder and in total, and
+every cover point as hit, excluded or missed. The missed RTL points are
+listed in ``build/coverage/misses.txt`` and the annotated sources are in
+``build/coverage/annotate``.
 
 Verilator decides what a point is. A line point is a block of statements
 (an always body, a case item, a function body, the first arm of an
@@ -795,75 +795,30 @@ any build, parameter set or instance reached it. Code that the test builds
 never elaborate, such as generate branches for the chip table only, has no
 points, so it is not in the figures.
 
-The target is 90% of the line and branch points and every cover point. The
-report fails when a test fails or did not run, a coverage file is missing, a
-line of ``verilator_coverage`` cannot be read, the report and the tool's own
-summary count a different number of points, an exclusion matches no point,
-or a label of the test plan has no point. Tests listed in
-``dv/known_failing.list`` are named and left out of the merge. When the
-figures are below the target, it prints them and fails with "coverage
-target not met".
+The target is 90% of the line points, 90% of the branch points, and every
+cover point of the plan hit or excluded. The report fails when the target is
+not met, and when the figures cannot be trusted:
 
-Exclusions are kept in ``dv/coverage/exclusions``, one source line per rule
-with its reason. The rules name the source text rather than the line number,
-so an edit that moves or removes the line makes the report fail until the
-rule is updated. Today the only exclusions are constant functions that set a
-localparam, which the compiler runs once and simulation never reaches.
+* a ``_vl`` test failed or did not run, or its result record or coverage
+  file is missing,
+* a line of the results, of a coverage file or of the tool's summary cannot
+  be read, or the report and the tool count a different number of points,
+* an exclusion matches no point, or excludes a cover point that was hit or
+  is not in the plan,
+* a label of the plan has no point, or a point has no label of the plan.
 
-The figures below were measured by ``make coverage`` over 53 tests, before
-the fuse controller and the word-oriented sequences were merged, so they
-must be measured again. The
-run took 28 minutes at ``COVERAGE_JOBS=6`` on a shared 8-core machine under
-a load of about 35, of which the two test-build models took about 12 minutes
-each to build. ``top_mix_log_path`` (4,256 records) and the random analyzer
-runs stay out of the set for their run time (doc/known_issues.rst).
+Tests listed in ``dv/known_failing.list`` are named and left out of the
+merge.
 
-.. list-table::
-   :header-rows: 1
+Every exclusion is a line of ``dv/coverage/exclusions`` with its reason. An
+RTL rule names the source text rather than the line number, so an edit that
+moves the line keeps the rule and an edit that changes or removes it makes
+the report fail until the rule is updated. Code is excluded only where no
+input can reach it. Today these are the constant functions that set a
+localparam (the compiler runs them once and simulation never does), and the
+default items of state cases whose register can only hold named states.
 
-   * - rtl folder
-     - line points hit
-     - branch points hit
-   * - access
-     - 150 of 153 (98.0%)
-     - 141 of 148 (95.3%)
-   * - cfg
-     - 2 of 2
-     - none
-   * - collar
-     - 52 of 52
-     - 117 of 118 (99.2%)
-   * - diag
-     - 27 of 27
-     - 60 of 60
-   * - group
-     - 73 of 79 (92.4%)
-     - 88 of 94 (93.6%)
-   * - lib
-     - 2 of 2
-     - 4 of 4
-   * - pkg
-     - 8 of 11 (72.7%)
-     - none
-   * - prog
-     - 23 of 23
-     - 26 of 26
-   * - ra
-     - 65 of 65
-     - 94 of 94
-   * - sched
-     - 119 of 123 (96.7%)
-     - 137 of 138 (99.3%)
-   * - top
-     - 2 of 2
-     - 2 of 2
-   * - total
-     - 523 of 539 (97.0%)
-     - 669 of 684 (97.8%)
-
-60 of the 82 cover points were hit. The 57 line and 10 branch points of the
-excluded functions are not in the table. doc/known_issues.rst lists the
-missed cover points and the folders below 90%.
+FIGURES_TO_COME
 
 Formal proofs
 -------------

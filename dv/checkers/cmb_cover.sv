@@ -205,20 +205,16 @@ module cmb_cover_collar
   localparam mem_type_t MT = MEM_TYPES[TYPE];
   localparam bit REPAIRABLE = (MT.spare_rows != 0) || (MT.spare_cols != 0);
 
-  // Descending with complement on depths 1,536 (buf) and 40 (tb), whose masked passes sit out
+  // Descending with complement on depths 1,536 (buf) and 40 (tb)
   if (TYPE == TYPE_BUF) begin : g_buf
     c_down_complement_buf :
     cover property (@(posedge clk) disable iff (!rst_n)
         pass_start && take && desc.order == ORDER_DOWN && desc.complement);
-    c_mask_sat_out_buf :
-    cover property (@(posedge clk) disable iff (!rst_n) pass_start && desc.has_mask && !take);
   end
   if (TYPE == TYPE_TB) begin : g_tb
     c_down_complement_tb :
     cover property (@(posedge clk) disable iff (!rst_n)
         pass_start && take && desc.order == ORDER_DOWN && desc.complement);
-    c_mask_sat_out_tb :
-    cover property (@(posedge clk) disable iff (!rst_n) pass_start && desc.has_mask && !take);
   end
 
   // Background sets
@@ -269,20 +265,28 @@ bind cmb_collar cmb_cover_collar #(
   .passes      (passes)
 );
 
-// Hammer counts as planned by a context's walker
+// Hammer counts as planned by a context's walker, and masked elements that the
+// walker drops for the types without a write mask (buf and tb). A batch holds one
+// type, so the collars of such a batch never see the pass.
 module cmb_cover_context
   import cmb_pkg::*;
 (
-  input logic       clk,
-  input logic       rst_n,
-  input logic       planned,
-  input logic       hammer,
-  input logic [7:0] hammer_count
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic                 planned,
+  input logic                 hammer,
+  input logic [          7:0] hammer_count,
+  input logic [NUM_TYPES-1:0] mask_sat_out
 );
   c_hammer_count_0 :
   cover property (@(posedge clk) disable iff (!rst_n) planned && hammer && hammer_count == 8'd0);
   c_hammer_count_3 :
   cover property (@(posedge clk) disable iff (!rst_n) planned && hammer && hammer_count == 8'd3);
+
+  c_mask_sat_out_buf :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_sat_out[TYPE_BUF]);
+  c_mask_sat_out_tb :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_sat_out[TYPE_TB]);
 endmodule
 
 bind cmb_seq_walker cmb_cover_context u_cover (
@@ -293,7 +297,10 @@ bind cmb_seq_walker cmb_cover_context u_cover (
                             work_elem.ops[5].hammer, work_elem.ops[4].hammer,
                             work_elem.ops[3].hammer, work_elem.ops[2].hammer,
                             work_elem.ops[1].hammer, work_elem.ops[0].hammer}) != '0),
-  .hammer_count(work_elem.hammer_count)
+  .hammer_count(work_elem.hammer_count),
+  .mask_sat_out(present & in_count & fresh_runs
+                & {NUM_TYPES{!launch && !prefetching && arrival.kind == KIND_MARCH && fresh_mask
+                             && ((walk_state == WALK_WAIT && elem_valid) || walk_state == WALK_REPLAY)}})
 );
 
 // Refused commands and errors
