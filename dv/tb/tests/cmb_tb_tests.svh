@@ -87,6 +87,7 @@
 `CMB_TEST("fuse_insert_coupling",  test_fuse_insert_coupling(test_seed))
 `CMB_TEST("fuse_insert_retire_column", test_fuse_insert_retire_column(test_seed))
 `CMB_TEST("elements",              test_elements(test_seed))
+`CMB_TEST("word_classes",          test_word_classes(test_seed))
 
 `undef CMB_TEST
 

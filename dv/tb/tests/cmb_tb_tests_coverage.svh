@@ -34,3 +34,36 @@ task automatic test_elements(input int seed);
   model_setup(2);
   run_full(2, ALL_MEMS, 1'b0, "March C- after the resets");
 endtask
+
+// Each intra-word class that the March LR word test targets, one round a class. A
+// memory whose organization does not target the round's class takes the first of its
+// own, so every memory still holds a fault that the model must see.
+task automatic test_word_classes(input int seed);
+  localparam int Select = 4;
+  int all_classes[$];
+  sample_classes(Select, ORG_ADJACENT, all_classes);
+  power_up();
+  apb.idle_max = 2;
+  foreach (all_classes[round]) begin
+    int failing;
+    model_setup(Select);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      int        classes[$];
+      int        found[$];
+      mem_type_t mem_type;
+      int        targeted;
+      mem_type = MEM_TYPES[type_of(m)];
+      sample_classes(Select, mem_type.org, classes);
+      found = classes.find_first_index(c) with (c == all_classes[round]);
+      targeted = (found.size() != 0) ? all_classes[round] : classes[0];
+      add_word_fault(Select, round, m, targeted, $urandom_range(int'(mem_type.depth) - 1));
+      session_word_classes[m][targeted] = 1'b1;
+    end
+    run_full(Select, ALL_MEMS, 1'b1, $sformatf("%s class %0d", rom_name(Select), all_classes[round]));
+
+    failing = 0;
+    for (int m = 0; m < NUM_MEMS; m++) failing += cmb_model_fail(m) != 0;
+    if (failing != NUM_MEMS) fail($sformatf("%s class %0d: a targeted fault escaped the model", rom_name(Select),
+                                            all_classes[round]));
+  end
+endtask
