@@ -296,6 +296,11 @@ four-phase handshake, and one register access per request or transfer.
      - TRST with TCK stopped, then TMS 0, 1, 1, 0, 0 reaching Shift-IR
    * - ``back_to_back``
      - back-to-back scans at 50 MHz under APB load with slow answers
+   * - ``tap_paths``
+     - IR and DR scans through Pause and Exit2, back to Shift and on to
+       Update, then the register accesses of ``jtag_basic`` the same way; a
+       capture straight to Exit1 on both paths, and Update-IR straight into
+       a DR scan
    * - ``random_mix``
      - random APB and JTAG traffic on three seeds
 

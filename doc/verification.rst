@@ -214,6 +214,12 @@ with ``cmb_top`` started from a random two-state state.
        cycles, no op and no launch while paused, PAUSED clear after RESUME,
        and a RESUME right behind a PAUSE; the whole op stream in order
      -
+   * - ``elements``
+     - one
+     - in each of the six elements of March C-: PAUSE, ABORT while paused,
+       and then a system reset in a new run of the same element; March C- to
+       the end afterwards
+     -
    * - ``reset_system``
      - one, mix
      - system reset just after Update-DR of a JTAG write in mid-test, timed
@@ -300,6 +306,13 @@ with ``cmb_top`` started from a random two-state state.
        program targets on that type, and a second one of any class in another
        word; fail flags and column-fail vectors against the model, and every
        memory must fail in the model
+     -
+   * - ``word_classes``
+     - one
+     - one round of select 4 for each intra-word class it targets, so that
+       every class of the March LR word test is placed at least once. A
+       memory whose organization the round's class does not target takes
+       the first class of its own
      -
    * - ``word_efficiency``
      - one, mix
