@@ -827,11 +827,22 @@ Every exclusion is a line of ``dv/coverage/exclusions`` with its reason. An
 RTL rule names the source text rather than the line number, so an edit that
 moves the line keeps the rule and an edit that changes or removes it makes
 the report fail until the rule is updated. Code is excluded only where no
-input can reach it. Today these are the constant functions that set a
-localparam (the compiler runs them once and simulation never does), and the
-default items of state cases whose register can only hold named states.
+input can reach it after reset. Today these are the constant functions that
+set a localparam (the compiler runs them once and simulation never does), and
+the default items of state cases. Three state registers name every value
+they can hold, and the others are reset to a named state and only ever move
+to one, so their defaults are reached at most from the random start state of
+a Verilator run before its first reset.
 
-FIGURES_TO_COME
+Figures
+~~~~~~~
+
+``make coverage`` has not yet run to the end on the current tree, so there
+are no figures here (doc/known_issues.rst). The runs added for the misses of
+the earlier measurement are the access unit's ``tap_paths`` (Pause, Exit2
+and empty captures of the TAP), the top-level ``elements`` and
+``word_classes``, and the Verilator runs of ``repair_cases`` and
+``fuse_errors``.
 
 Formal proofs
 -------------
