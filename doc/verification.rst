@@ -992,3 +992,171 @@ Running
 top_one_march`` one group of them. Logs are in ``build/tests/<name>/run.log``.
 A test can be run by hand with the simulator wrapper, for example
 ``tools/sim -F dv/tb/tb_one.f --top tb_top --seed 1 +TEST=march``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs on a clean clone with an empty ``HOME``: ``make lint``,
+``make elab``, ``make test``, ``make formal`` and ``make mutants``, in that
+order, and prints the wall, user and system seconds of each target (lines
+starting ``ci time``). It calls ``make test`` with ``TEST_PROOFS`` empty,
+because every quick proof that ``make test`` runs for a developer is also a
+task of ``make formal``. The chip build's Verilator lint takes about 8 GB,
+so on a shared machine ``HEAVY_LOCK`` can put a lock command in front of it.
+CI must end within 120 minutes on an 8-core machine and within 100 minutes
+on a 2-core machine with 24 GiB (``taskset -c 0,1``), and aims at 30 minutes
+on 8 cores.
+
+How the test runner spends its time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/bin/run_tests`` runs as many tests at once as the CPUs it may use
+(``-j``). Every run's wall and CPU seconds go into
+``build/tests/times.tsv``, longest CPU time first, together with each
+Verilator model build and each batch, and the runner prints the sum.
+
+Four-state tests of the same file list, top and seed share one compile. The
+runner hands them to the simulator as a batch of at most six, which runs them
+one after the other and writes each test's output to its own
+``build/tests/<name>/run.log``. Tests started from a random two-state state
+run alone, because the simulator compiles again for every such run anyway.
+The 155 four-state tests make 80 jobs this way. Every simulator run stops at
+its hundredth error. A run that logs that many has already failed, and a
+mutant that floods the log with assertion errors (M60) now ends in seconds
+instead of reaching the time limit.
+
+A Verilator model is converted once per run and shared by all its tests.
+Conversion of a top-level testbench takes about 4.4 GB and runs apart from
+the C++ compile, so it releases that memory before the compile starts. One
+model converts at a time, and two models can be in flight, one converting
+while the other compiles. The C++ is grouped into as many files as compile
+The per-cycle code is compiled at ``-O1`` and the start-up code at ``-O0``.
+The testbench's initial blocks also stay at ``-O0``. Verilator inlines every
+test task into a few coroutines of tens of thousands of lines, which make
+67.5 MB of the 95.6 MB of per-cycle C++ of ``tb_one``, and GCC takes three to
+five times as long on them at ``-O1``. The runner finds the files that hold
+them and writes ``opt.mk`` beside the model's makefile, which compiles them
+with the start-up flags and precompiled header. Files are split at 20,000
+statements, because each one reads the model's precompiled header (113 MB
+for ``tb_one``).
+
+The time limit of a test (``--timeout``, 1,200 s by default) counts CPU
+seconds, and three times as many wall-clock seconds stop a run that waits on
+nothing. A limit in wall-clock time alone failed ``top_mix_efficiency`` and
+``top_mix_schedule`` on the shared machine, where they got 118 s and 2 s of
+CPU time in 20 minutes.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below were taken on the shared 8-core development machine while
+other jobs kept its load average between 35 and 70 and its free memory often
+under 2 GB, so wall times there are many times the CPU times and are not CI
+figures. CPU seconds are the measure, and a 2-core time is computed from them
+(CPU seconds over two, for work that keeps both cores busy).
+
+The four-state tests ran with one compile per test in
+``dv/bin/run_tests --simulator sim -j 2``: 155 tests in 4,314 CPU seconds
+(71.9 minutes). The ten longest, in CPU seconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - CPU (s)
+   * - ``top_one_diag_volume_jtag_10k``
+     - 461
+   * - ``sched_chip_control``
+     - 205
+   * - ``top_mix_word_efficiency``
+     - 155
+   * - ``top_mix_diag_faults``
+     - 109
+   * - ``top_mix_log_hosts``
+     - 105
+   * - ``top_mix_word_faults_ccfst``
+     - 93
+   * - ``sched_rand_d_all``
+     - 91
+   * - ``pnr_march``
+     - 91
+   * - ``top_mix_word_programs_ccfst``
+     - 88
+   * - ``top_mix_diag_same_cycle``
+     - 85
+
+A compile takes about 5.6 CPU seconds of a ``tb_one`` test: the four tests
+``top_one_mats``, ``top_one_march``, ``top_one_mats_faults`` and
+``top_one_march_faults`` took 38 CPU seconds alone and 21 in one batch. The
+batches save 75 of the 155 compiles, about 7 CPU minutes (computed).
+
+C++ compile cost was sampled on files of the ``tb_one`` model, one GCC run
+each without the precompiled header, so every figure holds about 20 s of
+header reading. With the header a small file takes 2.2 s.
+
+.. list-table:: CPU seconds per file
+   :header-rows: 1
+
+   * - file
+     - kind
+     - ``-O0``
+     - ``-O1``
+     - ``-O2``
+   * - 0.15 MB
+     - per-cycle
+     - 19.6
+     - 20.0
+     - 20.3
+   * - 1.0 MB
+     - per-cycle
+     - 24.0
+     - 38.9
+     - 104.5
+   * - 1.9 MB
+     - start-up
+     - 24.7
+     - 41.5
+     - 52.9
+   * - 3.1 MB
+     - initial block
+     - 37.0
+     - 137.7
+     - not run
+   * - 4.9 MB
+     - initial block
+     - 51.4
+     - 162.7
+     - not run
+   * - 6.7 MB
+     - initial block
+     - 72.2
+     - 344.1
+     - not run
+
+On the address walk model, ``addr_gen_all_vl`` took 12.0 CPU seconds with
+all C++ at ``-O0``, 4.0 with the per-cycle C++ at ``-O1`` and 6.1 with the
+initial blocks left at ``-O0``. The build as the runner now does it took 157
+CPU seconds. The random analyzer model ran 1,000 spad maps in 6.0 CPU
+seconds at ``-O0`` and 4.3 at ``-O1``, and its build took 560 and 614 CPU
+seconds.
+
+Seven mutants (M01, M10, M15, M26, M50, M60 and M70) were all
+killed, in 71 CPU seconds together, and M60 ended in 19 s of wall time. The
+passing runs of the tests of the 77 rows in CI add up to 1,106 CPU seconds,
+so the mutant run takes at most about 18 CPU minutes, and about 13 at the
+sample's rate (computed). ``make formal`` no longer follows a second run of
+the quick proofs, which saves about 4 CPU minutes (computed from the proof
+table above).
+
+Not measured here: the chip build's lint (about 460 s and 8.3 GB in an
+earlier run), ``make elab``, the builds of the two top-level testbench models
+with the new flags, and the Verilator tests, including whether
+``top_one_user_program_jtag_vl`` and ``top_one_jtag_slow_vl`` now end within
+the limit. They stay in ``dv/known_failing.list`` until a run shows that.
+Whole CI runs on 8 cores and on 2 cores have not been measured since these
+changes. The last whole run before them took 41 minutes on an idle 8-core
+machine with 171 CPU minutes, the mutant table not included. Taking off the
+batched compiles and the repeated proofs and adding the mutants gives about
+175 CPU minutes, or about 88 minutes on two cores if both stay busy, against
+the 100-minute limit (computed). That sum still holds the Verilator builds
+and tests at their earlier cost.
