@@ -1029,8 +1029,7 @@ A Verilator model is converted once per run and shared by all its tests.
 Conversion of a top-level testbench takes about 4.4 GB and runs apart from
 the C++ compile, so it releases that memory before the compile starts. One
 model converts at a time, and two models can be in flight, one converting
-while the other compiles. The C++ is grouped into as many files as compile
-The per-cycle code is compiled at ``-O1`` and the start-up code at ``-O0``.
+while the other compiles. The per-cycle code is compiled at ``-O1`` and the start-up code at ``-O0``.
 The testbench's initial blocks also stay at ``-O0``. Verilator inlines every
 test task into a few coroutines of tens of thousands of lines, which make
 67.5 MB of the 95.6 MB of per-cycle C++ of ``tb_one``, and GCC takes three to
