@@ -1087,7 +1087,12 @@ The four-state tests ran with one compile per test in
 A compile takes about 5.6 CPU seconds of a ``tb_one`` test: the four tests
 ``top_one_mats``, ``top_one_march``, ``top_one_mats_faults`` and
 ``top_one_march_faults`` took 38 CPU seconds alone and 21 in one batch. The
-batches save 75 of the 155 compiles, about 7 CPU minutes (computed).
+batches save 75 of the 155 compiles, about 7 CPU minutes (computed). The 61
+``top_one_*`` four-state tests took 999 CPU seconds in batches
+(``dv/bin/run_tests top_one_ --simulator sim -j 2``, 12.7 minutes of wall time
+at a load average of about 31) against 1,420 with one compile each in the
+run above. Part of that difference is the heavier load of the earlier run,
+which also raises CPU time.
 
 C++ compile cost was sampled on files of the ``tb_one`` model, one GCC run
 each without the precompiled header, so every figure holds about 20 s of
