@@ -1,54 +1,42 @@
 #!/usr/bin/env python3
-"""Event model of the batch rule of doc/scheduler.rst, for comparing variants of its step 4.
+"""Event model of the batch rule of doc/scheduler.rst and of variants of its step 4.
 
 Each batch runs for exactly its type's test cycles. A launch costs six cycles and a batch's power
 comes back four cycles after it ends, as in the RTL; the program check before the first launch is
-left out. Rule "backfill" is the specified step 4 (a candidate below the top must end by the
-earliest expected end of a running batch); rule "any" launches the first candidate in rank order
-that fits the free budget.
+left out. The variants differ only in which candidate below the top may launch when the top does
+not fit:
+
+  share   ends no later than the earliest expected end plus a quarter of the top's cycles (the RTL)
+  early   ends no later than the earliest expected end
+  any     every candidate that fits
+  shareN  as share, with 1/2^N of the top's cycles
+
+With --sweep the model runs every budget from the heaviest type's weight to the table's total
+weight, and for each budget where a variant misses 1.15 it asks best_bound.py for the best
+possible figure, so that a miss of the rule can be told from a miss of the weights.
 
 Example: dv/unit/sched/rule_model.py rand_c --budgets 128
 """
 import argparse
 import heapq
-import pathlib
-import re
 
-ROOT = pathlib.Path(__file__).resolve().parents[3]
-TYPE_NAMES = ["TYPE_SPAD", "TYPE_CACHE", "TYPE_BUF", "TYPE_FIFO", "TYPE_RF",
-              "TYPE_TA", "TYPE_TB", "TYPE_TC", "TYPE_TD"]
-OPS_PER_WORD = {1: 5, 2: 10}  # MATS+, March C-
+import best_bound
+import tables
+
 CONTEXTS = 4
 LAUNCH_CYCLES = 6
 RELEASE_CYCLES = 4
+TARGET = 1.15
 
 
-def type_table():
-    text = (ROOT / "rtl" / "pkg" / "cmb_pkg.sv").read_text()
-    depths = [int(d) for d in re.findall(r"depth:\s*(\d+)", text)]
-    weights = [int(w) for w in re.findall(r"weight:\s*(\d+)", text)]
-    return depths[:len(TYPE_NAMES)], weights[:len(TYPE_NAMES)]
-
-
-def names(text, array):
-    body = text.split(array)[1].split(";")[0]
-    return [TYPE_NAMES.index(n) for n in re.findall(r"TYPE_\w+", body)]
-
-
-def table(name):
-    """Type of every memory, and the number of groups and collars."""
-    if name == "chip":
-        path = ROOT / "rtl" / "cfg" / "chip" / "cmb_cfg_pkg.sv"
-    else:
-        path = ROOT / "dv" / "tests" / "cases" / "sched_tables" / name / "cmb_cfg_pkg.sv"
-    text = path.read_text()
-    groups = int(re.search(r"NUM_GROUPS\s*=\s*(\d+)", text).group(1))
-    collars = int(re.search(r"NUM_COLLARS\s*=\s*(\d+)", text).group(1))
-    if "GROUP_TYPES" in text:
-        return names(text, "GROUP_TYPES"), groups, collars
-    # The chip table: the low groups and the high groups share one list each
-    low, high = names(text, "LOW_GROUP"), names(text, "HIGH_GROUP")
-    return [t for g in range(groups) for t in (low if g < groups // 2 else high)], groups, collars
+def limit_for(rule, earliest, top_cycles):
+    """Latest end allowed to a candidate below the top."""
+    if rule == "any":
+        return None
+    if rule == "early":
+        return earliest
+    shift = 2 if rule == "share" else int(rule[len("share"):])
+    return earliest + (top_cycles >> shift)
 
 
 def schedule(types, groups, collars, budget, cycles, weights, rule):
@@ -61,14 +49,18 @@ def schedule(types, groups, collars, budget, cycles, weights, rule):
     while any(pending) or running:
         candidates = [(t, g) for t in ranked for g in range(groups)
                       if busy[g] < CONTEXTS and any(types[m] == t for m in pending[g])]
-        earliest = min((end for end, _, _ in running), default=None)
+        limit = None
+        if running and candidates:
+            limit = limit_for(rule, min(end for end, _, _ in running), cycles[candidates[0][0]])
         pick = None
         for index, (t, g) in enumerate(candidates):
             if weights[t] > free:
                 continue
-            if index == 0 or earliest is None or rule == "any" or now + cycles[t] <= earliest:
+            if index == 0 or limit is None or now + cycles[t] <= limit:
                 pick = (t, g)
                 break
+
+        # Launch, or wait for the next batch to end
         if pick is not None:
             t, g = pick
             batch = [m for m in pending[g] if types[m] == t][:free // weights[t]]
@@ -90,23 +82,57 @@ def schedule(types, groups, collars, budget, cycles, weights, rule):
     return now
 
 
+def sweep(name, prog, rules, budgets):
+    """Rows of budget, bound, each rule's ratio and the best possible ratio where one misses."""
+    _, weights = tables.type_table()
+    types, groups, collars = tables.table(name)
+    cycles = tables.test_cycles(prog)
+    counts = [types.count(t) for t in range(len(weights))]
+    rows = []
+    for budget in budgets:
+        bound = best_bound.requirement_bound(weights, counts, cycles, budget)
+        ratios = [schedule(types, groups, collars, budget, cycles, weights, rule) / bound for rule in rules]
+        best = None
+        if max(ratios) > TARGET:
+            best = float(best_bound.best_possible(weights, counts, cycles, budget)) / bound
+        rows.append((budget, bound, ratios, best))
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("table")
+    parser.add_argument("table", choices=tables.TABLES)
     parser.add_argument("--prog", type=int, default=2)
     parser.add_argument("--budgets", default="128")
+    parser.add_argument("--rules", default="share,early,any")
+    parser.add_argument("--sweep", action="store_true")
     args = parser.parse_args()
-    depths, weights = type_table()
-    types, groups, collars = table(args.table)
-    cycles = [d * OPS_PER_WORD[args.prog] for d in depths]
-    work = sum(weights[t] * cycles[t] for t in types)
-    longest = max(cycles[t] for t in types)
-    print("table budget bound backfill ratio any ratio")
-    for budget in [int(b) for b in args.budgets.split(",")]:
-        bound = max(longest, work / budget)
-        spec = schedule(types, groups, collars, budget, cycles, weights, "backfill")
-        greedy = schedule(types, groups, collars, budget, cycles, weights, "any")
-        print(f"{args.table} {budget} {bound:.0f} {spec} {spec / bound:.3f} {greedy} {greedy / bound:.3f}")
+    rules = args.rules.split(",")
+    _, weights = tables.type_table()
+    types, _, _ = tables.table(args.table)
+    if args.sweep:
+        budgets = range(max(weights[t] for t in types), sum(weights[t] for t in types) + 1)
+    else:
+        budgets = [int(b) for b in args.budgets.split(",")]
+    rows = sweep(args.table, args.prog, rules, budgets)
+
+    if not args.sweep:
+        print("table budget bound " + " ".join(rules) + " best")
+        for budget, bound, ratios, best in rows:
+            best_text = "-" if best is None else f"{best:.3f}"
+            print(f"{args.table} {budget} {bound:.0f} " + " ".join(f"{r:.3f}" for r in ratios) + f" {best_text}")
+        return
+
+    # Misses that the best possible figure does not excuse
+    print(f"SWEEP {args.table} prog={args.prog} budgets={len(rows)}")
+    for index, rule in enumerate(rules):
+        worst = max(row[2][index] for row in rows)
+        misses = [row for row in rows if row[2][index] > TARGET]
+        unexcused = [row for row in misses if row[3] <= TARGET]
+        print(f"RULE {rule} worst={worst:.3f} misses={len(misses)} below_best={len(misses) - len(unexcused)} "
+              f"unexcused={len(unexcused)}")
+        for budget, _, ratios, best in unexcused:
+            print(f"  budget={budget} ratio={ratios[index]:.3f} best={best:.3f}")
 
 
 if __name__ == "__main__":
