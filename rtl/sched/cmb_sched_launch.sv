@@ -1,8 +1,9 @@
 // Batch forming and power accounting. Every few cycles we pick the pending
 // (group, type) of highest rank that has a free context and fits the free
-// budget, or a shorter one that would end before the earliest running batch,
-// and launch as many of its pending memories as fit, in memory-number order.
-// Power is taken at launch and given back a few cycles after ctx_done.
+// budget, or a shorter one that would end within a quarter of the top type's
+// cycles after the earliest running batch, and launch as many of its pending
+// memories as fit, in memory-number order. Power is taken at launch and given
+// back a few cycles after ctx_done.
 module cmb_sched_launch
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -32,8 +33,9 @@ module cmb_sched_launch
   localparam int unsigned NC = NUM_COLLARS;
   localparam int unsigned BLOCKS = (NUM_GROUPS + 3) / 4;
   localparam int unsigned COUNT_W = $clog2(NUM_COLLARS + 1);
-  localparam int unsigned SETTLE = 6;
-  localparam int unsigned SETTLE_W = 3;
+  localparam int unsigned SETTLE = 8;
+  localparam int unsigned SETTLE_W = 4;
+  localparam int unsigned SHARE_SHIFT = 2;
   localparam int unsigned PREFIX_LEVELS = $clog2(NUM_COLLARS);
   localparam int unsigned LOW_W = CYCLE_W / 2;
   localparam int unsigned HIGH_W = CYCLE_W - LOW_W;
@@ -171,6 +173,15 @@ module cmb_sched_launch
   logic          [   CYCLE_W-1:0]                   min_end;
   logic          [   CYCLE_W-1:0]                   min_end_late;
 
+  // Backfill limit: earliest end plus a share of the top type's cycles
+  logic          [   CYCLE_W-1:0]                   top_cycles;
+  logic          [   CYCLE_W-1:0]                   top_share;
+  logic          [       LOW_W:0]                   limit_low;
+  logic          [    HIGH_W-1:0]                   limit_base;
+  logic          [    HIGH_W-1:0]                   share_high;
+  logic          [      HIGH_W:0]                   limit_high;
+  logic          [   CYCLE_W-1:0]                   limit;
+
   // now + T of each type, low half a cycle ahead of the high half
   logic          [ NUM_TYPES-1:0][         LOW_W:0] reach_low;
   logic          [    HIGH_W-1:0]                   now_high;
@@ -235,7 +246,7 @@ module cmb_sched_launch
       end
       fits_now[t] = (WEIGHT[t] <= free_budget);
       short_now[t] = (type_cycles[t] == '0) ||
-          (!reach[t][CYCLE_W] && !below(min_end_late, reach[t][CYCLE_W-1:0]));
+          (!reach[t][CYCLE_W] && !below(limit, reach[t][CYCLE_W-1:0]));
     end
   end
 
@@ -300,6 +311,43 @@ module cmb_sched_launch
     end
   end
 
+  // Cycles of the top candidate's type, the first row in rank order
+  always_comb begin
+    logic [TYPE_W-1:0] top_type;
+    logic              above;
+    top_type = '0;
+    above = 1'b0;
+    for (int r = 0; r < NUM_TYPES; r++) begin
+      if ((cand[r] != '0) && !above) begin
+        top_type = top_type | rank_type[r];
+      end
+      above = above || (cand[r] != '0);
+    end
+    top_cycles = type_cycles[top_type];
+  end
+
+  assign limit_high = {1'b0, limit_base} + {1'b0, share_high} + (HIGH_W + 1)'(limit_low[LOW_W]);
+
+  // A quarter of the top's cycles lets shorter batches fill budget that would
+  // stay idle near the end of long batches, while the top waits at most that
+  // long for them. The limit lags the earliest end by two cycles, which the
+  // settle count covers. With no batch running it saturates, so any fit goes.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      top_share <= '0;
+      limit_low <= '0;
+      limit_base <= '0;
+      share_high <= '0;
+      limit <= '1;
+    end else begin
+      top_share <= top_cycles >> SHARE_SHIFT;
+      limit_low <= {1'b0, min_end_late[LOW_W-1:0]} + {1'b0, top_share[LOW_W-1:0]};
+      limit_base <= min_end_late[CYCLE_W-1:LOW_W];
+      share_high <= top_share[CYCLE_W-1:LOW_W];
+      limit <= limit_high[HIGH_W] ? CYCLES_MAX : {limit_high[HIGH_W-1:0], limit_low[LOW_W-1:0]};
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_TYPES; t++) begin
       reach_high[t] = {1'b0, now_high} + {1'b0, type_cycles[t][CYCLE_W-1:LOW_W]} +
@@ -309,7 +357,7 @@ module cmb_sched_launch
 
   // now + T for the backfill limit. The low half uses now one cycle early, so
   // it adds one, and reach then holds the now of the cycle in which
-  // min_end_late is loaded; T <= min_end - now becomes now + T <= min_end.
+  // min_end_late is loaded. T <= limit - now becomes now + T <= limit.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       reach_low <= '0;
@@ -326,7 +374,7 @@ module cmb_sched_launch
   end
 
   // Choice: first candidate in (rank, group) order that fits, where any
-  // candidate but the top one must also end before the earliest running batch
+  // candidate but the top one must also end by the backfill limit
   always_comb begin
     logic [NUM_TYPES-1:0] row_any;
     logic [NUM_TYPES-1:0] row_open;
@@ -414,7 +462,12 @@ module cmb_sched_launch
       mine <= mine & ~ctx_done;
       free_budget <= budget_next;
       pending <= pending | retest;
-      if (settle != '0) begin
+
+      // A batch's power comes back before its end leaves the backfill limit,
+      // so backfill also waits out the settle count after every ctx_done.
+      if ((ctx_done & mine) != '0) begin
+        settle <= SETTLE_W'(SETTLE);
+      end else if (settle != '0) begin
         settle <= settle - SETTLE_W'(1);
       end
 
