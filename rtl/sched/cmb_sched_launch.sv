@@ -311,21 +311,6 @@ module cmb_sched_launch
     end
   end
 
-  // Cycles of the top candidate's type, the first row in rank order
-  always_comb begin
-    logic [TYPE_W-1:0] top_type;
-    logic              above;
-    top_type = '0;
-    above = 1'b0;
-    for (int r = 0; r < NUM_TYPES; r++) begin
-      if ((cand[r] != '0) && !above) begin
-        top_type = top_type | rank_type[r];
-      end
-      above = above || (cand[r] != '0);
-    end
-    top_cycles = type_cycles[top_type];
-  end
-
   assign limit_high = {1'b0, limit_base} + {1'b0, share_high} + (HIGH_W + 1)'(limit_low[LOW_W]);
 
   // A quarter of the top's cycles lets shorter batches fill budget that would
@@ -333,7 +318,7 @@ module cmb_sched_launch
   // long for them. The limit lags the earliest end by two cycles, which the
   // settle count covers. With no batch running it saturates, so any fit goes.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       top_share <= '0;
       limit_low <= '0;
       limit_base <= '0;
@@ -379,6 +364,8 @@ module cmb_sched_launch
     logic [NUM_TYPES-1:0] row_any;
     logic [NUM_TYPES-1:0] row_open;
     logic [NUM_TYPES-1:0] row_first;
+    logic [NUM_TYPES-1:0] row_top;
+    logic [   TYPE_W-1:0] top_type;
     logic                 above_any;
     logic                 above_open;
 
@@ -391,6 +378,7 @@ module cmb_sched_launch
     for (int r = 0; r < NUM_TYPES; r++) begin
       row_open[r] = row_any[r] && fits[r] && (!above_any || (short_enough[r] && backfill_ok));
       row_first[r] = row_open[r] && !above_open;
+      row_top[r] = row_any[r] && !above_any;
       above_any = above_any || row_any[r];
       above_open = above_open || row_open[r];
     end
@@ -398,12 +386,17 @@ module cmb_sched_launch
     pick_valid = (row_open != '0);
     pick_group = '0;
     pick_type  = '0;
+    top_type   = '0;
     for (int r = 0; r < NUM_TYPES; r++) begin
       if (row_first[r]) begin
         pick_type  = pick_type | rank_type[r];
         pick_group = pick_group | lowest_group(cand[r]);
       end
+      if (row_top[r]) begin
+        top_type = top_type | rank_type[r];
+      end
     end
+    top_cycles = type_cycles[top_type];
   end
 
   assign backfill_ok = (settle == '0);
