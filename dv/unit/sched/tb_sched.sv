@@ -66,6 +66,10 @@ module tb_sched;
   logic [NUM_GROUPS-1:0][NC-1:0]           mon_retest;
   bit          ctx_run      [NUM_GROUPS][NUM_CONTEXTS];
   longint      ctx_left     [NUM_GROUPS][NUM_CONTEXTS];
+  longint unsigned ctx_end  [NUM_GROUPS][NUM_CONTEXTS];
+  longint unsigned ctx_free_at [NUM_GROUPS][NUM_CONTEXTS];
+  longint unsigned owed_at  [NUM_MEMS];
+  longint unsigned tb_cycle;
   int unsigned ctx_weight   [NUM_GROUPS][NUM_CONTEXTS];
   int unsigned abort_left   [NUM_GROUPS][NUM_CONTEXTS];
   logic [NC-1:0] ctx_collars [NUM_GROUPS][NUM_CONTEXTS];
@@ -310,6 +314,7 @@ module tb_sched;
             if (lif[g].abort) begin
               if (abort_left[g][c] == 0) begin
                 ctx_run[g][c] <= 0;
+                ctx_free_at[g][c] <= tb_cycle;
                 busy[c] <= 1'b0;
                 done[c] <= 1'b1;
               end else begin
@@ -318,6 +323,7 @@ module tb_sched;
             end else if (!(lif[g].hold && hold_seen[g] >= hold_lag[g])) begin
               if (ctx_left[g][c] <= 1) begin
                 ctx_run[g][c] <= 0;
+                ctx_free_at[g][c] <= tb_cycle;
                 busy[c] <= 1'b0;
                 done[c] <= 1'b1;
                 retest <= retest | retest_pick(g, ctx_collars[g][c]);
@@ -336,6 +342,7 @@ module tb_sched;
           c = lif[g].launch_ctx;
           check_launch(g, c, lif[g].launch_collars, lif[g].launch_session, lif[g].hold, lif[g].abort, busy[c]);
           ctx_run[g][c] <= 1;
+          ctx_end[g][c] <= tb_cycle + expect_cycles[batch_type(g, lif[g].launch_collars)];
           busy[c] <= 1'b1;
           ctx_collars[g][c] <= lif[g].launch_collars;
           // A batch is of one type (checked above), so it runs that type's cycles
@@ -373,6 +380,7 @@ module tb_sched;
           if (mon_retest[g][k]) begin
             if (!ctrl.repair_mode) fail($sformatf("re-test of memory %0d outside repair mode", g * NC + k));
             sb_owed[g*NC+k] = 1;
+            owed_at[g*NC+k] = tb_cycle;
           end
         end
       end
@@ -407,10 +415,91 @@ module tb_sched;
     $error("%s", text);
   endtask
 
+  // Backfill limit, checked one way: a launch below the top must end within a
+  // quarter of the top's cycles after the earliest expected end. The launcher
+  // chose a few cycles before the launch, so a context freed or a re-test owed
+  // since then may or may not have counted. The launch is taken as a backfill
+  // only if it is below the top both with and without them, and the limit uses
+  // the top with them, which is never shorter. SLACK covers the launcher's
+  // older now.
+  localparam longint unsigned SLACK = 16;
+
+  function automatic bit top_candidate(int unsigned order[NUM_TYPES], bit settled_only,
+                                       output int unsigned top_type, output int unsigned top_group);
+    for (int r = 0; r < type_limit; r++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        bit has_context;
+        has_context = 0;
+        for (int c = 0; c < NUM_CONTEXTS; c++) begin
+          if (!ctx_run[g][c] && (!settled_only || ctx_free_at[g][c] + SLACK <= tb_cycle)) has_context = 1;
+        end
+        for (int k = 0; k < NC && has_context; k++) begin
+          int unsigned m;
+          m = g * NC + k;
+          if (mem_type(g, k) == order[r] && sb_enable[m] &&
+              (!sb_launched[m] || (sb_owed[m] && (!settled_only || owed_at[m] + SLACK <= tb_cycle)))) begin
+            top_type = order[r];
+            top_group = g;
+            return 1;
+          end
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic check_backfill(int unsigned group, logic [NC-1:0] collars);
+    int unsigned     order [NUM_TYPES];
+    int unsigned     top_type;
+    int unsigned     top_group;
+    int unsigned     settled_type;
+    int unsigned     settled_group;
+    bit              running;
+    longint unsigned earliest;
+    int unsigned     batch;
+
+    // Types by test cycles, most first, then by type number
+    for (int t = 0; t < type_limit; t++) order[t] = t;
+    for (int i = 1; i < type_limit; i++) begin
+      for (int j = i; j > 0; j--) begin
+        if (expect_cycles[order[j]] > expect_cycles[order[j-1]] ||
+            (expect_cycles[order[j]] == expect_cycles[order[j-1]] && order[j] < order[j-1])) begin
+          int unsigned swap;
+          swap = order[j];
+          order[j] = order[j-1];
+          order[j-1] = swap;
+        end
+      end
+    end
+
+    // Top candidate: a pending memory and a context not running in its group
+    batch = batch_type(group, collars);
+    if (!top_candidate(order, 1, settled_type, settled_group)) return;
+    if ((settled_type == batch && settled_group == group) || expect_cycles[batch] == 0) return;
+    void'(top_candidate(order, 0, top_type, top_group));
+    if (top_type == batch && top_group == group) return;
+    running = 0;
+    earliest = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (ctx_run[g][c] && (!running || ctx_end[g][c] < earliest)) begin
+          earliest = ctx_end[g][c];
+          running = 1;
+        end
+      end
+    end
+    if (running && tb_cycle + expect_cycles[batch] > earliest + (expect_cycles[top_type] >> 2) + SLACK) begin
+      fail($sformatf("backfill of type %0d on group %0d ends at %0d, past the limit %0d + %0d of top type %0d",
+                     batch, group, tb_cycle + expect_cycles[batch], earliest, expect_cycles[top_type] >> 2,
+                     top_type));
+    end
+  endtask
+
   task automatic check_launch(int unsigned g, int unsigned c, logic [NC-1:0] collars,
                               logic [SESSION_W-1:0] session, logic hold, logic abort, logic busy);
     int unsigned first_type;
     int unsigned weight;
+    if (sb_in_test) check_backfill(g, collars);
     if (!sb_in_test) fail($sformatf("launch on group %0d outside a test", g));
     if (hold || abort) fail($sformatf("launch on group %0d while hold=%0b abort=%0b", g, hold, abort));
     if (busy || ctx_run[g][c]) fail($sformatf("launch on busy context %0d of group %0d", c, g));
@@ -440,6 +529,11 @@ module tb_sched;
     end
     sb_launches++;
   endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) tb_cycle <= 0;
+    else tb_cycle <= tb_cycle + 1;
+  end
 
   // Budget and hold checks every cycle
   always @(posedge clk) begin
