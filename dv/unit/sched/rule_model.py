@@ -11,6 +11,10 @@ not fit:
   any     every candidate that fits
   shareN  as share, with 1/2^N of the top's cycles
 
+With --orders the model also tries every order of the types present in place of the ranking,
+under each variant, and prints the best figure found, which shows whether a miss comes from the
+order of the types.
+
 With --sweep the model runs every budget from the heaviest type's weight to the table's total
 weight, and for each budget where a variant misses 1.15 it asks best_bound.py for the best
 possible figure, so that a miss of the rule can be told from a miss of the weights.
@@ -19,6 +23,7 @@ Example: dv/unit/sched/rule_model.py rand_c --budgets 128
 """
 import argparse
 import heapq
+import itertools
 
 import best_bound
 import tables
@@ -39,8 +44,9 @@ def limit_for(rule, earliest, top_cycles):
     return earliest + (top_cycles >> shift)
 
 
-def schedule(types, groups, collars, budget, cycles, weights, rule):
-    ranked = sorted(range(len(weights)), key=lambda t: (-cycles[t], t))
+def schedule(types, groups, collars, budget, cycles, weights, rule, ranked=None):
+    if ranked is None:
+        ranked = sorted(range(len(weights)), key=lambda t: (-cycles[t], t))
     pending = [[m for m in range(g * collars, (g + 1) * collars)] for g in range(groups)]
     busy = [0] * groups
     free = budget
@@ -99,6 +105,17 @@ def sweep(name, prog, rules, budgets):
     return rows
 
 
+def best_order(name, prog, rules, budget):
+    """Shortest test over every order of the types present and every variant."""
+    _, weights = tables.type_table()
+    types, groups, collars = tables.table(name)
+    cycles = tables.test_cycles(prog)
+    present = sorted(set(types))
+    absent = [t for t in range(len(weights)) if t not in present]
+    return min(schedule(types, groups, collars, budget, cycles, weights, rule, list(order) + absent)
+               for order in itertools.permutations(present) for rule in rules)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table", choices=tables.TABLES)
@@ -106,6 +123,7 @@ def main():
     parser.add_argument("--budgets", default="128")
     parser.add_argument("--rules", default="share,early,any")
     parser.add_argument("--sweep", action="store_true")
+    parser.add_argument("--orders", action="store_true")
     args = parser.parse_args()
     rules = args.rules.split(",")
     _, weights = tables.type_table()
@@ -117,10 +135,12 @@ def main():
     rows = sweep(args.table, args.prog, rules, budgets)
 
     if not args.sweep:
-        print("table budget bound " + " ".join(rules) + " best")
+        print("table budget bound " + " ".join(rules) + " best" + (" any_order" if args.orders else ""))
         for budget, bound, ratios, best in rows:
             best_text = "-" if best is None else f"{best:.3f}"
-            print(f"{args.table} {budget} {bound:.0f} " + " ".join(f"{r:.3f}" for r in ratios) + f" {best_text}")
+            order_text = f" {best_order(args.table, args.prog, rules, budget) / bound:.3f}" if args.orders else ""
+            print(f"{args.table} {budget} {bound:.0f} " + " ".join(f"{r:.3f}" for r in ratios) + f" {best_text}"
+                  + order_text)
         return
 
     # Misses that the best possible figure does not excuse
