@@ -103,19 +103,27 @@ launcher is ready (at most one launch every six cycles), is:
    type number), then by lower g. The first candidate is the top.
 3. If the top's type weight fits the free budget, the top is chosen.
 4. Otherwise the first candidate in the same order is chosen whose weight
-   fits the free budget and whose T is no more than the time left to the
-   earliest expected end of a running batch (backfill). This way a shorter
-   batch never holds budget past the point where the top could have started.
-   With no batch running there is no limit.
+   fits the free budget and whose batch would end by the backfill limit
+   (backfill). The limit is the earliest expected end of a running batch plus
+   a quarter of the top's T. With no batch running there is no limit.
 5. The batch takes the chosen pair's pending memories in memory-number order,
    as many as fit the free budget (k memories where k x weight <= free
    budget), and goes on the lowest-numbered free context of the group.
 
-The expected end of a batch is its launch cycle plus T of its type. Backfill
-is not used during the six cycles after a launch, while the earliest-end
-pipeline catches up. The same rule covers the repair passes: a memory that
-comes back for a re-test joins its group's pending set and is picked up by
-the same choice (see "Repair passes" below).
+The expected end of a batch is its launch cycle plus T of its type. The same
+rule covers the repair passes: a memory that comes back for a re-test joins
+its group's pending set and is picked up by the same choice (see "Repair
+passes" below).
+
+Here is an example from table rand_c at BUDGET 128 under March C-
+(``sched_rand_c_share``). The 15 caches (81,920 cycles, weight 90 in all) and
+three spad batches start first, a fifo batch takes 4 of what is left, and 6
+stay free. The top is then the last spad (T = 40,960, weight 8), which waits
+for the first spads to end at cycle 41,034. Its share is 10,240 cycles, so the
+limit is 51,274. When the first fifo batch ends, a second one (20,480 cycles,
+weight 4) is launched at cycle 20,596 and ends at 41,076. That is 42 cycles
+after the earliest end, so without the share this budget would have stayed
+idle until the spads ended.
 
 The launcher takes six cycles per launch, one per state:
 
@@ -143,18 +151,127 @@ The launcher takes six cycles per launch, one per state:
 The earliest end of the running batches is a minimum over every context, one
 or two compares per stage: per group, per block of four groups, overall, and
 then a copy aligned with ``now``. A context not running counts as never
-ending. The backfill test T <= earliest end - now is made as
-now + T <= earliest end, with now + T of each type added in two halves over
-two cycles. The expected end of a launch is added the same way during
-``LS_SELECT`` and ``LS_WEIGH`` from the ``now`` of ``LS_SELECT`` plus two.
+ending. The top's T is picked from the registered candidate rows and shifted
+right by two, and the limit adds it to the earliest end in two halves over
+two cycles, saturating at 2^40-1, so it lags the earliest end by two cycles.
+The backfill test T <= limit - now is made as now + T <= limit, with now + T
+of each type added in two halves over two cycles. The expected end of a
+launch is added the same way during ``LS_SELECT`` and ``LS_WEIGH`` from the
+``now`` of ``LS_SELECT`` plus two.
 
-Largest-cycles-first keeps the longest memories off the end of the
-schedule. Before the RTL was written we compared three variants of step 4 in
-a small scheduling model (not kept in the project) on the chip table and on
-300 random tables: no backfill at all, this backfill rule, and launching any
-candidate that fits. No backfill was clearly worse at small budgets, and the
-other two gave the same figures. We kept the backfill rule because it cannot
-delay the top candidate.
+Backfill is not used during the eight cycles after a launch or after any
+``ctx_done``, while the earliest-end pipeline and the limit catch up. The
+wait after ``ctx_done`` matters because a batch's power comes back three
+cycles after its end, sooner than the end leaves the limit. Without it the
+launcher would see the new free budget beside the old limit and could give
+that budget to a short batch in place of one that now fits the limit. The top
+candidate is never held by the wait.
+
+How the rule was chosen
+-----------------------
+
+Largest-cycles-first keeps the longest memories off the end of the schedule,
+and step 4 decides how the budget that the top cannot use is filled. We
+compared three forms of step 4 in the event model ``dv/unit/sched/rule_model.py``,
+which replays the rule with the launcher's six cycles per launch and the four
+cycles before power comes back:
+
+- ``early``: the limit is the earliest end alone. Shorter batches never
+  delay the top, but the budget beside long batches stays idle near their
+  end, because every shorter batch would run past it. This was the rule
+  before, and it took 1.160 of the bound on rand_c at BUDGET 128.
+- ``any``: every candidate that fits may go. Shorter batches can then hold
+  budget that the top needs for a long time, and on the chip table at
+  BUDGET 160 the top starts late (1.091 against 1.046).
+- ``share``: the limit is the earliest end plus a quarter of the top's T, so
+  the top waits at most a quarter of its own length for the shorter batches.
+
+Shares of one half and one eighth (``--rules share1,share3``) were also run
+and lost to one quarter on the random tables. The RTL follows ``share``. The
+model leaves out the eight-cycle wait before a backfill after a batch ends
+(see above), so at some budgets its figures differ from the testbench's by a
+few percent: on the chip table at 160 the model gives 1.046 and the testbench
+measures 1.001, and on rand_a at 128 the model gives 1.074 against 1.047. On
+rand_c at 128 the testbench measures 92,320 cycles and the model 92,266.
+
+A sweep runs each form over every budget from the heaviest type's weight to
+the total weight of the table, on every table of the tests. Where a form
+misses 1.15, the sweep asks ``dv/unit/sched/best_bound.py`` for a proved lower
+bound on any schedule (see "Scheduling results"), and a miss is excused only
+when that bound is itself above 1.15. ``dv/unit/sched/rule_model.py TABLE
+--sweep`` prints the count of misses and every miss that is not excused:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - program
+     - budgets swept
+     - ``share``
+     - ``early``
+     - ``any``
+   * - chip
+     - March C-
+     - 8 to 992
+     - 74 (9)
+     - 75 (10)
+     - 74 (9)
+   * - chip
+     - MATS+
+     - 8 to 992
+     - 74 (9)
+     - 75 (10)
+     - 74 (9)
+   * - rand_a
+     - March C-
+     - 8 to 608
+     - 63 (28)
+     - 61 (26)
+     - 73 (38)
+   * - rand_b
+     - March C-
+     - 8 to 334
+     - 25 (13)
+     - 24 (12)
+     - 27 (15)
+   * - rand_c
+     - March C-
+     - 8 to 253
+     - 38 (8)
+     - 40 (10)
+     - 38 (8)
+   * - rand_d
+     - MATS+
+     - 8 to 154
+     - 25 (3)
+     - 28 (6)
+     - 26 (4)
+   * - tb_one
+     - March C-
+     - 2 to 5
+     - 0 (0)
+     - 0 (0)
+     - 0 (0)
+   * - tb_mix
+     - March C-
+     - 6 to 17
+     - 4 (0)
+     - 4 (0)
+     - 4 (0)
+
+Each cell gives the budgets that miss 1.15 and, in brackets, those of them
+that the lower bound does not excuse.
+
+Every form misses at some budgets that the lower bound does not excuse, and
+mostly at the same budgets. At rand_b 118 and 120 and rand_c 110 and 112, for
+example, no order of the types under any of the three forms comes under 1.15
+in the model either (``dv/unit/sched/rule_model.py rand_b --budgets 118,120
+--orders``), so the lower bound may be weak there, since it leaves out groups,
+contexts and the way batches are formed. These misses are listed in
+doc/known_issues.rst. Over the four random tables ``share`` leaves 52 misses
+unexcused, against 54 for ``early`` and 65 for ``any``, although ``early`` has
+two fewer on rand_a and one fewer on rand_b. ``share`` meets the target at
+every budget of the tests where the best possible figure is within 1.15.
 
 Power accounting
 ----------------
@@ -275,62 +392,92 @@ from seed to seed.
      - ratio
    * - 65535
      - 32
-     - 81,998
+     - 81,988
+     - 81,920
+     - 1.001
+   * - 1000
+     - 32
+     - 81,991
      - 81,920
      - 1.001
    * - 600
      - 33
-     - 81,991
+     - 81,981
      - 81,920
      - 1.001
    * - 400
      - 33
-     - 102,485
+     - 102,475
      - 90,112
      - 1.137
    * - 300
-     - 67
-     - 122,974
+     - 50
+     - 122,964
      - 120,149
-     - 1.024
+     - 1.023
+   * - 256
+     - 40
+     - 143,471
+     - 140,800
+     - 1.019
    * - 200
      - 45
-     - 184,428
+     - 184,418
      - 180,224
      - 1.023
    * - 160
-     - 66
-     - 235,657
+     - 54
+     - 225,527
      - 225,280
-     - 1.046
+     - 1.001
+   * - 128
+     - 105
+     - 297,098
+     - 281,600
+     - 1.055
    * - 120
-     - 65
-     - 302,241
+     - 69
+     - 302,231
      - 300,373
      - 1.006
+   * - 96
+     - 57
+     - 379,043
+     - 375,467
+     - 1.010
    * - 64
-     - 102
-     - 568,503
+     - 137
+     - 578,769
      - 563,200
-     - 1.009
+     - 1.028
+   * - 48
+     - 84
+     - 752,910
+     - 750,933
+     - 1.003
    * - 32
-     - 122
-     - 1,165,219
+     - 153
+     - 1,172,823
      - 1,126,400
-     - 1.034
+     - 1.041
+   * - 24
+     - 138
+     - 1,505,746
+     - 1,501,867
+     - 1.003
    * - 16
      - 144
-     - 2,417,263
+     - 2,417,253
      - 2,252,800
      - 1.073
    * - 12
      - 168
-     - 3,400,588
+     - 3,400,578
      - 3,003,733
      - 1.132
    * - 8
      - 144
-     - 5,244,650
+     - 5,244,640
      - 4,505,600
      - 1.164
 
@@ -339,7 +486,9 @@ beside a spad (weight 8), a cache or a buf (weight 6), so each of them runs
 alone, and fifo and rf memories can only run in pairs. That gives a best
 possible total of 5,242,880 cycles (ratio 1.164), and the measured schedule
 is within 0.04% of it. The test ``sched_chip_marchc_b8`` keeps this case and
-fails on it, because the target is not met.
+fails on it, because the target is not met. Budget 400 comes close to the
+target for a similar reason: the best possible schedule takes at least
+102,401 cycles (1.136), as shown below.
 
 The random tables are generated by ``dv/unit/sched/gen_tables.py`` into
 ``dv/tests/cases/sched_tables``. Tables a to c hold chip types only and table
@@ -372,42 +521,60 @@ given below, with the budgets that miss the target.
      - March C-
      - 65535 to 16
      - 1.190 (16)
-     - 128, 16
+     - 16
    * - rand_d
      - 3 x 15
      - MATS+
      - 65535 to 8
-     - 1.273 (8)
+     - 1.272 (8)
      - 16, 8
 
 To tell a miss of the rule from a miss that no schedule can avoid, we
-compute a proved lower bound with ``dv/unit/sched/best_bound.py``. At every
-instant a schedule runs some set of memories that fits the budget, so the
-time it spends in each set solves a linear program (cover every type's
-memory-cycles with sets that fit, in the least total time). The script
-solves that program's dual and checks the dual solution exactly over every
-set, so the figure is a lower bound for any schedule. It leaves out the group
-and context limits, which only makes it weaker. For example,
-``dv/unit/sched/best_bound.py rand_d --prog 1 --budgets 16,8`` prints:
+compute a proved lower bound on any schedule with
+``dv/unit/sched/best_bound.py``. It takes the largest of three arguments:
+
+- Area. At every instant a schedule runs some set of memories that fits the
+  budget, so the time it spends in each set solves a linear program (cover
+  every type's memory-cycles with sets that fit, in the least total time).
+- Windows. Memories of at least T cycles that start in one window of T
+  cycles are all running at the window's end, so they fit the budget
+  together. The number of windows needed, times T, bounds the test.
+- Points. In a test of M cycles, k evenly spaced points are each covered by
+  every memory long enough, and what runs at one point fits the budget. This
+  rules out M when long memories cannot be stacked in time, as on the chip
+  table at BUDGET 400, where the 32 caches (81,920 cycles) and the 48 spads
+  (40,960 cycles) need 102,401 cycles or more against a bound of 90,112.
+
+The linear programs are solved through their duals, and each dual solution is
+checked exactly in rationals over every set that fits, so every figure is a
+lower bound whatever the rounding. Group and context limits are left out,
+which only makes the bound weaker. For example,
+``dv/unit/sched/best_bound.py rand_d --prog 1 --budgets 16,8`` prints the
+rand_d rows of this table:
 
 .. list-table::
    :header-rows: 1
 
    * - table
-     - budget
+     - BUDGET
      - best possible, at least
      - ratio to the bound
      - measured ratio
+   * - chip
+     - 8
+     - 5,242,880
+     - 1.164
+     - 1.164
+   * - chip
+     - 400
+     - 102,401
+     - 1.136
+     - 1.137
    * - rand_c
      - 16
      - 793,600
      - 1.182
      - 1.190
-   * - rand_c
-     - 128
-     - 83,900
-     - 1.000
-     - 1.160
    * - rand_d
      - 16
      - 199,680
@@ -417,25 +584,18 @@ and context limits, which only makes it weaker. For example,
      - 8
      - 425,600
      - 1.270
-     - 1.273
+     - 1.272
+   * - tb_mix
+     - 8
+     - 35,840
+     - 1.562
+     - see doc/known_issues.rst
+   * - tb_mix
+     - 6
+     - 38,400
+     - 1.255
+     - see doc/known_issues.rst
 
-So rand_c at 16 and rand_d at 16 and 8 miss because the weights cannot fill
-the budget, and the batch rule is within 1% of the best possible there.
-
-At rand_c and budget 128 the miss is the rule's. ``dv/unit/sched/rule_model.py``
-replays the batch rule as events (six cycles per launch, power back four
-cycles after a batch ends) and gives 97,300 cycles there, the figure the
-testbench measures. The same model with step 4 replaced by "launch the first
-candidate in rank order that fits" gives 92,266 cycles (1.100), so a schedule
-that meets the target exists, and the best possible lies between 83,900 and
-92,266 cycles. Here is why the rule loses time. The 15 caches (weight 90)
-run for 81,920 cycles and leave 38 of the budget free. Near their end the
-top candidate does not fit and the shorter fifo and buf batches would run
-past the earliest end, so the budget stays idle, and the last buf batches
-start after the caches and end about 15,000 cycles later.
-
-We did not change the rule, because the variant is worse on other tables,
-although still within the target: rand_a at 128 goes from 1.047 to 1.101,
-chip at 160 from 1.046 to 1.091 and rand_b at 64 from 1.078 to 1.106.
-``dv/unit/sched/rule_model.py rand_c --budgets 128`` prints both rules for one
-table.
+So every budget of the tests that misses the target misses because the
+weights cannot fill the budget, and the rule is within 1% of the best
+possible there.
