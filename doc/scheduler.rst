@@ -375,7 +375,13 @@ specification defines them (computed by the testbench from the program), plus
 a random delay of up to ``+extra`` cycles, and then pulses ``ctx_done``. The
 testbench prints, for each START, the measured cycle count against the
 bound max(longest memory, sum of weight times cycles divided by BUDGET).
-The requirement is a ratio of at most 1.15.
+The requirement is a ratio of at most 1.15. The testbench also checks every
+launch below the top against the backfill limit, from its own view of the
+candidates and of the expected ends. Because the launcher decides a few
+cycles before the launch, the check treats a context freed or a re-test owed
+in the last 16 cycles as both there and not there, and allows 16 cycles of
+slack, so it catches a share that is too large but not one that is too
+small.
 
 The figures below are from ``dv/bin/run_tests sched_chip_marchc`` (chip
 table, March C-, no extra delay, the seeds of ``dv/unit/sched/tests.list``).
