@@ -333,7 +333,7 @@ mode every bit passes through as the functional side drives it.
    * - ``irq``
      - out
      - 1
-     - level interrupt, ``|(IRQ_STATUS & IRQ_EN)``
+     - level interrupt, ``|(IRQ_STATUS & IRQ_EN)``, low while ``rst_n`` is low
    * - ``repair_ready``
      - out
      - 1
@@ -496,6 +496,31 @@ JTAG reset alone (``trst_n`` low, or Test-Logic-Reset)
    Until the TCK side has seen the acknowledge low after the reset, a scan
    captures ``JST_PENDING`` and its Update-DR starts nothing. The controller
    follows TMS from the first rising edge of ``tck`` after ``trst_n`` rises.
+
+Power-up, before the first clock edge
+   The flops hold unknown values from power-on until the first rising edge
+   of ``clk`` with ``rst_n`` low. Four outputs are gated by the reset
+   synchronizer's output, which falls as soon as ``rst_n`` falls, so they
+   are low from that moment with no clock running and at every later moment
+   while reset is asserted: ``efuse_pgm``, ``efuse_rd``, ``irq`` and
+   ``repair_ready``. The eFuse strobes are gated because the macro takes them
+   as levels, and a program strobe needs no clock to blow a fuse. ``irq`` is
+   gated because the core that takes it may run on another clock and be out
+   of reset first. A strobe or interrupt that is high when ``rst_n`` falls
+   drops at once, and a program pulse cut this way is short, so its fuse is
+   not blown.
+
+   The other outputs are not gated, because their unknown values do no harm
+   before the first edge. ``mem_test``, the ``mem_*`` requests and the repair
+   port act only through the macros, which are clocked by ``clk`` and do
+   nothing without an edge. At the first edge in reset a macro can take one
+   request from a collar whose mode register was unknown, but its contents
+   are undefined at power-up anyway, and at that edge ``mem_test`` falls and
+   the repair port turns to all spares off until the repair load. A
+   functional user waits for ``repair_ready`` in any case, since a memory
+   used before it has no repairs. ``pready`` is sampled at ``clk`` edges
+   only, and ``tdo`` and ``tdo_en`` belong to ``trst_n``. The
+   ``efuse_addr`` and ``efuse_bit`` values matter only under a strobe.
 
 Repair-ready
    ``repair_ready`` rises after the power-up repair load that follows every
@@ -1920,7 +1945,9 @@ eFuse port
 ~~~~~~~~~~
 
 The port is driven only during a load or a burn, and ``efuse_rd`` and
-``efuse_pgm`` are low at all other times and never high together.
+``efuse_pgm`` are low at all other times and never high together. Both are
+low while ``rst_n`` is low, from the moment it falls (see Clocks and
+resets).
 
 - A read is a one-cycle ``efuse_rd`` strobe with ``efuse_addr``. The word is
   taken from ``efuse_rdata`` two cycles later.

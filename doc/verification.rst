@@ -626,6 +626,17 @@ Fuse tests
        the soft repairs gone, the next burn appended after it) and TRST
        during a burn (it runs to GOOD)
      -
+   * - ``powerup``
+     - one, mix
+     - the clock held low from time 0 with ``rst_n`` low: ``efuse_rd``,
+       ``efuse_pgm``, ``irq`` and ``repair_ready`` are 0 for 100 ns while the
+       strobe flops behind them are still unknown (``+powerup_x``); then
+       ``rst_n`` asserted with the clock stopped on a read strobe of the
+       power-up load, and on a program pulse of a burn with ``irq`` high,
+       each falling at once with no edge and no fuse blown. It also runs
+       from a random two-state start and in Verilator, where only the
+       unknown-value check is left out
+     -
 
 The fuse tests take every expected array word, decode and burn result from
 the model's encoder and decoder (doc/model.rst), and compare the repair ports

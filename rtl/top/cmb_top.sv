@@ -65,6 +65,9 @@ module cmb_top
   localparam int unsigned NC = NUM_COLLARS;
 
   logic                          sys_rst_n;
+  logic                          fuse_rd;
+  logic                          fuse_pgm;
+  logic                          regs_irq;
 
   logic                          jtag_upd_valid;
   jtag_cmd_e                     jtag_upd_cmd;
@@ -102,13 +105,18 @@ module cmb_top
       .host       (fuse.ctrl),
       .chain      (fuse_chain.ctrl),
       .efuse_addr (efuse_addr),
-      .efuse_rd   (efuse_rd),
+      .efuse_rd   (fuse_rd),
       .efuse_rdata(efuse_rdata),
-      .efuse_pgm  (efuse_pgm),
+      .efuse_pgm  (fuse_pgm),
       .efuse_bit  (efuse_bit)
   );
 
-  // Low from the moment reset is asserted, not from the next clock edge
+  // Power-up gating. These outputs are low from the moment rst_n falls, with no
+  // clock running, because the flops behind them hold unknown values until
+  // the first edge in reset and a program strobe can blow a fuse without one.
+  assign efuse_rd     = sys_rst_n && fuse_rd;
+  assign efuse_pgm    = sys_rst_n && fuse_pgm;
+  assign irq          = sys_rst_n && regs_irq;
   assign repair_ready = sys_rst_n && fuse.ready;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_chain
@@ -176,7 +184,7 @@ module cmb_top
       .clk         (clk),
       .rst_n       (sys_rst_n),
       .repair_ready(repair_ready),
-      .irq         (irq),
+      .irq         (regs_irq),
       .apb         (apb_bus.slave),
       .jtag        (jtag_bus.slave),
       .ctrl        (ctrl.regs),
