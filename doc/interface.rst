@@ -169,7 +169,7 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
      - 1RW
      - 2
      - 128
-     - none
+     - 4 / 2
      - 1
      - adjacent
      - 1
@@ -223,7 +223,11 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
 Types ta to td exist for tests. Types la to ld have the shapes of the ASAP7
 platform macros that the layout build places (``fakeram7_256x32``,
 ``fakeram7_2048x39``, ``fakeram7_256x256`` and ``fakeregfile_128x64``). These
-macros have no redundancy, so the types have no spares. The builds are:
+macros have no redundancy. Type la still has the spares of the cache type, so
+that an analyzer with 15 sub-analyzers, a repair register and a chain segment
+go through layout. Its repair port leaves the layout top as ports of its own,
+and the simulation model of ``fakeram7_256x32`` applies it. The other three
+types have no spares. The builds are:
 
 .. list-table:: Builds
    :header-rows: 1

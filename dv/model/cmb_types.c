@@ -15,7 +15,7 @@ const struct cmb_type cmb_types[CMB_SIM_TYPES] = {
   {"tb",      40,   8,   0, 2, 20,   2, 1, 3, CMB_ORG_ADJACENT,    1, 0,  0, 1, 0, 0},
   {"tc",      32,   12,  1, 2, 16,   1, 1, 2, CMB_ORG_SUBARRAY,    1, 2,  6, 0, 0, 1},
   {"td",      16,   4,   0, 2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 4,  1, 0, 0, 0},
-  {"la",      256,  32,  0, 2, 128,  0, 0, 1, CMB_ORG_ADJACENT,    1, 0,  0, 0, 0, 0},
+  {"la",      256,  32,  0, 2, 128,  4, 2, 1, CMB_ORG_ADJACENT,    1, 0,  0, 0, 0, 0},
   {"lb",      2048, 39,  0, 2, 1024, 0, 0, 1, CMB_ORG_ADJACENT,    2, 0,  0, 0, 0, 0},
   {"lc",      256,  256, 0, 1, 256,  0, 0, 1, CMB_ORG_ADJACENT,    3, 0,  0, 0, 0, 0},
   {"ld",      128,  64,  1, 2, 64,   0, 0, 1, CMB_ORG_ADJACENT,    2, 8,  8, 0, 0, 0},

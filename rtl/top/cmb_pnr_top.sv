@@ -1,7 +1,7 @@
 // Layout top of the reduced build: cmb_top with each memory's macro behind its
-// RAM wrapper. The layout types have no spare rows or columns, so cmb_top drives
-// the repair port 0 and it ends here unconnected, as does mem_test, which no
-// platform macro takes.
+// RAM wrapper. The platform macros have no repair pins, so the repair port of
+// the one memory with spares (SPARE_MEM) leaves through ports of its own. The
+// other repair ports are 0 and end here unconnected, as does mem_test.
 module cmb_pnr_top
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -46,16 +46,26 @@ module cmb_pnr_top
     input  logic [NUM_MEMS-1:0][ADDR_W-1:0] func_wr_addr,
     input  logic [NUM_MEMS-1:0][DATA_W-1:0] func_wr_data,
     input  logic [NUM_MEMS-1:0][MASK_W-1:0] func_wr_mask,
-    output logic [NUM_MEMS-1:0][DATA_W-1:0] func_rd_data
+    output logic [NUM_MEMS-1:0][DATA_W-1:0] func_rd_data,
+
+    // Repair port of SPARE_MEM
+    output logic [MAX_SPARE_ROWS-1:0]            rep_row_en,
+    output logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] rep_row,
+    output logic [MAX_SPARE_COLS-1:0]            rep_col_en,
+    output logic [MAX_SPARE_COLS-1:0][ IO_W-1:0] rep_col_io
 );
 
-  logic [NUM_MEMS-1:0]             mem_rd_en;
-  logic [NUM_MEMS-1:0][ADDR_W-1:0] mem_rd_addr;
-  logic [NUM_MEMS-1:0]             mem_wr_en;
-  logic [NUM_MEMS-1:0][ADDR_W-1:0] mem_wr_addr;
-  logic [NUM_MEMS-1:0][DATA_W-1:0] mem_wr_data;
-  logic [NUM_MEMS-1:0][MASK_W-1:0] mem_wr_mask;
-  logic [NUM_MEMS-1:0][DATA_W-1:0] mem_rd_data;
+  logic [NUM_MEMS-1:0]                                mem_rd_en;
+  logic [NUM_MEMS-1:0][        ADDR_W-1:0]            mem_rd_addr;
+  logic [NUM_MEMS-1:0]                                mem_wr_en;
+  logic [NUM_MEMS-1:0][        ADDR_W-1:0]            mem_wr_addr;
+  logic [NUM_MEMS-1:0][        DATA_W-1:0]            mem_wr_data;
+  logic [NUM_MEMS-1:0][        MASK_W-1:0]            mem_wr_mask;
+  logic [NUM_MEMS-1:0][        DATA_W-1:0]            mem_rd_data;
+  logic [NUM_MEMS-1:0][MAX_SPARE_ROWS-1:0]            mem_rep_row_en;
+  logic [NUM_MEMS-1:0][MAX_SPARE_ROWS-1:0][ROW_W-1:0] mem_rep_row;
+  logic [NUM_MEMS-1:0][MAX_SPARE_COLS-1:0]            mem_rep_col_en;
+  logic [NUM_MEMS-1:0][MAX_SPARE_COLS-1:0][ IO_W-1:0] mem_rep_col_io;
 
   cmb_top u_top (
       .clk           (clk),
@@ -98,11 +108,16 @@ module cmb_pnr_top
       .mem_wr_data   (mem_wr_data),
       .mem_wr_mask   (mem_wr_mask),
       .mem_rd_data   (mem_rd_data),
-      .mem_rep_row_en(),
-      .mem_rep_row   (),
-      .mem_rep_col_en(),
-      .mem_rep_col_io()
+      .mem_rep_row_en(mem_rep_row_en),
+      .mem_rep_row   (mem_rep_row),
+      .mem_rep_col_en(mem_rep_col_en),
+      .mem_rep_col_io(mem_rep_col_io)
   );
+
+  assign rep_row_en = mem_rep_row_en[SPARE_MEM];
+  assign rep_row    = mem_rep_row[SPARE_MEM];
+  assign rep_col_en = mem_rep_col_en[SPARE_MEM];
+  assign rep_col_io = mem_rep_col_io[SPARE_MEM];
 
   // Macros
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem

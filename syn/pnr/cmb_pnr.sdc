@@ -43,6 +43,12 @@ set_input_delay  -clock clk -min $port_min $func_in
 set_output_delay -clock clk -max $read_max [get_ports func_rd_data]
 set_output_delay -clock clk -min $port_min [get_ports func_rd_data]
 
+# Repair port of the memory with spares, which goes to the macro's repair pins
+# outside this top with the budget of the mem_* outputs in cmb.sdc
+set repair_out [get_ports {rep_row_en rep_row rep_col_en rep_col_io}]
+set_output_delay -clock clk -max $read_max $repair_out
+set_output_delay -clock clk -min $port_min $repair_out
+
 # JTAG. The tester changes TMS and TDI after the falling edge of tck and
 # samples TDO on the rising edge; the TAP launches TDO on the falling edge.
 set_input_delay  -clock tck -clock_fall -max 5000 [get_ports {tms tdi}]

@@ -1,7 +1,10 @@
 // Testbench of the layout top with its macro models, for the RTL and the
 // synthesized netlist alike. It starts from unknown state, checks that every
 // control output is known once reset is released, and runs March C- on all
-// four memories through APB, which must end done and passing.
+// four memories through APB, which must end done and passing. Then stuck cells
+// go into the macro model of the memory with spares, a run in repair mode must
+// end with that memory repaired and every stuck cell under a live spare, and a
+// plain re-test of it must pass.
 module tb_pnr;
   timeunit 1ns;
   timeprecision 1ps;
@@ -12,14 +15,32 @@ module tb_pnr;
   localparam real CLK_HALF = 1.1765;
   localparam real TCK_HALF = 10.0;
 
-  localparam logic [REG_ADDR_W-1:0] REG_CTRL     = 12'h004;
-  localparam logic [REG_ADDR_W-1:0] REG_STATUS   = 12'h008;
-  localparam logic [REG_ADDR_W-1:0] REG_BUDGET   = 12'h014;
-  localparam logic [REG_ADDR_W-1:0] REG_PROG_SEL = 12'h018;
-  localparam logic [REG_ADDR_W-1:0] REG_MEM_EN   = 12'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_CTRL           = 12'h004;
+  localparam logic [REG_ADDR_W-1:0] REG_STATUS         = 12'h008;
+  localparam logic [REG_ADDR_W-1:0] REG_MODE           = 12'h010;
+  localparam logic [REG_ADDR_W-1:0] REG_BUDGET         = 12'h014;
+  localparam logic [REG_ADDR_W-1:0] REG_PROG_SEL       = 12'h018;
+  localparam logic [REG_ADDR_W-1:0] REG_MEM_EN         = 12'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_SEL     = 12'h080;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_STATUS  = 12'h084;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_ROW0    = 12'h088;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_ROW1    = 12'h08C;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_COL     = 12'h090;
   localparam logic [31:0] CMD_START = 32'h01;
   localparam int ST_BUSY = 0, ST_DONE = 1, ST_PASS = 4, ST_FAIL = 5;
+  localparam int RS_TESTED = 0, RS_FAIL = 1, RS_REPAIRED = 2, RS_UNREPAIRABLE = 3;
   localparam int PROG_MARCH_CM = 2;
+  // MAX_PASSES 3, with and without REPAIR_MODE
+  localparam logic [31:0] MODE_REPAIR = 32'h0000_0310;
+  localparam logic [31:0] MODE_PLAIN  = 32'h0000_0300;
+
+  // Stuck cells of the memory with spares (word, IO, value). IO 7 fails in six
+  // rows, more than the spare rows; row 20 fails in three IOs, more than the
+  // spare columns; two single cells take what is left.
+  localparam int STUCK_CELLS = 11;
+  localparam int STUCK_WORD[STUCK_CELLS]  = '{10, 50, 90, 130, 170, 210, 40, 40, 40, 101, 201};
+  localparam int STUCK_IO[STUCK_CELLS]    = '{7, 7, 7, 7, 7, 7, 1, 2, 3, 30, 12};
+  localparam bit STUCK_VALUE[STUCK_CELLS] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 1};
 
   logic clk = 1'b0;
   logic tck = 1'b0;
@@ -59,6 +80,10 @@ module tb_pnr;
   logic [NUM_MEMS-1:0][DATA_W-1:0]          func_wr_data = '0;
   logic [NUM_MEMS-1:0][MASK_W-1:0]          func_wr_mask = '0;
   logic [NUM_MEMS-1:0][DATA_W-1:0]          func_rd_data;
+  logic [MAX_SPARE_ROWS-1:0]                rep_row_en;
+  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0]     rep_row;
+  logic [MAX_SPARE_COLS-1:0]                rep_col_en;
+  logic [MAX_SPARE_COLS-1:0][IO_W-1:0]      rep_col_io;
 
   cmb_pnr_top dut (
     .clk         (clk),
@@ -92,8 +117,20 @@ module tb_pnr;
     .func_wr_addr(func_wr_addr),
     .func_wr_data(func_wr_data),
     .func_wr_mask(func_wr_mask),
-    .func_rd_data(func_rd_data)
+    .func_rd_data(func_rd_data),
+    .rep_row_en  (rep_row_en),
+    .rep_row     (rep_row),
+    .rep_col_en  (rep_col_en),
+    .rep_col_io  (rep_col_io)
   );
+
+  // The platform macro has no repair pins, so its model takes the port here
+  always @* begin
+    cmb_macro_repair_pkg::rep_row_en = rep_row_en;
+    cmb_macro_repair_pkg::rep_row    = rep_row;
+    cmb_macro_repair_pkg::rep_col_en = rep_col_en;
+    cmb_macro_repair_pkg::rep_col_io = rep_col_io;
+  end
 
   cmb_tb_apb apb (
     .clk    (clk),
@@ -116,9 +153,10 @@ module tb_pnr;
 
   // Control outputs from two clocks after reset release on
   always @(posedge clk) begin
-    if (check_outputs && $isunknown({pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm})) begin
-      fail($sformatf("unknown control output: pready %b pslverr %b irq %b repair_ready %b tdo_en %b efuse_rd %b efuse_pgm %b",
-                     pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm));
+    if (check_outputs && $isunknown({pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm,
+                                     rep_row_en, rep_col_en})) begin
+      fail($sformatf("unknown control output: pready %b pslverr %b irq %b repair_ready %b tdo_en %b efuse_rd %b efuse_pgm %b rep_row_en %b rep_col_en %b",
+                     pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm, rep_row_en, rep_col_en));
     end
   end
 
@@ -132,6 +170,73 @@ module tb_pnr;
     logic error;
     apb.read(address, data, error);
     if (error !== 1'b0) fail($sformatf("read %03h: error %b", address, error));
+  endtask
+
+  task automatic run_program(input logic [31:0] mode, input logic [NUM_MEMS-1:0] enables,
+                             input string what, output logic [31:0] status);
+    int polls;
+    reg_write(REG_MODE, mode);
+    reg_write(REG_PROG_SEL, 32'(PROG_MARCH_CM));
+    reg_write(REG_MEM_EN, 32'(enables));
+    reg_write(REG_BUDGET, 32'hFFFF);
+    reg_write(REG_CTRL, CMD_START);
+    polls = 0;
+    do begin
+      repeat (200) @(posedge clk);
+      reg_read(REG_STATUS, status);
+      polls++;
+    end while (status[ST_DONE] !== 1'b1 && polls < 1000);
+    if (status[ST_DONE] !== 1'b1) fail($sformatf("%s: not done (STATUS %h)", what, status));
+    else if (status[ST_PASS] !== 1'b1 || status[ST_FAIL] !== 1'b0)
+      fail($sformatf("%s: did not pass (STATUS %h)", what, status));
+    else $display("%s: done and passing after %0d polls (STATUS %h)", what, polls, status);
+  endtask
+
+  // Every stuck cell lies in a live spare row (its row, word / 2) or a live
+  // spare column (its IO), and the register window agrees with the pins
+  task automatic check_repair();
+    logic [31:0] result;
+    logic [31:0] rows [2];
+    logic [31:0] cols;
+    logic [11:0] row_field;
+    logic [ 9:0] col_field;
+    bit          covered;
+    reg_write(REG_RESULT_SEL, 32'(SPARE_MEM));
+    reg_read(REG_RESULT_STATUS, result);
+    reg_read(REG_RESULT_ROW0, rows[0]);
+    reg_read(REG_RESULT_ROW1, rows[1]);
+    reg_read(REG_RESULT_COL, cols);
+    $display("repair of memory %0d: RESULT_STATUS %h, rows %h %h, columns %h", SPARE_MEM, result,
+             rows[0], rows[1], cols);
+    if (result[RS_TESTED] !== 1'b1 || result[RS_FAIL] !== 1'b1 || result[RS_REPAIRED] !== 1'b1 ||
+        result[RS_UNREPAIRABLE] !== 1'b0 || result[7:4] < 2) begin
+      fail($sformatf("memory %0d: RESULT_STATUS %h, expected tested, failed and repaired after a re-test",
+                     SPARE_MEM, result));
+    end
+    for (int k = 0; k < MAX_SPARE_ROWS; k++) begin
+      row_field = rows[k/2][(k%2)*16+:12];
+      if (rep_row_en[k] !== (row_field[10] && !row_field[11]) ||
+          (rep_row_en[k] === 1'b1 && rep_row[k] !== ROW_W'(row_field[9:0]))) begin
+        fail($sformatf("spare row %0d: pins %b %0d, register %h", k, rep_row_en[k], rep_row[k], row_field));
+      end
+    end
+    for (int k = 0; k < MAX_SPARE_COLS; k++) begin
+      col_field = cols[k*16+:10];
+      if (rep_col_en[k] !== (col_field[8] && !col_field[9]) ||
+          (rep_col_en[k] === 1'b1 && rep_col_io[k] !== IO_W'(col_field[7:0]))) begin
+        fail($sformatf("spare column %0d: pins %b %0d, register %h", k, rep_col_en[k], rep_col_io[k], col_field));
+      end
+    end
+    for (int index = 0; index < STUCK_CELLS; index++) begin
+      covered = 1'b0;
+      for (int k = 0; k < MAX_SPARE_ROWS; k++) begin
+        if (rep_row_en[k] === 1'b1 && rep_row[k] == ROW_W'(STUCK_WORD[index] / 2)) covered = 1'b1;
+      end
+      for (int k = 0; k < MAX_SPARE_COLS; k++) begin
+        if (rep_col_en[k] === 1'b1 && rep_col_io[k] == IO_W'(STUCK_IO[index])) covered = 1'b1;
+      end
+      if (!covered) fail($sformatf("stuck cell word %0d IO %0d under no live spare", STUCK_WORD[index], STUCK_IO[index]));
+    end
   endtask
 
   initial begin
@@ -155,20 +260,15 @@ module tb_pnr;
     if (repair_ready !== 1'b1) fail("repair_ready did not rise");
 
     // March C- on every memory
-    reg_write(REG_PROG_SEL, 32'(PROG_MARCH_CM));
-    reg_write(REG_MEM_EN, 32'((1 << NUM_MEMS) - 1));
-    reg_write(REG_BUDGET, 32'hFFFF);
-    reg_write(REG_CTRL, CMD_START);
-    polls = 0;
-    do begin
-      repeat (200) @(posedge clk);
-      reg_read(REG_STATUS, status);
-      polls++;
-    end while (status[ST_DONE] !== 1'b1 && polls < 1000);
-    if (status[ST_DONE] !== 1'b1) fail($sformatf("march not done (STATUS %h)", status));
-    else if (status[ST_PASS] !== 1'b1 || status[ST_FAIL] !== 1'b0)
-      fail($sformatf("march did not pass (STATUS %h)", status));
-    else $display("march done and passing after %0d polls (STATUS %h)", polls, status);
+    run_program(MODE_PLAIN, '1, "March C- on every memory", status);
+
+    // Repair run with stuck cells in the memory with spares, then a plain re-test
+    for (int index = 0; index < STUCK_CELLS; index++) begin
+      cmb_macro_repair_pkg::stick(STUCK_WORD[index], STUCK_IO[index], STUCK_VALUE[index]);
+    end
+    run_program(MODE_REPAIR, '1, "March C- in repair mode", status);
+    check_repair();
+    run_program(MODE_PLAIN, NUM_MEMS'(1) << SPARE_MEM, "re-test with the soft repair", status);
 
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);

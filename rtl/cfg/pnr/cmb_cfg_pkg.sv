@@ -11,6 +11,9 @@ package cmb_cfg_pkg;
 
   localparam int unsigned GROUP_TYPES[NUM_COLLARS] = '{TYPE_LA, TYPE_LB, TYPE_LC, TYPE_LD};
 
+  // The memory with spares, whose repair port leaves the layout top
+  localparam int unsigned SPARE_MEM = 0;
+
   function automatic int unsigned mem_type(input int unsigned group, input int unsigned collar);
     return (group < NUM_GROUPS) ? GROUP_TYPES[collar] : GROUP_TYPES[0];
   endfunction
