@@ -1,6 +1,6 @@
-# Sign-off checks of the routed layout: unrouted nets, router DRC count, and
-# setup and hold slack at both corners. Writes check.txt in the reports folder
-# and exits 1 on any miss.
+# Sign-off checks of the routed layout: unrouted nets, router DRC count, setup
+# slack and hold slack against the sign-off hold margin at both corners. Writes
+# check.txt in the reports folder and exits 1 on any miss.
 
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
@@ -23,6 +23,8 @@ if {![file exists $results/6_final.spef]} {
 }
 
 set summary [open $reports/check.txt w]
+set hold_margin $::env(SIGNOFF_HOLD_MARGIN)
+puts $summary "hold_margin $hold_margin"
 
 # Unrouted nets: a signal net with two or more pins and no wire
 set unrouted 0
@@ -74,6 +76,8 @@ foreach corner $::env(CORNERS) {
     puts $summary "${kind}_slack_$corner $slack"
     if {$slack < 0} {
       lappend failures "$kind misses by [expr {-$slack}] ps at $corner"
+    } elseif {$kind eq "hold" && $slack < $hold_margin} {
+      lappend failures "hold slack $slack ps under the $hold_margin ps margin at $corner"
     }
   }
 }

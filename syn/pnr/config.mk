@@ -27,5 +27,8 @@ export CORE_AREA         = 5 5 275 275
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
-# Hold is repaired with margin at the fast corner
-export HOLD_SLACK_MARGIN = 20
+# Sign-off asks for 20 ps of hold slack at both corners. The flow repairs hold
+# to 30 ps on global-route parasitics, because the routed parasitics take a few
+# ps of it back (a repair to 20 ps once ended at 17.7 ps).
+export SIGNOFF_HOLD_MARGIN = 20
+export HOLD_SLACK_MARGIN   = 30
