@@ -647,6 +647,38 @@ then put the array back to its earlier words, which only the testbench's
 eFuse model can do, so these tests run the burn on repairs set up that way
 and not on repairs found by a test in repair mode, except ``fuse_flow``.
 
+Layout build test
+~~~~~~~~~~~~~~~~~
+
+The layout build has a testbench of its own (``dv/tb/pnr/tb_pnr.sv``),
+because its top holds the macros. It runs on the RTL as the test
+``pnr_march`` and on the synthesized netlist (``make pnr-gate-sim``), with
+the platform's cell models and no timing, from unknown state. Its checks
+come from the specification and from the stuck cells it places, not from
+the C model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 12
+
+   * - test
+     - builds
+     - what it checks
+     - review case
+   * - ``pnr_march``
+     - pnr
+     - ``pready``, ``pslverr``, ``irq``, ``repair_ready``, ``tdo_en``, the
+       eFuse strobes and the spare enables of the repair port known on every
+       clock from two clocks after reset release; March C- on all four
+       memories done and passing; eleven stuck cells in the la memory's
+       macro model (IO 7 in six rows, three IOs of row 20 and two single
+       cells), a run in repair mode that ends with STATUS.PASS and that
+       memory REPAIRED after at least two passes, the repair port pins
+       equal to RESULT_REPAIR_ROW and RESULT_REPAIR_COL, every stuck cell
+       under a live spare row or column, and a plain March C- re-test of
+       it that passes
+     -
+
 Diagnosis tests drain the log through one host and keep each memory's
 records in the order they came out. At the end every memory's records are
 compared one by one with the model's (``cmb_model_get_log``), with the session

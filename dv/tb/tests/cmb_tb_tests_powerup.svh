@@ -88,6 +88,7 @@ task automatic test_powerup(input int seed);
     for (int s = 0; s < spare_count(m); s++) void'(cmb_fuse_plan(m, s, MODEL_FUSE_LOAD, 1 + s));
   end
   registers_with_plan("repairs for the burn");
+  if (irq !== 1'b0) fail("irq high with nothing pending");
   reg_write(REG_IRQ_EN, 32'h7);
   reg_write(REG_CTRL, 32'h3, 1'b1);
   repeat (2) @(posedge clk);
