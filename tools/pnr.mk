@@ -13,8 +13,7 @@ HEAVY_LOCK   ?=
 PNR_TOP       = cmb_pnr_top
 PNR_MACROS    = fakeram7_256x32 fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
 PNR_MACRO_LIBS = $(foreach macro,$(PNR_MACROS),$(ASAP7_NLDM)/$(macro).lib)
-# The layout types have no spares, so no analyzer or repair register is built
-PNR_KEEP      = $(filter-out cmb_ra cmb_repair_reg,$(SYN_KEEP)) cmb_top
+PNR_KEEP      = $(SYN_KEEP) cmb_top
 
 PNR_SYN      = $(PNR_DIR)/syn
 PNR_NETLIST  = $(PNR_SYN)/$(PNR_TOP).v
@@ -23,9 +22,15 @@ PNR_RESULTS  = $(PNR_FLOW)/results/asap7/cmb_pnr/base
 PNR_REPORTS  = $(PNR_FLOW)/reports/asap7/cmb_pnr/base
 PNR_LOGS     = $(PNR_FLOW)/logs/asap7/cmb_pnr/base
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eqcheck pnr-gate-sim
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-gate-sim
 
-pnr: pnr-synth pnr-layout pnr-check pnr-eqcheck pnr-gate-sim
+# The steps one after the other, each stopping the run when it fails
+pnr:
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-layout
+	$(MAKE) pnr-check
+	$(MAKE) pnr-equiv
+	$(MAKE) pnr-gate-sim
 
 # Synthesis of the layout top. cmb_top keeps its own module, so that the
 # gate-level test can put the netlist in the top-level testbench. The macro
@@ -82,41 +87,70 @@ pnr-check:
 	@cat $(PNR_REPORTS)/check.txt
 	@grep -q "^result pass" $(PNR_REPORTS)/check.txt
 
-# Equivalence of the routed netlist to the RTL. eqcheck runs in build/pnr
-# with its inputs one folder below, and with the synthesis stages as hints.
-# The reference holds x where the RTL reads past an array's end (the
-# findings list them), so those bits are don't-care.
-PNR_EQ       = $(PNR_DIR)/eq
-PNR_EQ_LIBS  = $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-               $(foreach name,$(SYN_LIB_NAMES),$(SYN_LIB_DIR)/$(name).lib) $(PNR_MACRO_LIBS)
+# Equivalence of the routed netlist to the RTL, run by eqcheck in build/pnr
+# with its inputs one folder below. The reference from gatesyn ref holds x
+# where the RTL reads past an array's end (the findings list them), so those
+# bits are don't-care. pnr-equiv proves it in two steps whose claims chain:
+# the synthesized netlist against the RTL, with the synthesis stages as hints,
+# and the routed netlist against the synthesized one, gate for gate.
+# pnr-equiv-whole tries the routed netlist against the RTL in one job.
+PNR_EQ        = $(PNR_DIR)/eq
+PNR_EQ_BUDGET ?= 1800
+PNR_EQ_THREADS ?= 3
+PNR_EQ_LIBS   = $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(foreach name,$(SYN_LIB_NAMES),$(SYN_LIB_DIR)/$(name).lib) $(PNR_MACRO_LIBS)
 pnr_comma := ,
 pnr_quote_list = [$(subst $(syn_space),$(pnr_comma)$(syn_space),$(strip $(patsubst %,'%',$(1))))]
 
-pnr-eqcheck: synth-libs
-	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist, run make pnr-layout"; exit 1; }
+.PHONY: pnr-equiv pnr-equiv-ref pnr-equiv-net pnr-equiv-synth pnr-equiv-route pnr-equiv-whole
+
+pnr-equiv: pnr-equiv-synth pnr-equiv-route
+
+pnr-equiv-ref: synth-libs
+	@test -s $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make pnr-synth"; exit 1; }
 	@test -d $(PNR_SYN)/stages || { echo "pnr: no synthesis stages, run make pnr-synth"; exit 1; }
-	@rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)
-	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/net.v
+	@mkdir -p $(PNR_EQ)
+	cp $(PNR_NETLIST) $(PNR_EQ)/syn.v
 	gatesyn ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ)/ref.v \
 	  --findings $(PNR_EQ)/findings.txt -F rtl/pnr.f > $(PNR_EQ)/ref.log 2>&1 || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
+
+pnr-equiv-net: synth-libs
+	@test -s $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make pnr-synth"; exit 1; }
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist, run make pnr-layout"; exit 1; }
+	@mkdir -p $(PNR_EQ)
+	cp $(PNR_NETLIST) $(PNR_EQ)/syn.v
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/net.v
+
+# Job file of one check: name, golden files, candidate files, lines of its own
+define pnr_eq_job
 	@printf '%s\n' \
 	  "input_paths:" \
-	  "  - ['eq/ref.v', 'eq/ref.v.boxes']" \
-	  "  - ['eq/net.v', 'eq/ref.v.boxes']" \
+	  "  - $(2)" \
+	  "  - $(3)" \
 	  "verilog_design1_top: '$(PNR_TOP)'" \
 	  "verilog_design2_top: '$(PNR_TOP)'" \
 	  "liberty_files: $(call pnr_quote_list,$(abspath $(PNR_EQ_LIBS)))" \
-	  "mode: replace" \
-	  "golden_x: dont_care" \
-	  "coarse_cells: true" \
 	  "clock: ['clk', 'tck']" \
 	  "control_rule: off" \
-	  "hints: ['syn/stages']" \
-	  "budget_wall_s: 1800" \
-	  "report_json: 'eq/report.json'" \
-	  "log_file: 'eq/eqcheck.log'" > $(PNR_EQ)/job.yaml
-	cd $(PNR_DIR) && $(HEAVY_LOCK) eqcheck --config eq/job.yaml > eq/eqcheck.out 2>&1; \
-	  status=$$?; tail -5 eq/eqcheck.out; echo "eqcheck exit $$status"; exit $$status
+	  $(4) \
+	  "threads: $(PNR_EQ_THREADS)" \
+	  "budget_wall_s: $(PNR_EQ_BUDGET)" \
+	  "report_json: 'eq/$(1).json'" \
+	  "log_file: 'eq/$(1).log'" > $(PNR_EQ)/$(1).yaml
+	@echo "equivalence $(1): eqcheck --config eq/$(1).yaml in $(PNR_DIR)"
+	@cd $(PNR_DIR) && start=$$(date +%s); $(HEAVY_LOCK) eqcheck --config eq/$(1).yaml > eq/$(1).out 2>&1; \
+	  status=$$?; tail -5 eq/$(1).out; \
+	  echo "eqcheck $(1): exit $$status after $$(( $$(date +%s) - start )) s" | tee eq/$(1).result; exit $$status
+endef
+
+pnr-equiv-synth: pnr-equiv-ref
+	$(call pnr_eq_job,synth,['eq/ref.v'$(pnr_comma) 'eq/ref.v.boxes'],['eq/syn.v'$(pnr_comma) 'eq/ref.v.boxes'],"mode: replace" "golden_x: dont_care" "coarse_cells: true" "hints: ['syn/stages']")
+
+pnr-equiv-route: pnr-equiv-net
+	$(call pnr_eq_job,route,'eq/syn.v','eq/net.v',"mode: replace")
+
+pnr-equiv-whole: pnr-equiv-ref pnr-equiv-net
+	$(call pnr_eq_job,whole,['eq/ref.v'$(pnr_comma) 'eq/ref.v.boxes'],['eq/net.v'$(pnr_comma) 'eq/ref.v.boxes'],"mode: replace" "golden_x: dont_care" "coarse_cells: true" "hints: ['syn/stages']")
 
 # The synthesized netlist in the layout testbench, from unknown state, with
 # the platform's cell models without their timing.
