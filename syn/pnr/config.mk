@@ -26,6 +26,7 @@ export DIE_AREA          = 0 0 280 280
 export CORE_AREA         = 5 5 275 275
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS)macros.tcl
 
 # Sign-off asks for 20 ps of hold slack at both corners. The flow repairs hold
 # to 30 ps on global-route parasitics, because the routed parasitics take a few

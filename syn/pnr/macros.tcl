@@ -1,0 +1,26 @@
+# Macro positions of the layout build, in a row along the bottom of the core.
+# Every macro keeps its pins on its left edge (R0, or MX for the tall one),
+# because the router left 437 spacing faults at the pins of a macro that the
+# automatic placer had mirrored to face right (MY), and each pin edge faces a
+# channel of standard cells.
+place_macro -macro_name {g_mem\[2\].u_ram.g_lc.u_macro} -location {7.022 5.28} -orientation R0
+place_macro -macro_name {g_mem\[1\].u_ram.g_lb.u_macro} -location {42.407 5.312} -orientation MX
+place_macro -macro_name {g_mem\[0\].u_ram.g_la.u_macro} -location {64.872 5.28} -orientation R0
+place_macro -macro_name {g_mem\[3\].u_ram.g_ld.u_macro} -location {100.872 5.28} -orientation R0
+
+# Soft placement halos: 2 um on the pin side, one site elsewhere
+foreach name {
+  {g_mem[0].u_ram.g_la.u_macro}
+  {g_mem[1].u_ram.g_lb.u_macro}
+  {g_mem[2].u_ram.g_lc.u_macro}
+  {g_mem[3].u_ram.g_ld.u_macro}
+} {
+  set block [ord::get_db_block]
+  set inst [$block findInst $name]
+  set box [$inst getBBox]
+  set pin_side [ord::microns_to_dbu 2.0]
+  set other [ord::microns_to_dbu 0.135]
+  set blockage [odb::dbBlockage_create $block [expr {[$box xMin] - $pin_side}] [expr {[$box yMin] - $other}] \
+    [expr {[$box xMax] + $other}] [expr {[$box yMax] + $other}] $inst]
+  $blockage setSoft
+}
