@@ -8,19 +8,21 @@ place_macro -macro_name {g_mem\[1\].u_ram.g_lb.u_macro} -location {42.407 5.312}
 place_macro -macro_name {g_mem\[0\].u_ram.g_la.u_macro} -location {64.872 5.28} -orientation R0
 place_macro -macro_name {g_mem\[3\].u_ram.g_ld.u_macro} -location {100.872 5.28} -orientation R0
 
-# Soft placement halos: 2 um on the pin side, one site elsewhere
-foreach name {
-  {g_mem[0].u_ram.g_la.u_macro}
-  {g_mem[1].u_ram.g_lb.u_macro}
-  {g_mem[2].u_ram.g_lc.u_macro}
-  {g_mem[3].u_ram.g_ld.u_macro}
+# Soft placement halos: one site on three sides, and on the pin side 2 um, or
+# 6 um for the register file. Its 212 pins on 33.6 um left two pins with
+# spacing faults against its own supply stripes under a 2 um halo.
+foreach {name pin_side} {
+  {g_mem[0].u_ram.g_la.u_macro} 2.0
+  {g_mem[1].u_ram.g_lb.u_macro} 2.0
+  {g_mem[2].u_ram.g_lc.u_macro} 2.0
+  {g_mem[3].u_ram.g_ld.u_macro} 6.0
 } {
   set block [ord::get_db_block]
   set inst [$block findInst $name]
   set box [$inst getBBox]
-  set pin_side [ord::microns_to_dbu 2.0]
+  set left [ord::microns_to_dbu $pin_side]
   set other [ord::microns_to_dbu 0.135]
-  set blockage [odb::dbBlockage_create $block [expr {[$box xMin] - $pin_side}] [expr {[$box yMin] - $other}] \
+  set blockage [odb::dbBlockage_create $block [expr {[$box xMin] - $left}] [expr {[$box yMin] - $other}] \
     [expr {[$box xMax] + $other}] [expr {[$box yMax] + $other}] $inst]
   $blockage setSoft
 }
