@@ -18,6 +18,7 @@
 `include "tests/cmb_tb_tests_word.svh"
 `include "tests/cmb_tb_tests_fuse_insert.svh"
 `include "tests/cmb_tb_tests_coverage.svh"
+`include "tests/cmb_tb_tests_powerup.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -88,6 +89,7 @@
 `CMB_TEST("fuse_insert_retire_column", test_fuse_insert_retire_column(test_seed))
 `CMB_TEST("elements",              test_elements(test_seed))
 `CMB_TEST("word_classes",          test_word_classes(test_seed))
+`CMB_TEST("powerup",               test_powerup(test_seed))
 
 `undef CMB_TEST
 
