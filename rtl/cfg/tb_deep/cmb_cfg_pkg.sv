@@ -1,0 +1,18 @@
+// Instance table of the deep test build: one spad and one cache collar at full depth
+package cmb_cfg_pkg;
+  import cmb_pkg::*;
+
+  localparam int unsigned NUM_GROUPS = 1;
+  localparam int unsigned NUM_COLLARS = 2;
+  localparam int unsigned NUM_MEMS = NUM_GROUPS * NUM_COLLARS;
+  localparam int unsigned GROUP_W = 1;
+  localparam int unsigned COLLAR_W = 1;
+  localparam int unsigned MEM_W = 1;
+
+  localparam int unsigned GROUP_TYPES[NUM_COLLARS] = '{TYPE_SPAD, TYPE_CACHE};
+
+  function automatic int unsigned mem_type(input int unsigned group, input int unsigned collar);
+    return (group < NUM_GROUPS) ? GROUP_TYPES[collar] : GROUP_TYPES[0];
+  endfunction
+
+endpackage
