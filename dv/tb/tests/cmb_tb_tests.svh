@@ -17,6 +17,7 @@
 `include "tests/cmb_tb_tests_timing.svh"
 `include "tests/cmb_tb_tests_word.svh"
 `include "tests/cmb_tb_tests_fuse_insert.svh"
+`include "tests/cmb_tb_tests_chip.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -85,6 +86,7 @@
 `CMB_TEST("fuse_insert_retire",    test_fuse_insert_retire(test_seed))
 `CMB_TEST("fuse_insert_coupling",  test_fuse_insert_coupling(test_seed))
 `CMB_TEST("fuse_insert_retire_column", test_fuse_insert_retire_column(test_seed))
+`CMB_TEST("chip",                  test_chip(test_seed))
 
 `undef CMB_TEST
 

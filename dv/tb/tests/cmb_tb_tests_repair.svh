@@ -181,7 +181,7 @@ task automatic test_repair_cases(input int seed);
   stuck_word(ta, 3, 1, 4);
   stuck_word(ta, 9, 2, 10);
   for (int c = 0; c < MEM_TYPES[TYPE_TA].mux; c++) bad_spare_row(ta, 1, c, 9, 1'b1);
-  repair_case_run(ALL_MEMS'(1) << ta, 3, "faulty spare row");
+  repair_case_run(NUM_MEMS'(1) << ta, 3, "faulty spare row");
   expect_flags(ta, 3, 1'b1, 1'b0, "faulty spare row");
   if ((repair_word(ra_repair[ta], 0) !== 32'h0409_0403 && repair_word(ra_repair[ta], 0) !== 32'h0403_0409) ||
       repair_word(ra_repair[ta], 2) !== 32'h0000_0109) begin
@@ -189,12 +189,12 @@ task automatic test_repair_cases(input int seed);
   end
 
   // MAX_PASSES 2 stops the same case after its first re-test, and 0 acts as 1
-  repair_case_run(ALL_MEMS'(1) << ta, 2, "second start, max passes 2");
+  repair_case_run(NUM_MEMS'(1) << ta, 2, "second start, max passes 2");
   power_up();
-  repair_case_run(ALL_MEMS'(1) << ta, 2, "max passes 2");
+  repair_case_run(NUM_MEMS'(1) << ta, 2, "max passes 2");
   expect_flags(ta, 2, 1'b0, 1'b1, "max passes 2");
   power_up();
-  repair_case_run(ALL_MEMS'(1) << ta, 0, "max passes 0");
+  repair_case_run(NUM_MEMS'(1) << ta, 0, "max passes 0");
   expect_flags(ta, 1, 1'b0, 1'b1, "max passes 0");
 
   // Must-repair row and a column over three rows
@@ -203,7 +203,7 @@ task automatic test_repair_cases(input int seed);
   clear_spare_faults();
   stuck_word(ta, 5, 0, 0);
   stuck_io(ta, 12, 8, 3);
-  repair_case_run(ALL_MEMS'(1) << ta, 3, "must-repair");
+  repair_case_run(NUM_MEMS'(1) << ta, 3, "must-repair");
   expect_flags(ta, 2, 1'b1, 1'b0, "must-repair");
 
   // Three forced rows exhaust the two spare rows
@@ -211,7 +211,7 @@ task automatic test_repair_cases(input int seed);
   model_setup(2);
   clear_spare_faults();
   for (int k = 0; k < 3; k++) stuck_word(ta, 2 + 4 * k, k % 4, 3 * k);
-  repair_case_run(ALL_MEMS'(1) << ta, 3, "spares exhausted");
+  repair_case_run(NUM_MEMS'(1) << ta, 3, "spares exhausted");
   expect_flags(ta, 1, 1'b0, 1'b1, "spares exhausted");
 
   // ABORT in the re-test: the pass is dropped, the first soft repair stays
@@ -221,7 +221,7 @@ task automatic test_repair_cases(input int seed);
   stuck_word(ta, 3, 1, 4);
   stuck_word(ta, 9, 2, 10);
   for (int c = 0; c < MEM_TYPES[TYPE_TA].mux; c++) bad_spare_row(ta, 1, c, 9, 1'b1);
-  repair_start(ALL_MEMS'(1) << ta, 3);
+  repair_start(NUM_MEMS'(1) << ta, 3);
   limit = 0;
   while (!(ra_passes[ta] == 2 && ra_pass_open[ta] && op_seen[ta] > 20) && limit < 200000) begin
     @(posedge clk);
@@ -229,26 +229,26 @@ task automatic test_repair_cases(input int seed);
   end
   kept = ra_repair[ta];
   reg_write(REG_CTRL, CMD_ABORT);
-  repair_finish(ALL_MEMS'(1) << ta, 1'b1, "abort in re-test");
+  repair_finish(NUM_MEMS'(1) << ta, 1'b1, "abort in re-test");
   expect_flags(ta, 2, 1'b0, 1'b0, "abort in re-test");
   if (ra_repair[ta] !== kept || kept == '0) fail("abort in re-test: soft repair of pass 1 not kept");
 
   // TRST in the re-test changes nothing
   power_up();
-  repair_start(ALL_MEMS'(1) << ta, 3);
+  repair_start(NUM_MEMS'(1) << ta, 3);
   limit = 0;
   while (!(ra_passes[ta] == 2 && ra_pass_open[ta] && op_seen[ta] > 20) && limit < 200000) begin
     @(posedge clk);
     limit++;
   end
   jtag.pulse_trst(40.0);
-  repair_finish(ALL_MEMS'(1) << ta, 1'b0, "trst in re-test");
+  repair_finish(NUM_MEMS'(1) << ta, 1'b0, "trst in re-test");
   expect_flags(ta, 3, 1'b1, 1'b0, "trst in re-test");
   jtag.reset_tap();
   jtag.select_regacc();
 
   // System reset in the re-test clears the repair register; the run then starts over
-  repair_start(ALL_MEMS'(1) << ta, 3);
+  repair_start(NUM_MEMS'(1) << ta, 3);
   limit = 0;
   while (!(ra_passes[ta] == 2 && ra_pass_open[ta] && op_seen[ta] > 20) && limit < 200000) begin
     @(posedge clk);
@@ -259,7 +259,7 @@ task automatic test_repair_cases(input int seed);
   if (mem_rep_row_en[ta] !== '0 || mem_rep_col_en[ta] !== '0) fail("system reset: spares still enabled");
   reg_read(REG_STATUS, status);
   if (status[ST_BUSY] !== 1'b0) fail($sformatf("system reset: STATUS %h", status));
-  repair_case_run(ALL_MEMS'(1) << ta, 3, "after system reset");
+  repair_case_run(NUM_MEMS'(1) << ta, 3, "after system reset");
   expect_flags(ta, 3, 1'b1, 1'b0, "after system reset");
   tb_repair_mode = 1'b0;
 endtask
