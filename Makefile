@@ -1,6 +1,6 @@
 # Chengde-MBIST: lint, test and elaboration of every shipped build.
 
-BUILDS ?= chip tb_one tb_mix pnr
+BUILDS ?= chip tb_one tb_mix tb_deep pnr
 
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar diag fuse ra
@@ -15,7 +15,7 @@ include tools/synth.mk
 # Layout of the reduced build (make pnr)
 include tools/pnr.mk
 
-.PHONY: all lint lint-format test elab formal formal-full formal-quick model-test mutants coverage clean
+.PHONY: all lint lint-format test elab formal formal-full formal-quick model-test mutants coverage chip-sim clean
 
 all: lint test elab
 
@@ -71,6 +71,26 @@ mutants:
 coverage:
 	@dv/bin/run_tests --coverage -j $(COVERAGE_JOBS); status=$$?; \
 	  dv/coverage/report || exit 1; exit $$status
+
+# The chip build in the four-state simulator, outside CI: the end-to-end chip
+# test and the cCFst issue-efficiency run on full-depth spad and cache. Each
+# run writes run.log in build/chip-sim/NAME and fails without its pass line.
+# CHIP_ARGS gives the chip test +PROG=1 (MATS+) or +BUDGET=N.
+CHIP_SIM_DIR ?= build/chip-sim
+CHIP_ARGS ?=
+CHIP_SIM_THREADS ?= 4
+
+define chip_sim_run
+	@rm -rf $(CHIP_SIM_DIR)/$(1) && mkdir -p $(CHIP_SIM_DIR)/$(1)
+	@echo "chip-sim: $(1)"
+	@cd $(CHIP_SIM_DIR)/$(1) && SIM_THREADS=$(CHIP_SIM_THREADS) /usr/bin/time -f "wall_seconds %e peak_memory_kb %M" \
+	  $(CURDIR)/tools/sim -F $(CURDIR)/dv/tb/$(2).f --top tb_top --seed $(SEED) $(3) > run.log 2>&1; \
+	  grep -h -e "^FIGURE" -e "^wall_seconds" -e "^errors:" run.log; grep -q "^TEST PASSED" run.log
+endef
+
+chip-sim:
+	$(call chip_sim_run,deep_ccfst,tb_deep,+TEST=word_efficiency +SELECTS=8 +WATCHDOG=20000000)
+	$(call chip_sim_run,chip,tb_chip,+TEST=chip $(CHIP_ARGS))
 
 clean:
 	rm -rf build
