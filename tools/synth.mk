@@ -64,7 +64,7 @@ define syn_run
 	exit $$status
 endef
 
-.PHONY: synth synth-unit synth-split synth-split-top synth-libs synth-check
+.PHONY: synth synth-unit synth-split synth-split-top synth-boxed synth-join synth-libs synth-check
 
 synth-check:
 	@command -v gatesyn >/dev/null || { echo "synth: gatesyn is not on PATH"; exit 1; }
@@ -87,7 +87,8 @@ synth-unit: synth-libs
 
 # The build in parts, one process after the other: every group alone under
 # group.sdc, then the top with the groups as black boxes under cmb.sdc. The
-# figures are summed into SYN_SPLIT_DIR/summary.txt and units.txt.
+# figures are summed into SYN_SPLIT_DIR/summary.txt and units.txt, and the
+# top part is then timed against the groups' budgets (synth-boxed).
 synth-split: synth-libs
 	@test -n "$(SYN_GROUPS)" || { echo "synth: no NUM_GROUPS in rtl/cfg/$(BUILD)"; exit 1; }
 	@status=0; \
@@ -99,9 +100,58 @@ synth-split: synth-libs
 	$(MAKE) --no-print-directory synth-split-top BUILD=$(BUILD) SYN_LIST=$(SYN_LIST) \
 	  SYN_DIR=$(SYN_DIR) SYN_LIB_DIR=$(SYN_LIB_DIR) SYN_THREADS=$(SYN_THREADS) || status=1; \
 	tools/synth-sum $(SYN_SPLIT_DIR) $(SYN_GROUPS) || status=1; \
+	$(MAKE) --no-print-directory synth-boxed BUILD=$(BUILD) SYN_DIR=$(SYN_DIR) \
+	  SYN_LIB_DIR=$(SYN_LIB_DIR) || status=1; \
 	exit $$status
 
 synth-split-top: synth-libs
 	$(call syn_run,cmb_top,$(SYN_LIST),syn/cmb.sdc,$(SYN_SPLIT_DIR)/top,,cmb_group)
+
+# syn_time: folder holding cmb_top.v, libraries. Static timing of a netlist
+# of cmb_top under cmb.sdc, with the worst path through each group's pins in
+# borders.txt.
+define syn_time
+	@start=$$(date +%s); \
+	boxes=$$(for g in $$(seq 0 $$(( $(SYN_GROUPS) - 1 ))); do printf 'g_group?%s?.u_group ' $$g; done); \
+	TMPDIR=/tmp /usr/bin/time -f "peak_memory_mb %M" -o $(1)/memory.txt \
+	  gatesyn tools/synth-time.tcl top=cmb_top netlist=$(1)/cmb_top.v sdc=syn/cmb.sdc \
+	  out=$(1) "libs=$(2)" "lefs=$(SYN_LEFS)" "boxes=$$boxes" > $(1)/time.log 2>&1; \
+	status=$$?; \
+	if [ ! -s $(1)/summary.txt ]; then \
+	  grep -E "ERROR|Error" $(1)/time.log | head -20; \
+	  echo "result fail: no summary, see $(1)/time.log" >> $(1)/summary.txt; \
+	  status=1; \
+	fi; \
+	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(1)/summary.txt; \
+	awk '/^peak_memory_mb/ {print $$1, int($$2 / 1024)}' $(1)/memory.txt >> $(1)/summary.txt; \
+	cat $(1)/summary.txt; \
+	if [ -s $(1)/units.txt ]; then echo "worst units:"; sort -g -k2 $(1)/units.txt | head -10; fi; \
+	exit $$status
+endef
+
+# The top part of synth-split timed again with a model of cmb_group at each
+# group instance that takes the complement of the group's port budgets
+# (tools/synth-boxlib), so that the top's half of each path between a group
+# and the central units is checked. Reports in SYN_SPLIT_DIR/boxed.
+SYN_BOX_DIR = $(SYN_SPLIT_DIR)/boxed
+
+synth-boxed: synth-libs
+	@test -n "$(SYN_GROUPS)" || { echo "synth: no NUM_GROUPS in rtl/cfg/$(BUILD)"; exit 1; }
+	@rm -rf $(SYN_BOX_DIR) && mkdir -p $(SYN_BOX_DIR)
+	tools/synth-boxlib $(SYN_SPLIT_DIR)/unit/cmb_group_GROUP0/cmb_group.v $(SYN_BOX_DIR)/cmb_group.lib
+	sed -E "s/cmb_group #\(\.GROUP\([^)]*\)\) /cmb_group /" $(SYN_SPLIT_DIR)/top/cmb_top.v > $(SYN_BOX_DIR)/cmb_top.v
+	$(call syn_time,$(SYN_BOX_DIR),$(SYN_LIBS) $(SYN_BOX_DIR)/cmb_group.lib)
+
+# The parts of synth-split joined into one netlist of cmb_top and timed whole,
+# so that every path between a group and the central units, and every net from
+# the central units to the collars, is timed with its real loads. Reports in
+# SYN_SPLIT_DIR/joined.
+SYN_JOIN_DIR = $(SYN_SPLIT_DIR)/joined
+
+synth-join: synth-libs
+	@test -n "$(SYN_GROUPS)" || { echo "synth: no NUM_GROUPS in rtl/cfg/$(BUILD)"; exit 1; }
+	@rm -rf $(SYN_JOIN_DIR) && mkdir -p $(SYN_JOIN_DIR)
+	tools/synth-join $(SYN_SPLIT_DIR) $(SYN_GROUPS) $(SYN_JOIN_DIR)/cmb_top.v
+	$(call syn_time,$(SYN_JOIN_DIR),$(SYN_LIBS))
 
 .DEFAULT_GOAL := $(syn_default_goal)
