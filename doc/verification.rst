@@ -7,12 +7,16 @@ memory bus, and idle or random traffic on the functional side. Expected values
 come from the C reference model (``doc/model.rst``) over DPI-C, or straight
 from the interface specification. Nothing is taken from the RTL.
 
-The same testbench runs on both test builds. ``dv/tb/tb_one.f`` builds it
+The same testbench runs on every build. ``dv/tb/tb_one.f`` builds it
 around the ``tb_one`` table (one group of four test types: latency 1 and 3,
 a 1R1W type, a depth of 40) and ``dv/tb/tb_mix.f`` around ``tb_mix`` (two
 groups with the 1,536-word buf, the 256x256 rf and the 2,048x72 fifo beside
-small types). Each list pulls in the build's RTL list, the bound checkers of
-``dv/checkers``, the testbench and the model sources.
+small types). ``dv/tb/tb_deep.f`` holds one group with one spad (4,096 x 144)
+and one cache (8,192 x 64) collar, the two deepest chip types, and
+``dv/tb/tb_chip.f`` the whole chip table (8 groups of 24 collars). Each list
+pulls in the build's RTL list, the bound checkers of ``dv/checkers``, the
+testbench and the model sources. The chip build takes about 3 GB in the
+four-state simulator and runs only in ``make chip-sim``, outside CI.
 
 Structure
 ---------
@@ -302,8 +306,11 @@ with ``cmb_top`` started from a random two-state state.
        memory must fail in the model
      -
    * - ``word_efficiency``
-     - one, mix
-     - the word-oriented issue-efficiency figures (below)
+     - one, mix, deep
+     - the word-oriented issue-efficiency figures (below). On ``tb_deep``
+       selects 1 to 4 run as ``word_efficiency``, selects 5, 6, 7 and 9 as
+       ``word_efficiency_cfst``, and select 8 (4.6 million cycles) in ``make
+       chip-sim``
      -
    * - ``schedule``
      - mix
@@ -441,6 +448,14 @@ over the nine programs (the highest under select 8), with no idle cycle
 between passes, and select 4 on td takes 534 cycles for its 480 ops
 (``top_mix_word_efficiency``, ``top_one_word_efficiency``).
 
+On ``tb_deep`` the fill is 43 to 55 cycles on spad and 44 to 56 on cache over
+the nine programs, one cycle more on cache throughout for its third cycle of
+read latency, with no idle cycle between passes. The longest runs are select
+8 (2,400,256 ops on spad and 2,179,072 on cache) and select 4 (294,912 and
+475,136), each within 56 cycles of its op count. Selects 1 to 4 come from
+``top_deep_word_efficiency``, 5, 6, 7 and 9 from
+``top_deep_word_efficiency_cfst`` and 8 from ``make chip-sim``.
+
 ``schedule`` runs March C- on every memory at each budget and compares CYCLES
 with the model's bound, max(longest memory, sum of weight times cycles divided
 by the budget). The requirement is within 15% of the bound, and each budget
@@ -461,6 +476,69 @@ the next repair register. It checks the repair port against that register at
 the first op of every pass, and the test checks RESULT_STATUS,
 RESULT_REPAIR_ROW, RESULT_REPAIR_COL, STATUS.PASS, STATUS.FAIL and
 GROUP_FAIL at the end.
+
+Chip test
+~~~~~~~~~
+
+``chip`` runs on the chip build in ``make chip-sim`` and goes through a test
+insertion end to end:
+
+1. The eFuse array holds one image from the model's encoder with spares of a
+   spad in group 1, a buf in group 3 and a cache in group 6. After power-up
+   the test compares FUSE_STATUS, ERROR, the repair ports of all 192 memories
+   and the result window with the model's decode, and prints the load time.
+2. The ROM program (``+PROG=``, March C- by default, MATS+ with 1) runs on all
+   192 memories at a budget that forces several sessions (``+BUDGET=``, 400
+   by default, against a total weight of 992), in full-log mode, with faults
+   in a spad of group 0 (three stuck cells in one word), a fifo of group 2
+   (transition faults), a cache of group 5 (stuck cells on one IO over three
+   rows) and an rf of group 7 (stuck-at faults). The log is drained by APB
+   while the test runs. Every op stream, result and record is checked against
+   the model as in the diagnosis tests, and CYCLES against the scheduling
+   bound.
+3. The same program runs in repair mode with MAX_PASSES 3 on all 192
+   memories, with a spad of group 4 that a spare row repairs in a second pass,
+   a buf of group 1 with three rows of three failing bits (two spare rows),
+   which must end UNREPAIRABLE, a fifo of group 6 that needs its spare
+   column, and an rf of group 3 without spares. The monitors start from the
+   fused spares.
+4. BURN writes the repairs, the array is compared with the model's burn, and
+   after a system reset the load of both images must give the repair
+   registers that the repair run left.
+
+It prints one line starting ``FIGURE chip`` for each load, the burn and the
+scheduling figure.
+
+The chip build runs at roughly 50 to 80 cycles per second in the four-state
+simulator with 4 threads on the shared machine, in about 3 GB, after a build
+of about 40 s, so a March C- run of the whole test would take several hours.
+The figures below come from one run with ``+PROG=1`` (MATS+) and the default
+budget of 400, which had reached the repair run when this document was
+written. Its load, budgeted run, records and results passed every check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target
+   * - power-up load of one image (10 words, spares of 3 memories in 3
+       groups), reset release to ``repair_ready``
+     - 24,395 cycles
+     -
+   * - MATS+ on all 192 memories at budget 400, CYCLES
+     - 51,291 cycles in 33 sessions, peak weight 400
+     -
+   * - the same against the bound max(longest memory, sum of weight times
+       cycles divided by the budget)
+     - 1.138 of 45,056
+     - within 15%
+   * - log records of the budgeted run (full log, drained by APB)
+     - 7 exported, 7 predicted, no log fill
+     -
+
+The repair run, the burn and the reload after it have not been measured at
+chip size, and the March C- run of this test has not been made.
 
 Redundancy analysis testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -992,3 +1070,6 @@ Running
 top_one_march`` one group of them. Logs are in ``build/tests/<name>/run.log``.
 A test can be run by hand with the simulator wrapper, for example
 ``tools/sim -F dv/tb/tb_one.f --top tb_top --seed 1 +TEST=march``.
+``make chip-sim`` runs the chip test and the deep cCFst efficiency run,
+outside CI, with logs in ``build/chip-sim/<name>/run.log``; ``CHIP_ARGS``
+passes ``+PROG=`` and ``+BUDGET=`` to the chip test.
