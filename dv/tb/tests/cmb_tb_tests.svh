@@ -19,6 +19,7 @@
 `include "tests/cmb_tb_tests_fuse_insert.svh"
 `include "tests/cmb_tb_tests_coverage.svh"
 `include "tests/cmb_tb_tests_powerup.svh"
+`include "tests/cmb_tb_tests_chip.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -90,6 +91,7 @@
 `CMB_TEST("elements",              test_elements(test_seed))
 `CMB_TEST("word_classes",          test_word_classes(test_seed))
 `CMB_TEST("powerup",               test_powerup(test_seed))
+`CMB_TEST("chip",                  test_chip(test_seed))
 
 `undef CMB_TEST
 
