@@ -1093,6 +1093,10 @@ top_one_march`` one group of them. Logs are in ``build/tests/<name>/run.log``.
 A test can be run by hand with the simulator wrapper, for example
 ``tools/sim -F dv/tb/tb_one.f --top tb_top --seed 1 +TEST=march``.
 
+``make chip-sim`` runs the chip test and the deep cCFst efficiency run,
+outside CI, with logs in ``build/chip-sim/<name>/run.log``; ``CHIP_ARGS``
+passes ``+PROG=`` and ``+BUDGET=`` to the chip test.
+
 Continuous integration
 ----------------------
 
@@ -1264,6 +1268,3 @@ batched compiles and the repeated proofs and adding the mutants gives about
 175 CPU minutes, or about 88 minutes on two cores if both stay busy, against
 the 100-minute limit (computed). That sum still holds the Verilator builds
 and tests at their earlier cost.
-``make chip-sim`` runs the chip test and the deep cCFst efficiency run,
-outside CI, with logs in ``build/chip-sim/<name>/run.log``; ``CHIP_ARGS``
-passes ``+PROG=`` and ``+BUDGET=`` to the chip test.
