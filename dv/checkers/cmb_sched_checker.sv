@@ -42,7 +42,14 @@ module cmb_sched_checker
     input logic [   BUDGET_W-1:0]                   total_release,
     input logic [   BUDGET_W-1:0]                   launcher_weight [NUM_GROUPS][NUM_CONTEXTS],
     input logic [   BUDGET_W-1:0]                   sched_budget,
-    input logic [   NUM_MEMS-1:0]                   sched_enable
+    input logic [   NUM_MEMS-1:0]                   sched_enable,
+    input logic                                     go,
+    input logic [     TYPE_W-1:0]                   sel_type,
+    input logic [NUM_COLLARS-1:0]                   batch_pending,
+    input logic [NUM_COLLARS-1:0]                   batch_collars,
+    input logic [  NUM_COLLARS:0]                   count_fits,
+    input logic [   BUDGET_W-1:0]                   batch_weight,
+    input logic [   BUDGET_W-1:0]                   budget_next
 );
 
   localparam int unsigned NC = NUM_COLLARS;
@@ -225,22 +232,60 @@ module cmb_sched_checker
   end
 
   // Power account of the launcher and its agreement with the batches seen at the ports
-  int unsigned                                    account;
+  function automatic int unsigned all_weight();
+    int unsigned sum;
+    sum = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NC; c++) sum += MEM_TYPES[mem_type(g, c)].weight;
+    end
+    return sum;
+  endfunction
+
+  function automatic int unsigned collars_weight(input int unsigned group,
+                                                 input logic [NC-1:0] collars);
+    int unsigned sum;
+    sum = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (collars[c]) sum += MEM_TYPES[mem_type(group, c)].weight;
+    end
+    return sum;
+  endfunction
+
+  localparam int unsigned ALL_WEIGHT = all_weight();
+  localparam int unsigned CTX_LIMIT_W = $clog2(ALL_WEIGHT + 1);
+  localparam int unsigned GROUP_LIMIT_W = CTX_LIMIT_W + $clog2(NUM_CONTEXTS);
+  localparam int unsigned TOTAL_LIMIT_W = GROUP_LIMIT_W + $clog2(NUM_GROUPS);
+
+  logic        [BUDGET_W-1:0]                     power_held;
   logic        [NUM_MEMS-1:0]                     expect_pending;
   logic        [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] expect_mine;
   logic                                           weights_match;
+  logic                                           weights_small;
+  logic                                           batch_weights;
   logic                                           batches_apart;
 
   always_comb begin
-    account = int'(free_budget) + int'(total_release);
+    power_held = total_release;
     weights_match = 1'b1;
+    weights_small = ((total_release >> TOTAL_LIMIT_W) == '0);
+    batch_weights = 1'b1;
     batches_apart = 1'b1;
     expect_pending = (enable_q & ~launched) | owed;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      account += int'(group_release[g]);
+      power_held = power_held + group_release[g];
+      if ((group_release[g] >> GROUP_LIMIT_W) != '0) weights_small = 1'b0;
       if (launch[g]) expect_pending[g*NC+:NC] = expect_pending[g*NC+:NC] & ~launch_collars;
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (released[g][c] || mine[g][c]) account += int'(launcher_weight[g][c]);
+        if (released[g][c] || mine[g][c]) begin
+          power_held = power_held + launcher_weight[g][c];
+          if ((launcher_weight[g][c] >> CTX_LIMIT_W) != '0) weights_small = 1'b0;
+        end
+        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c])) begin
+          batch_weights = 1'b0;
+        end
+        if (released[g][c] && int'(launcher_weight[g][c]) != ctx_weight[g][c]) begin
+          weights_match = 1'b0;
+        end
         if (running[g][c] && (ctx_batch[g][c] & ~(launched[g*NC+:NC] & ~owed[g*NC+:NC])) != '0) begin
           batches_apart = 1'b0;
         end
@@ -280,6 +325,8 @@ module cmb_sched_checker
   a_launcher_off :
   assert property (@(posedge clk) disable iff (!rst_n)
     !launcher_running |-> launcher_state == 3'd0 && pending == '0 && mine == '0);
+  a_idle_launcher :
+  assert property (@(posedge clk) disable iff (!rst_n) !launcher_running |-> mine == '0);
   a_running_mine :
   assert property (@(posedge clk) disable iff (!rst_n) expect_mine == mine);
   a_weights :
@@ -290,8 +337,65 @@ module cmb_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (owed & ~launched) == '0 && (launched & ~enable_q) == '0);
   a_account :
-  assert property (@(posedge clk) disable iff (!rst_n) launcher_running |-> account == int'(budget_q))
-  else $error("launcher holds %0d of budget %0d", account, budget_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launcher_running |-> free_budget + power_held == budget_q && power_held <= budget_q)
+  else $error("launcher holds %0d free and %0d out of budget %0d", free_budget, power_held, budget_q);
+  a_weights_small :
+  assert property (@(posedge clk) disable iff (!rst_n) weights_small);
+  a_batch_weights :
+  assert property (@(posedge clk) disable iff (!rst_n) batch_weights);
+  a_go_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    go |-> sched_state == 2'd2 && !launcher_running && launcher_state == 3'd0 && mine == '0
+      && released == '0 && group_release == '0 && total_release == '0 && launched == '0
+      && owed == '0);
+  a_launcher_state :
+  assert property (@(posedge clk) disable iff (!rst_n) launcher_state <= 3'd5);
+  a_launch_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) (launch != '0) |-> launcher_state == 3'd0);
+  a_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (released & mine) == '0);
+  a_busy_done_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_busy & ctx_done) == '0);
+
+  // Batch forming pipeline: within the pending memories of its pair, and within
+  // the free budget seen at LS_FORM, which can only grow until the launch
+  logic [NC-1:0] form_mask;
+  logic          fits_kept;
+  int unsigned   chosen_weight;
+
+  always_comb begin
+    form_mask = '0;
+    for (int c = 0; c < NC; c++) begin
+      form_mask[c] = (mem_type(int'(sel_group), c) == int'(sel_type)) && pending[sel_group*NC+c];
+    end
+    fits_kept = 1'b1;
+    for (int k = 0; k <= NC; k++) begin
+      if (count_fits[k] && k * MEM_TYPES[sel_type].weight > int'(budget_next)) fits_kept = 1'b0;
+    end
+    chosen_weight = collars_weight(int'(sel_group), batch_collars);
+  end
+
+  a_sel_type :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(sel_type) < NUM_TYPES);
+  a_form_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launcher_state >= 3'd3 |-> (batch_pending & ~form_mask) == '0);
+  a_form_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) launcher_state >= 3'd3 |-> fits_kept);
+  a_select_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launcher_state >= 3'd4 |-> (batch_collars & ~batch_pending) == '0);
+  a_select_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launcher_state >= 3'd4 |-> chosen_weight <= int'(budget_next));
+  a_weigh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launcher_state == 3'd5 |-> int'(batch_weight) == chosen_weight);
+  a_launch_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (launch != '0) |-> launch[sel_group] && launch_one_type
+      && mem_type(int'(sel_group), first_collar(launch_collars)) == int'(sel_type));
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) launcher_running |-> pending == expect_pending);
 
@@ -414,5 +518,12 @@ bind cmb_scheduler cmb_sched_checker u_sched_checker (
     .total_release   (u_launch.total_release),
     .launcher_weight (u_launch.ctx_weight),
     .sched_budget    (budget_q),
-    .sched_enable    (enable_q)
+    .sched_enable    (enable_q),
+    .go              (go),
+    .sel_type        (u_launch.sel_type),
+    .batch_pending   (u_launch.batch_pending),
+    .batch_collars   (u_launch.batch_collars),
+    .count_fits      (u_launch.count_fits),
+    .batch_weight    (u_launch.batch_weight),
+    .budget_next     (u_launch.budget_next)
 );

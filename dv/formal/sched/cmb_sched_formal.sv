@@ -279,23 +279,55 @@ module cmb_sched_formal
     end
   end
 
-  // Launcher state against our account. These make the properties above
-  // inductive, so k-induction can prove them; they are proved like the others.
-  logic [SUM_W+2:0] account;
+  // Launcher state against our account, the facts an unbounded proof needs
+  // beside the properties above. They are proved like the others.
   logic [NUM_MEMS-1:0] expect_pending;
   logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] expect_mine;
   logic             weights_match;
   logic             batches_apart;
+  logic             weights_small;
+  logic             batch_weights;
+
+  function automatic int unsigned all_weight();
+    int unsigned sum;
+    sum = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NC; c++) sum = sum + MEM_TYPES[mem_type(g, c)].weight;
+    end
+    return sum;
+  endfunction
+
+  localparam int unsigned ALL_WEIGHT = all_weight();
+  localparam int unsigned CTX_LIMIT_W = $clog2(ALL_WEIGHT + 1);
+  localparam int unsigned GROUP_LIMIT_W = CTX_LIMIT_W + $clog2(NUM_CONTEXTS);
+  localparam int unsigned TOTAL_LIMIT_W = GROUP_LIMIT_W + $clog2(NUM_GROUPS);
+
+  // Power the launcher holds outside its free budget, each part bounded so the
+  // sums stay narrow for the solver
+  logic [BUDGET_W-1:0] power_held;
 
   always_comb begin
-    account = (SUM_W + 3)'(u_dut.u_launch.free_budget) + (SUM_W + 3)'(u_dut.u_launch.total_release);
+    power_held = u_dut.u_launch.total_release;
     weights_match = 1'b1;
     batches_apart = 1'b1;
+    weights_small = ((u_dut.u_launch.total_release >> TOTAL_LIMIT_W) == '0);
+    batch_weights = 1'b1;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      account = account + (SUM_W + 3)'(u_dut.u_launch.group_release[g]);
+      power_held = power_held + u_dut.u_launch.group_release[g];
+      if ((u_dut.u_launch.group_release[g] >> GROUP_LIMIT_W) != '0) weights_small = 1'b0;
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         if (u_dut.u_launch.released[g][c] || u_dut.u_launch.mine[g][c]) begin
-          account = account + (SUM_W + 3)'(u_dut.u_launch.ctx_weight[g][c]);
+          power_held = power_held + u_dut.u_launch.ctx_weight[g][c];
+        end
+        if ((u_dut.u_launch.released[g][c] || u_dut.u_launch.mine[g][c])
+            && (u_dut.u_launch.ctx_weight[g][c] >> CTX_LIMIT_W) != '0) begin
+          weights_small = 1'b0;
+        end
+        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c])) begin
+          batch_weights = 1'b0;
+        end
+        if (u_dut.u_launch.released[g][c] && (SUM_W)'(u_dut.u_launch.ctx_weight[g][c]) != ctx_weight[g][c]) begin
+          weights_match = 1'b0;
         end
         if (running[g][c] && (ctx_batch[g][c] & ~(launched[g*NC+:NC] & ~owed[g*NC+:NC])) != '0) begin
           batches_apart = 1'b0;
@@ -332,15 +364,28 @@ module cmb_sched_formal
               && u_dut.u_launch.mine == '0 && u_dut.u_launch.released == '0
               && u_dut.u_launch.group_release == '0 && u_dut.u_launch.total_release == '0
               && launched == '0 && owed == '0));
+      a_go_quiet :
+      assert (!u_dut.go || (u_dut.state == 2'd2 && !u_dut.u_launch.running
+              && u_dut.u_launch.state == 3'd0 && u_dut.u_launch.mine == '0
+              && u_dut.u_launch.released == '0 && u_dut.u_launch.group_release == '0
+              && u_dut.u_launch.total_release == '0 && launched == '0 && owed == '0));
+      a_launcher_state : assert (u_dut.u_launch.state <= 3'd5);
+      a_launch_wait : assert (!launch_any || u_dut.u_launch.state == 3'd0);
+      a_release_apart : assert ((u_dut.u_launch.released & u_dut.u_launch.mine) == '0);
+      a_busy_done_apart : assert ((ctx_busy & ctx_done) == '0);
       a_launcher_off :
       assert (u_dut.u_launch.running || (u_dut.u_launch.state == 3'd0
               && u_dut.u_launch.pending == '0));
       a_budget_copy : assert (u_dut.budget_q == budget_q && u_dut.enable_q == enable_q);
       a_running_mine : assert (expect_mine == u_dut.u_launch.mine);
       a_weights : assert (weights_match);
+      a_weights_small : assert (weights_small);
+      a_batch_weights : assert (batch_weights);
       a_batches_apart : assert (batches_apart);
       a_owed_launched : assert ((owed & ~launched) == '0 && (launched & ~enable_q) == '0);
-      a_account : assert (!u_dut.u_launch.running || account == (SUM_W + 3)'(budget_q));
+      a_account :
+      assert (!u_dut.u_launch.running
+              || (u_dut.u_launch.free_budget + power_held == budget_q && power_held <= budget_q));
       a_idle_launcher : assert (u_dut.u_launch.running || u_dut.u_launch.mine == '0);
       a_pending : assert (!u_dut.u_launch.running || u_dut.u_launch.pending == expect_pending);
     end
@@ -356,7 +401,7 @@ module cmb_sched_formal
   always_comb begin
     form_mask = type_mask(u_dut.u_launch.sel_group, u_dut.u_launch.sel_type)
         & u_dut.u_launch.pending[u_dut.u_launch.sel_group*NC+:NC];
-    budget_next = (SUM_W + 3)'(u_dut.u_launch.free_budget) + (SUM_W + 3)'(u_dut.u_launch.total_release);
+    budget_next = (SUM_W + 3)'(u_dut.u_launch.budget_next);
     fits_kept = 1'b1;
     for (int k = 0; k <= NC; k++) begin
       if (u_dut.u_launch.count_fits[k]
@@ -389,9 +434,45 @@ module cmb_sched_formal
     end
   end
 
-  // Reachability: two batches side by side at a full budget, a re-test, and a whole test
+  // A memory held back for power: it does not fit beside the running batches,
+  // and is launched after one of them has ended
+  logic [NUM_MEMS-1:0] power_wait;
+  logic [         1:0] launches_seen;
+  logic [         1:0] ends_seen;
+  logic                launch_waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_taken) begin
+      power_wait    <= '0;
+      launches_seen <= '0;
+      ends_seen     <= '0;
+    end else begin
+      if (launch_any && launches_seen != 2'd3) launches_seen <= launches_seen + 2'd1;
+      if ((ctx_done & running) != '0 && ends_seen != 2'd3) ends_seen <= ends_seen + 2'd1;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int c = 0; c < NC; c++) begin
+          if (ctrl.busy && enable_q[g*NC+c] && !launched[g*NC+c] && running != '0
+              && running_weight + (SUM_W + 3)'(MEM_TYPES[mem_type(g, c)].weight)
+                 > (SUM_W + 3)'(budget_q)) begin
+            power_wait[g*NC+c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    launch_waited = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (launch[g] && (launch_collars & power_wait[g*NC+:NC]) != '0) launch_waited = 1'b1;
+    end
+  end
+
+  // Reachability: two batches side by side at a full budget, a re-test, a whole
+  // test, and a second launch that had to wait for power
   always_comb begin
     if (rst_n) begin
+      c_power_wait : cover (launch_waited && launches_seen != '0 && ends_seen != '0);
       c_two_batches_full : cover (running_count >= 2 && running_weight == (SUM_W + 3)'(budget_q));
       c_retest_launch : cover (launch_retest);
       c_all_launched : cover (ctrl.done && !ctrl.aborted && enable_q != '0 && launched == enable_q);

@@ -3,6 +3,8 @@
 bmc_g2_c2 free_g2 cut bmc bmc24 ci
 bmc_g1_c4 free_g1 cut bmc bmc24 ci
 cover_g2_c2 free_g2 cut cover ci
+pdr_g2_c2 account_g2 cut pdr full
+pdr_g1_c4 account_g1 cut pdr full
 prove_g2_c2 account_g2 cut prove full
 prove_g1_c4 account_g1 cut prove full
 plan_bmc_g2_c2 plan bmc bmc40 full
@@ -12,8 +14,9 @@ bmc: mode bmc
 bmc24: depth 24
 bmc40: depth 40
 prove: mode prove
-prove: depth 3
+prove: depth 1
 cover: mode cover
+pdr: mode prove
 cover: depth 26
 ci: timeout 480
 full: timeout 1800
@@ -22,6 +25,7 @@ full: timeout 1800
 bmc: abc bmc3
 prove: smtbmc yices
 cover: smtbmc yices
+pdr: abc pdr
 
 [script]
 free_g2: read_slang -G ACCOUNT=0 -F dv/formal/sched/sched_free_g2_c2.f --top cmb_sched_formal
@@ -40,6 +44,12 @@ memory_map
 opt -fast
 flatten
 bmc: techmap
+# The power account is left to k-induction. Its properties are taken out of the
+# pdr tasks, and the prove tasks assume everything the pdr tasks prove.
+select -set power c:a_account c:a_budget c:a_launch_fits c:a_form_fits c:a_select_fits
+pdr: chformal -remove @power
+prove: chformal -assert -assert2assume c:a_* @power %d
+pdr: techmap
 # An out-of-range read of a constant table is x; we let it take any value, which only adds behaviour
 setundef -anyseq
 
