@@ -167,6 +167,38 @@ again in the next cycle. Returning power late is always safe, so the running
 batches' weights never exceed BUDGET. Every launch is expected to end with
 exactly one ``ctx_done`` on its context, aborted batches included.
 
+Proofs
+------
+
+The power budget and the launch rules are proved in SymbiYosys on two small
+builds, one group of four collars and two groups of two, with repair passes
+in. The program check and the backfill choice are free values there, which
+only adds behaviour. ``dv/formal/sched/README.rst`` lists the properties and
+tasks. Every property, the facts that support the unbounded proofs included,
+is also a concurrent assertion in ``cmb_sched_checker``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - properties
+     - strength
+     - make target
+   * - launch rules and bookkeeping (one launch per cycle, free contexts,
+       each memory once per START or re-test, enabled memories only, no
+       launch while held or idle, DONE only when nothing is owed)
+     - unbounded (abc pdr), and 24 cycles from reset (abc bmc3)
+     - ``make formal``
+   * - power budget (``a_budget``, ``a_launch_fits``) and the launcher's
+       power account
+     - 24 cycles from reset (abc bmc3), which covers a launch that waits for
+       a batch end to fit the budget; the unbounded k-induction has no result
+     - ``make formal``, ``make formal-full``
+   * - all of the first table with the real program check and backfill
+       limit
+     - 32 cycles from reset (abc bmc3), taken from a run set to 40 cycles
+       that found no counterexample to 33 before its 30 minute limit
+     - ``make formal-full``
+
 Commands and timing
 -------------------
 

@@ -268,7 +268,6 @@ module cmb_sched_checker
     power_held = total_release;
     weights_match = 1'b1;
     weights_small = ((total_release >> TOTAL_LIMIT_W) == '0);
-    batch_weights = 1'b1;
     batches_apart = 1'b1;
     expect_pending = (enable_q & ~launched) | owed;
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -279,9 +278,6 @@ module cmb_sched_checker
         if (released[g][c] || mine[g][c]) begin
           power_held = power_held + launcher_weight[g][c];
           if ((launcher_weight[g][c] >> CTX_LIMIT_W) != '0) weights_small = 1'b0;
-        end
-        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c])) begin
-          batch_weights = 1'b0;
         end
         if (released[g][c] && int'(launcher_weight[g][c]) != ctx_weight[g][c]) begin
           weights_match = 1'b0;
@@ -299,6 +295,18 @@ module cmb_sched_checker
           if (int'(launcher_weight[g][c]) != launch_weight) weights_match = 1'b0;
         end else if (running[g][c] && int'(launcher_weight[g][c]) != ctx_weight[g][c]) begin
           weights_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Kept apart so that it is evaluated only when a batch starts or ends
+  always_comb begin
+    batch_weights = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c])) begin
+          batch_weights = 1'b0;
         end
       end
     end

@@ -3,18 +3,22 @@
 bmc_g2_c2 free_g2 cut bmc bmc24 ci
 bmc_g1_c4 free_g1 cut bmc bmc24 ci
 cover_g2_c2 free_g2 cut cover ci
-pdr_g2_c2 account_g2 cut pdr full
-pdr_g1_c4 account_g1 cut pdr full
+pdr_g2_c2 account_g2 cut pdr ci
+pdr_g1_c4 account_g1 cut pdr ci
 prove_g2_c2 account_g2 cut prove full
 prove_g1_c4 account_g1 cut prove full
-plan_bmc_g2_c2 plan bmc bmc40 full
+budget_g2_c2 account_g2 cut budget full
+budget_g1_c4 account_g1 cut budget full
+plan_bmc_g2_c2 plan bmc bmc32 full
 
 [options]
 bmc: mode bmc
 bmc24: depth 24
-bmc40: depth 40
+bmc32: depth 32
 prove: mode prove
 prove: depth 1
+budget: mode prove
+budget: depth 1
 cover: mode cover
 pdr: mode prove
 cover: depth 26
@@ -24,6 +28,7 @@ full: timeout 1800
 [engines]
 bmc: abc bmc3
 prove: smtbmc yices
+budget: smtbmc yices
 cover: smtbmc yices
 pdr: abc pdr
 
@@ -45,10 +50,14 @@ opt -fast
 flatten
 bmc: techmap
 # The power account is left to k-induction. Its properties are taken out of the
-# pdr tasks, and the prove tasks assume everything the pdr tasks prove.
-select -set power c:a_account c:a_budget c:a_launch_fits c:a_form_fits c:a_select_fits
-pdr: chformal -remove @power
-prove: chformal -assert -assert2assume c:a_* @power %d
+# pdr tasks, the prove tasks assume everything the pdr tasks prove, and the
+# budget tasks take the account as proved and check the budget against it.
+select -set account c:a_account c:a_form_fits c:a_select_fits
+select -set budget c:a_budget c:a_launch_fits
+pdr: chformal -remove @account @budget
+prove: chformal -remove @budget
+prove: chformal -assert -assert2assume c:a_* @account %d
+budget: chformal -assert -assert2assume c:a_* @budget %d
 pdr: techmap
 # An out-of-range read of a constant table is x; we let it take any value, which only adds behaviour
 setundef -anyseq
