@@ -78,9 +78,14 @@ package cmb_pkg;
   localparam int unsigned NUM_TYPES = 13;
   localparam int unsigned TYPE_W = 4;
 
-  // Memory-type table (chip types, small test types, then the layout build's
-  // types, whose shapes are those of the ASAP7 platform macros)
-  localparam mem_type_t MEM_TYPES[NUM_TYPES] = '{
+  // Type fa is read only by the analysis proofs. It lies past NUM_TYPES, so no build
+  // and no per-type table of the scheduler or fuse walk counts it.
+  localparam int unsigned TYPE_FA = 13;
+  localparam int unsigned NUM_FORMAL_TYPES = 1;
+
+  // Memory-type table (chip types, small test types, the layout build's
+  // types, whose shapes are those of the ASAP7 platform macros, then type fa)
+  localparam mem_type_t MEM_TYPES[NUM_TYPES+NUM_FORMAL_TYPES] = '{
       '{
           depth: 4096,
           width: 144,
@@ -298,6 +303,23 @@ package cmb_pkg;
           weight: 2,
           mask_bytes: 8,
           byte_bits: 8,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 0
+      },
+      '{
+          depth: 8,
+          width: 4,
+          two_port: 0,
+          mux: 1,
+          rows: 8,
+          spare_rows: 1,
+          spare_cols: 1,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 1,
+          mask_bytes: 0,
+          byte_bits: 0,
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0
