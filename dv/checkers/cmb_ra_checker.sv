@@ -315,3 +315,163 @@ bind cmb_ra cmb_ra_checker #(
     .sub_rows_taken(sub_rows_taken),
     .sub_cols_taken(sub_cols_taken)
 );
+
+// Repair status of a collar against every fail read since START
+module cmb_ra_repair_checker
+  import cmb_pkg::*;
+#(
+    parameter int unsigned TYPE = 0
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                clear,
+    input logic                                test_en,
+    input logic                                busy,
+    input logic                                retest,
+    input logic                                repaired,
+    input logic                                unrepairable,
+    input logic    [               PASS_W-1:0] max_passes,
+    input repair_t                             repair_value,
+    input logic                                read_valid,
+    input logic    [                ROW_W-1:0] read_row,
+    input logic    [MEM_TYPES[TYPE].width-1:0] read_fail
+);
+
+  localparam int unsigned WIDTH = MEM_TYPES[TYPE].width;
+  localparam int unsigned SPARE_ROWS = MEM_TYPES[TYPE].spare_rows;
+  localparam int unsigned SPARE_COLS = MEM_TYPES[TYPE].spare_cols;
+
+  // Failing bits per physical row since START, and in the last pass
+  logic    [WIDTH-1:0] seen_rows   [logic [ROW_W-1:0]];
+  logic    [WIDTH-1:0] last_rows   [logic [ROW_W-1:0]];
+  logic                failed_last;
+  logic    [ PASS_W:0] launches;
+  logic                test_en_q;
+  logic                busy_q;
+  logic                repaired_q;
+  repair_t             begin_value;
+  logic                pass_begin;
+
+  assign pass_begin = test_en && !test_en_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_rows.delete();
+      last_rows.delete();
+      failed_last <= 1'b0;
+      launches    <= '0;
+      test_en_q   <= 1'b0;
+      busy_q      <= 1'b0;
+      repaired_q  <= 1'b0;
+      begin_value <= '0;
+    end else begin
+      test_en_q  <= test_en;
+      busy_q     <= busy;
+      repaired_q <= repaired;
+      if (clear) begin
+        seen_rows.delete();
+        last_rows.delete();
+        failed_last <= 1'b0;
+        launches    <= '0;
+      end else if (pass_begin) begin
+        last_rows.delete();
+        failed_last <= 1'b0;
+        begin_value <= repair_value;
+        launches    <= launches + 1'b1;
+      end else if (read_valid && read_fail != '0) begin
+        seen_rows[read_row] = (seen_rows.exists(read_row) ? seen_rows[read_row] : '0) | read_fail;
+        last_rows[read_row] = (last_rows.exists(read_row) ? last_rows[read_row] : '0) | read_fail;
+        failed_last <= 1'b1;
+      end
+    end
+  end
+
+  function automatic logic on_live_spare(input repair_t value, input logic [ROW_W-1:0] row,
+                                         input int unsigned io);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+      if (value.rows[i].enable && !value.rows[i].retired && value.rows[i].row == row) hit = 1'b1;
+    end
+    for (int unsigned j = 0; j < SPARE_COLS; j++) begin
+      if (value.cols[j].enable && !value.cols[j].retired && value.cols[j].io == IO_W'(io))
+        hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // The status is checked where it is reported: REPAIRED as it rises, and a
+  // re-test once busy drops after the soft repair
+  logic repaired_now;
+  logic retest_now;
+  logic seen_uncovered;
+  logic last_uncovered;
+
+  assign repaired_now = repaired && !repaired_q;
+  assign retest_now   = retest && !busy && busy_q;
+
+  always_comb begin
+    seen_uncovered = 1'b0;
+    last_uncovered = 1'b0;
+    if (repaired_now) begin
+      foreach (seen_rows[row]) begin
+        for (int unsigned b = 0; b < WIDTH; b++) begin
+          if (seen_rows[row][b] && !on_live_spare(repair_value, row, b)) seen_uncovered = 1'b1;
+        end
+      end
+    end
+    if (retest_now) begin
+      foreach (last_rows[row]) begin
+        for (int unsigned b = 0; b < WIDTH; b++) begin
+          if (last_rows[row][b] && !on_live_spare(repair_value, row, b)) last_uncovered = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [PASS_W:0] pass_limit;
+
+  assign pass_limit = (max_passes == '0) ? (PASS_W + 1)'(1) : (PASS_W + 1)'(max_passes);
+
+  a_repaired_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) repaired_now |-> !seen_uncovered)
+  else $error("collar: REPAIRED with a failing cell of this START on no live spare");
+  a_repaired_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) repaired_now |-> repair_value == begin_value)
+  else $error("collar: REPAIRED with a repair register other than the one the re-test ran with");
+  a_repaired_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repaired_now |-> !failed_last && launches > (PASS_W + 1)'(1))
+  else $error("collar: REPAIRED without a clean re-test");
+  a_repaired_or_unrepairable :
+  assert property (@(posedge clk) disable iff (!rst_n) !(repaired && unrepairable));
+  a_retest_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) retest_now |-> !last_uncovered)
+  else $error("collar: re-test asked for with a fail of the pass on no live spare");
+  a_retest_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) retest_now |-> launches < pass_limit);
+  a_launch_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) launches <= pass_limit);
+
+  c_repaired_after_retest :
+  cover property (@(posedge clk) disable iff (!rst_n) repaired_now && launches == (PASS_W + 1)'(2));
+
+endmodule
+
+bind cmb_collar cmb_ra_repair_checker #(
+    .TYPE(TYPE)
+) u_ra_repair_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (op.clear),
+    .test_en     (op.test_en),
+    .busy        (op.busy),
+    .retest      (op.retest),
+    .repaired    (op.result.repaired),
+    .unrepairable(op.result.unrepairable),
+    .max_passes  (op.max_passes),
+    .repair_value(repair_value),
+    .read_valid  (capture_valid),
+    .read_row    (capture_log.row),
+    .read_fail   (capture_data ^ capture_expect)
+);
