@@ -49,13 +49,15 @@ model-test:
 
 # Proofs share one queue of at most FORMAL_JOBS tasks; the longest go first
 FORMAL_JOBS ?= 2
-FORMAL_SBY = dv/formal/sched/sched.sby dv/formal/ra/ra.sby dv/formal/addr_gen/addr_gen.sby
+FORMAL_SBY = dv/formal/sched/sched.sby dv/formal/ra/pass.sby dv/formal/ra/ra.sby dv/formal/addr_gen/addr_gen.sby
+# ra.sby has no long tasks, and a file without a task of the tag fails the run
+FORMAL_FULL_SBY = dv/formal/sched/sched.sby dv/formal/ra/pass.sby dv/formal/addr_gen/addr_gen.sby
 
 formal:
 	dv/formal/run_proofs -j $(FORMAL_JOBS) -t ci build/formal $(FORMAL_SBY)
 
 formal-full:
-	dv/formal/run_proofs -j $(FORMAL_JOBS) -t full build/formal $(FORMAL_SBY)
+	dv/formal/run_proofs -j $(FORMAL_JOBS) -t full build/formal $(FORMAL_FULL_SBY)
 
 formal-quick:
 	dv/formal/run_proofs -j $(FORMAL_JOBS) -t quick build/formal dv/formal/ra/ra.sby dv/formal/addr_gen/addr_gen.sby

@@ -450,3 +450,42 @@ it, and their solutions retire spare row 0, so each needs two new spares.
 Sub-analyzers 3, 4 and 5 take a column on IO 2 and need one. Sub-analyzer 3
 wins. Its solution enables spare column 0 on IO 2, which also covers the bad
 cell of spare row 0, and keeps spare row 0 live on row 4.
+
+Proofs
+------
+
+Two harnesses in ``dv/formal/ra`` check the analysis with SymbiYosys, and
+``dv/formal/ra/README.rst`` lists their properties and tasks.
+
+The first, ``cmb_ra_formal``, drives one analyzer of type ta, tb or tc with
+free passes and checks each result against one freely chosen cell: a pass
+that is not reported unrepairable leaves no fail of the pass outside the new
+spares of its solution. These checks are bounded at 13, 16 and 24 cycles, so
+they end within the first pass or two.
+
+The second, ``cmb_ra_pass_formal``, runs a whole collar of type fa (8 x 4,
+one spare row and one spare column, a type that no build uses) from START
+through its repair passes, with the read data free on every read. It plays
+the group and the scheduler. After a pass, ``busy`` drops and the collar's
+own ``retest`` flag puts the memory back on the pending list. Its properties
+are that REPAIRED rises only after a clean re-test beyond pass 1, that every
+cell that failed since START then lies on a live spare, and that the repair
+register is then the one the re-test ran with. It also checks that a soft
+repair covers every fail of its pass and that no START runs more than
+max(MAX_PASSES, 1) passes. The shortest trace that reaches REPAIRED after a
+whole re-test ends in cycle 52 from reset: START, a pass of 8 reads with a
+fail, its analysis and soft repair, and a whole clean re-test with its
+analysis. A cover run shows it, and the bounded check in ``make formal`` goes
+to 60 cycles. ``make formal-full`` runs the check to 80 cycles, which takes in
+a third pass, and an unbounded attempt (abc pdr).
+
+For example, say the watched cell is row 5, IO 2, and it fails in pass 1.
+The analyzer gives a solution with the spare row on row 5, the collar loads
+it and sets ``retest``, and the memory is launched again. If the re-test has
+no failing read, REPAIRED rises with the spare row live on row 5. If the
+spare row itself fails at IO 2, the re-test takes the spare column on IO 2,
+and REPAIRED can only follow a third, clean pass (MAX_PASSES 3 or more).
+
+The checker ``cmb_ra_repair_checker`` in ``dv/checkers/cmb_ra_checker.sv``
+asserts the same properties under the same names on every collar in
+simulation, for every failing cell rather than one.
