@@ -475,9 +475,9 @@ repair covers every fail of its pass and that no START runs more than
 max(MAX_PASSES, 1) passes. The shortest trace that reaches REPAIRED after a
 whole re-test ends in cycle 52 from reset: START, a pass of 8 reads with a
 fail, its analysis and soft repair, and a whole clean re-test with its
-analysis. A cover run shows it, and the bounded check in ``make formal`` goes
-to 60 cycles. ``make formal-full`` runs the check to 80 cycles, which takes in
-a third pass, and an unbounded attempt (abc pdr).
+analysis. The bounded check in ``make formal`` goes to 60 cycles.
+``make formal-full`` runs the cover that shows this trace, the check to 80
+cycles, which takes in a third pass, and an unbounded attempt (abc pdr).
 
 For example, say the watched cell is row 5, IO 2, and it fails in pass 1.
 The analyzer gives a solution with the spare row on row 5, the collar loads

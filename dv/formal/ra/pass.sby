@@ -1,7 +1,7 @@
 # Repair passes of one collar of type fa: START, pass, analysis, soft repair, re-test and the reported status
 [tasks]
 pass_bmc_60 bmc ci
-pass_cover_53 cover ci
+pass_cover_53 cover full
 pass_bmc_80 bmc full
 pass_prove prove full
 
@@ -11,7 +11,7 @@ pass_bmc_60: depth 60
 pass_bmc_80: depth 80
 cover: mode cover
 cover: depth 53
-# The trace of this model takes minutes to write, and the cover step is in the log
+# Writing each trace of this model takes about a minute, and the cover step is in the log
 cover: vcd off
 prove: mode prove
 ci: timeout 480
