@@ -450,8 +450,9 @@ module cmb_ra_repair_checker
   else $error("collar: re-test asked for with a fail of the pass on no live spare");
   a_retest_limit :
   assert property (@(posedge clk) disable iff (!rst_n) retest_now |-> launches < pass_limit);
+  // MODE can change between runs, so the limit is taken at each launch
   a_launch_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) launches <= pass_limit);
+  assert property (@(posedge clk) disable iff (!rst_n) pass_begin |-> launches < pass_limit);
 
   c_repaired_after_retest :
   cover property (@(posedge clk) disable iff (!rst_n) repaired_now && launches == (PASS_W + 1)'(2));

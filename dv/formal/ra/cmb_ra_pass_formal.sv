@@ -323,7 +323,7 @@ module cmb_ra_pass_formal
       a_repaired_or_unrepairable : assert (!(op.result.repaired && op.result.unrepairable));
       a_retest_covered : assert (!retest_now || !seen_last || covered);
       a_retest_limit : assert (!retest_now || launches < pass_limit);
-      a_launch_limit : assert (launches <= pass_limit);
+      a_launch_limit : assert (!pass_begin || launches < pass_limit);
     end
   end
 
