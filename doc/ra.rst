@@ -477,7 +477,8 @@ whole re-test ends in cycle 52 from reset: START, a pass of 8 reads with a
 fail, its analysis and soft repair, and a whole clean re-test with its
 analysis. The bounded check in ``make formal`` goes to 60 cycles.
 ``make formal-full`` runs the cover that shows this trace, the check to 80
-cycles, which takes in a third pass, and an unbounded attempt (abc pdr).
+cycles, which takes in a third pass, and an unbounded attempt (abc pdr) that
+has no result after its 30 minutes.
 
 For example, say the watched cell is row 5, IO 2, and it fails in pass 1.
 The analyzer gives a solution with the spare row on row 5, the collar loads
