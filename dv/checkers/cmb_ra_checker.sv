@@ -401,29 +401,35 @@ module cmb_ra_repair_checker
   endfunction
 
   // The status is checked where it is reported: REPAIRED as it rises, and a
-  // re-test once busy drops after the soft repair
+  // re-test once busy drops after the soft repair. The cells are compared in a
+  // clocked block, because Verilator cannot order a combinational read of the
+  // maps, so these two results are asserted a cycle later.
   logic repaired_now;
   logic retest_now;
+  logic repaired_late;
+  logic retest_late;
   logic seen_uncovered;
   logic last_uncovered;
 
   assign repaired_now = repaired && !repaired_q;
   assign retest_now   = retest && !busy && busy_q;
 
-  always_comb begin
-    seen_uncovered = 1'b0;
-    last_uncovered = 1'b0;
+  always @(posedge clk) begin
+    repaired_late  <= rst_n && repaired_now;
+    retest_late    <= rst_n && retest_now;
+    seen_uncovered <= 1'b0;
+    last_uncovered <= 1'b0;
     if (repaired_now) begin
       foreach (seen_rows[row]) begin
         for (int unsigned b = 0; b < WIDTH; b++) begin
-          if (seen_rows[row][b] && !on_live_spare(repair_value, row, b)) seen_uncovered = 1'b1;
+          if (seen_rows[row][b] && !on_live_spare(repair_value, row, b)) seen_uncovered <= 1'b1;
         end
       end
     end
     if (retest_now) begin
       foreach (last_rows[row]) begin
         for (int unsigned b = 0; b < WIDTH; b++) begin
-          if (last_rows[row][b] && !on_live_spare(repair_value, row, b)) last_uncovered = 1'b1;
+          if (last_rows[row][b] && !on_live_spare(repair_value, row, b)) last_uncovered <= 1'b1;
         end
       end
     end
@@ -434,7 +440,7 @@ module cmb_ra_repair_checker
   assign pass_limit = (max_passes == '0) ? (PASS_W + 1)'(1) : (PASS_W + 1)'(max_passes);
 
   a_repaired_covered :
-  assert property (@(posedge clk) disable iff (!rst_n) repaired_now |-> !seen_uncovered)
+  assert property (@(posedge clk) disable iff (!rst_n) repaired_late |-> !seen_uncovered)
   else $error("collar: REPAIRED with a failing cell of this START on no live spare");
   a_repaired_checked :
   assert property (@(posedge clk) disable iff (!rst_n) repaired_now |-> repair_value == begin_value)
@@ -446,7 +452,7 @@ module cmb_ra_repair_checker
   a_repaired_or_unrepairable :
   assert property (@(posedge clk) disable iff (!rst_n) !(repaired && unrepairable));
   a_retest_covered :
-  assert property (@(posedge clk) disable iff (!rst_n) retest_now |-> !last_uncovered)
+  assert property (@(posedge clk) disable iff (!rst_n) retest_late |-> !last_uncovered)
   else $error("collar: re-test asked for with a fail of the pass on no live spare");
   a_retest_limit :
   assert property (@(posedge clk) disable iff (!rst_n) retest_now |-> launches < pass_limit);
