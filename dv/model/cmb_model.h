@@ -121,6 +121,14 @@ void cmb_model_set_pass_session(int mem, int pass, int session);
 int cmb_model_pass_session(int mem, int pass);
 int cmb_model_log_pass(int mem, int number);
 
+/* Launches: collars per group, MEM_EN and BUDGET of the START (every
+   declared memory enabled and budget 0xFFFF by default), and the SESSIONS
+   count that the batch rule gives */
+void cmb_model_set_collars(int collars);
+void cmb_model_set_enable(int mem, int enable);
+void cmb_model_set_budget(int budget);
+int cmb_model_sessions(void);
+
 /* Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17 */
 void cmb_fuse_clear(void);
 void cmb_fuse_set_word(int index, int value);
@@ -206,6 +214,10 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function void cmb_model_set_pass_session(int mem, int pass, int session);
  *   import "DPI-C" function int cmb_model_pass_session(int mem, int pass);
  *   import "DPI-C" function int cmb_model_log_pass(int mem, int number);
+ *   import "DPI-C" function void cmb_model_set_collars(int collars);
+ *   import "DPI-C" function void cmb_model_set_enable(int mem, int enable);
+ *   import "DPI-C" function void cmb_model_set_budget(int budget);
+ *   import "DPI-C" function int cmb_model_sessions();
  *   import "DPI-C" function void cmb_fuse_clear();
  *   import "DPI-C" function void cmb_fuse_set_word(int index, int value);
  *   import "DPI-C" function int cmb_fuse_get_word(int index);

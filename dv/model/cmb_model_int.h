@@ -22,6 +22,7 @@
 #define CMB_MAX_PASSES     15
 #define CMB_RA_PREDICT_SLOT 256
 #define CMB_MAX_SPARE_FAULTS 16
+#define CMB_BUDGET_RESET     0xffff
 
 /* Organization */
 enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY = 2 };
@@ -235,6 +236,16 @@ int cmb_log_shown(int mem);
 const struct cmb_log_record *cmb_log_get(int mem, int number);
 void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3]);
 void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int *session);
+
+/* Launches of one START */
+struct cmb_sched_memory {
+  int mem;
+  int type;
+  int passes;
+};
+long long cmb_sched_type_cycles(int type);
+int cmb_sched_sessions(const struct cmb_sched_memory *list, int count, int collars, int budget,
+                       int session[][CMB_MAX_PASSES + 1]);
 
 /* Fuse images */
 uint32_t cmb_fuse_check(const uint32_t *words, int count);

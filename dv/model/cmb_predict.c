@@ -40,11 +40,15 @@ struct memory {
   int pass_fails[CMB_MAX_PASSES + 1];
   int repaired;
   int unrepairable;
+  int disabled;
 };
 
 static struct memory memories[CMB_MAX_MEMS];
 static int repair_mode;
 static int max_passes = 1;
+static int budget = CMB_BUDGET_RESET;
+static int launches;
+static int collars_per_group = CMB_MAX_MEMS;
 
 static struct memory *declared(int mem)
 {
@@ -72,6 +76,9 @@ void cmb_model_reset(void)
   memset(memories, 0, sizeof(memories));
   repair_mode = 0;
   max_passes = 1;
+  budget = CMB_BUDGET_RESET;
+  launches = 0;
+  collars_per_group = CMB_MAX_MEMS;
   cmb_prog_clear();
   cmb_stream_forget();
   cmb_log_forget();
@@ -266,7 +273,27 @@ static void spare_read(const struct memory *memory, struct spare_store *store, c
   }
 }
 
-/* A write reaches the main array as well, which no read sees while the spare is on */
+/* Bits of a word that live spares serve. The macro model neither writes nor
+   reads the main array's cells under them, so their faults stay silent. */
+static void served_bits(const struct spare_store *store, const struct cmb_repair *repair, int address,
+                        cmb_word *served)
+{
+  const struct cmb_type *type = store->type;
+  int row, column, io;
+
+  cmb_word_zero(served);
+  if (type->spare_rows + type->spare_cols == 0)
+    return;
+  cmb_coord_of(type, address, &row, &column);
+  if (cmb_repair_row_winner(repair, type->spare_rows, row) >= 0) {
+    cmb_word_ones(served, type->width);
+    return;
+  }
+  for (io = 0; io < type->width; io++)
+    if (cmb_repair_col_winner(repair, type->spare_cols, io) >= 0)
+      cmb_word_set_bit(served, io, 1);
+}
+
 static void spare_write(struct spare_store *store, const struct cmb_repair *repair, int address,
                         const cmb_word *data, uint32_t mask)
 {
@@ -290,6 +317,51 @@ static void spare_write(struct spare_store *store, const struct cmb_repair *repa
     else if (spare_row >= 0)
       cmb_word_set_bit(&store->row[spare_row][column], io, cmb_word_bit(data, io));
   }
+}
+
+/* Main array access of one op, leaving out the served bits as the macro model does */
+static void main_write(struct cmb_fmem *work, const struct spare_store *store, const struct cmb_repair *repair,
+                       const struct cmb_op *op, long long cycle)
+{
+  cmb_word served, enables;
+  int i, any = 0;
+
+  served_bits(store, repair, op->address, &served);
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    any |= served.w[i] != 0;
+  if (!any) {
+    cmb_fmem_write(work, op->address, &op->data, op->mask, cycle);
+    return;
+  }
+  cmb_mask_bits(store->type, op->mask, &enables);
+  any = 0;
+  for (i = 0; i < CMB_DATA_WORDS; i++) {
+    enables.w[i] &= ~served.w[i];
+    any |= enables.w[i] != 0;
+  }
+  if (any)
+    cmb_fmem_write_bits(work, op->address, &op->data, &enables, cycle);
+}
+
+static void main_read(struct cmb_fmem *work, const struct spare_store *store, const struct cmb_repair *repair,
+                      int address, cmb_word *data, long long cycle)
+{
+  cmb_word served, enables;
+  int i, any = 0, rest = 0;
+
+  served_bits(store, repair, address, &served);
+  cmb_word_ones(&enables, store->type->width);
+  for (i = 0; i < CMB_DATA_WORDS; i++) {
+    any |= served.w[i] != 0;
+    enables.w[i] &= ~served.w[i];
+    rest |= enables.w[i] != 0;
+  }
+  if (!any)
+    cmb_fmem_read(work, address, data, cycle);
+  else if (rest)
+    cmb_fmem_read_bits(work, address, data, &enables, cycle);
+  else
+    cmb_word_zero(data);
 }
 
 /* One run of the program under a repair register, every failing read going
@@ -319,11 +391,11 @@ static int predict_pass(struct memory *memory, int run, struct cmb_fmem *work, s
 
       cmb_stream_op(memory->type, pass, offset, &op);
       if (op.write) {
-        cmb_fmem_write(work, op.address, &op.data, op.mask, *cycle);
+        main_write(work, store, repair, &op, *cycle);
         spare_write(store, repair, op.address, &op.data, op.mask);
         continue;
       }
-      cmb_fmem_read(work, op.address, &actual, *cycle);
+      main_read(work, store, repair, op.address, &actual, *cycle);
       spare_read(memory, store, repair, op.address, &actual);
       for (i = 0; i < CMB_DATA_WORDS; i++) {
         diff.w[i] = actual.w[i] ^ op.data.w[i];
@@ -401,6 +473,54 @@ static void predict_one(struct memory *memory)
   memory->predicted = 1;
 }
 
+/* MEM_EN and BUDGET of the START, which decide the launches and so the sessions */
+void cmb_model_set_enable(int mem, int enable)
+{
+  struct memory *memory = declared(mem);
+
+  if (memory)
+    memory->disabled = !enable;
+}
+
+void cmb_model_set_budget(int value) { budget = value; }
+
+void cmb_model_set_collars(int collars)
+{
+  if (collars >= 1 && collars <= CMB_MAX_MEMS)
+    collars_per_group = collars;
+}
+
+int cmb_model_sessions(void) { return launches; }
+
+/* Sessions of every pass from the launches of the batch rule. A START that
+   the program check or the budget refuses launches nothing. */
+static void number_sessions(void)
+{
+  static struct cmb_sched_memory list[CMB_MAX_MEMS];
+  static int session[CMB_MAX_MEMS][CMB_MAX_PASSES + 1];
+  int count = 0, i, p;
+
+  launches = 0;
+  if (cmb_prog_check())
+    return;
+  for (i = 0; i < CMB_MAX_MEMS; i++) {
+    if (!memories[i].declared || memories[i].disabled)
+      continue;
+    list[count].mem = i;
+    list[count].type = memories[i].type;
+    list[count].passes = memories[i].passes;
+    count++;
+  }
+  launches = cmb_sched_sessions(list, count, collars_per_group, budget, session);
+  if (launches < 0) {
+    launches = 0;
+    return;
+  }
+  for (i = 0; i < count; i++)
+    for (p = 1; p <= list[i].passes; p++)
+      cmb_model_set_pass_session(list[i].mem, p, session[i][p]);
+}
+
 void cmb_model_predict(void)
 {
   int m;
@@ -408,6 +528,7 @@ void cmb_model_predict(void)
   for (m = 0; m < CMB_MAX_MEMS; m++)
     if (memories[m].declared)
       predict_one(&memories[m]);
+  number_sessions();
 }
 
 int cmb_model_op_count(int mem)

@@ -81,6 +81,12 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function int cmb_model_pass_session(int mem, int pass);
   import "DPI-C" function int cmb_model_log_pass(int mem, int number);
 
+  // Launches: collars per group, MEM_EN and BUDGET of the START, and the SESSIONS count
+  import "DPI-C" function void cmb_model_set_collars(int collars);
+  import "DPI-C" function void cmb_model_set_enable(int mem, int enable);
+  import "DPI-C" function void cmb_model_set_budget(int budget);
+  import "DPI-C" function int cmb_model_sessions();
+
   // Fuse array, images and burn; a spare value is address | enable << 16 | retired << 17
   localparam int MODEL_FUSE_KEEP = 0, MODEL_FUSE_LOAD = 1, MODEL_FUSE_RETIRE = 2;
   localparam int MODEL_BURN_NONE = 0, MODEL_BURN_GOOD = 1, MODEL_BURN_NOTHING = 2;

@@ -864,6 +864,110 @@ static void test_repair_passes(void)
   expect_ll("outside repair mode: records", cmb_model_log_count(0), 3);
 }
 
+/* The cells under a live spare are never reached: on tb, a coupling whose
+   aggressor lies under spare row 0 (row 3) or under the spare column (IO 6)
+   stays silent, and the same fault without the spare is caught */
+static void spare_hides(const char *what, int kind, int aggr_row, int aggr_bit, int value, int param,
+                        uint32_t live, int silent)
+{
+  svBitVecVal repair[3] = {0, 0, 0};
+
+  cmb_model_reset();
+  cmb_model_add_memory(0, TB);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  cmb_model_add_fault(0, kind, cmb_model_address(TB, 11, 1), 1, cmb_model_address(TB, aggr_row, 1), aggr_bit, value,
+                      param);
+  repair[0] = live;
+  cmb_model_set_repair(0, repair);
+  cmb_model_set_repair_mode(1, 3);
+  cmb_model_predict();
+  expect_ll(what, cmb_model_pass_fail_count(0, 1) == 0, silent);
+}
+
+static void test_spare_storage(void)
+{
+  spare_hides("idempotent coupling caught without a spare", CMB_FAULT_IDEM_CPL, 3, 2, 1, 1, 0, 0);
+  spare_hides("idempotent coupling from under spare row 0", CMB_FAULT_IDEM_CPL, 3, 2, 1, 1, 0x40300000u, 1);
+  spare_hides("disturb coupling caught without a spare", CMB_FAULT_DISTURB_CPL, 11, 6, 2, 1, 0, 0);
+  spare_hides("disturb coupling from under the spare column", CMB_FAULT_DISTURB_CPL, 11, 6, 2, 1, 0x106u, 1);
+  spare_hides("wrong cell caught without a spare", CMB_FAULT_ADDR_ALIAS, 3, 0, 0, 0, 0, 0);
+  spare_hides("wrong cell from under spare row 0", CMB_FAULT_ADDR_ALIAS, 3, 0, 0, 0, 0x40300000u, 1);
+}
+
+/* Sessions from the batch rule. tb_mix's buf (0), tb (2) and ta (4) under
+   w0 then r0: tb passes 3 times, ta and buf twice. Launches go in rank order
+   (buf, ta, tb), then tb's re-test (its pass ends first), ta's, tb's third
+   pass and buf's re-test. */
+static void test_sessions(void)
+{
+  struct elem_spec spec;
+  static const int types[6] = {BUF, RF, TB, FIFO, TA, TD};
+  int row, mem, sessions[3][4] = {{0, 6, -1, -1}, {1, 4, -1, -1}, {2, 3, 5, -1}}, order[3] = {0, 4, 2};
+  int i, p;
+
+  cmb_model_reset();
+  cmb_model_set_collars(3);
+  for (mem = 0; mem < 6; mem++)
+    cmb_model_add_memory(mem, types[mem]);
+  cmb_model_set_enable(1, 0);
+  cmb_model_set_enable(3, 0);
+  cmb_model_set_enable(5, 0);
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_D), 0);
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_DOWN, 1, R(CMB_SRC_D), 0);
+  load_elem(1, &spec);
+  load_end(2);
+  for (row = 2; row <= 6; row += 2)
+    cmb_model_add_fault(2, CMB_FAULT_STUCK_AT, cmb_model_address(TB, row, 0), 3, 0, 0, 1, 0);
+  cmb_model_add_spare_fault(2, 1, 0, 9, 0, 0, 1);
+  for (i = 0; i < 3; i++)
+    cmb_model_add_fault(4, CMB_FAULT_STUCK_AT, cmb_model_address(TA, 5, 1), 4 + i, 0, 0, 1, 0);
+  cmb_model_add_fault(0, CMB_FAULT_STUCK_AT, 700, 77, 0, 0, 1, 0);
+  cmb_model_set_repair_mode(1, 3);
+  cmb_model_predict();
+  expect_ll("three memories: launches", cmb_model_sessions(), 7);
+  for (i = 0; i < 3; i++)
+    for (p = 0; p < 4 && sessions[i][p] >= 0; p++)
+      expect_ll("three memories: session of a pass", cmb_model_pass_session(order[i], p + 1), sessions[i][p]);
+
+  /* Two td in one group: one batch at budget 2 and above, one after the other at budget 1 */
+  cmb_model_reset();
+  cmb_model_set_collars(4);
+  cmb_model_add_memory(0, TD);
+  cmb_model_add_memory(1, TD);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  cmb_model_set_budget(2);
+  cmb_model_predict();
+  expect_ll("two td at budget 2: one launch", cmb_model_sessions(), 1);
+  expect_ll("two td at budget 2: second in session 0", cmb_model_pass_session(1, 1), 0);
+  cmb_model_set_budget(1);
+  cmb_model_predict();
+  expect_ll("two td at budget 1: two launches", cmb_model_sessions(), 2);
+  expect_ll("two td at budget 1: second in session 1", cmb_model_pass_session(1, 1), 1);
+  cmb_model_set_collars(1);
+  cmb_model_set_budget(2);
+  cmb_model_predict();
+  expect_ll("two td in two groups: two launches", cmb_model_sessions(), 2);
+  cmb_model_set_budget(0);
+  cmb_model_predict();
+  expect_ll("budget below a weight: no launch", cmb_model_sessions(), 0);
+
+  /* Two tb of one group re-tested together */
+  cmb_model_reset();
+  cmb_model_set_collars(4);
+  cmb_model_add_memory(0, TB);
+  cmb_model_add_memory(1, TB);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  for (mem = 0; mem < 2; mem++)
+    for (i = 0; i < 3; i++)
+      cmb_model_add_fault(mem, CMB_FAULT_STUCK_AT, cmb_model_address(TB, 4, 0), i, 0, 0, 1, 0);
+  cmb_model_set_repair_mode(1, 3);
+  cmb_model_predict();
+  expect_ll("two tb re-tested: launches", cmb_model_sessions(), 2);
+  expect_ll("two tb re-tested: second re-test in session 1", cmb_model_pass_session(1, 2), 1);
+}
+
 /* Fuse images */
 static void test_fuse(void)
 {
@@ -1319,6 +1423,8 @@ int main(void)
   test_results();
   test_log();
   test_repair_passes();
+  test_spare_storage();
+  test_sessions();
   test_fuse();
   test_ra_cases();
   test_ra_random();
