@@ -28,6 +28,7 @@ task automatic diag_retest_run(input diag_mode_e mode, input int max_passes, inp
   bad_spare_col(target, 0, 9, 0, 1'b1);
   if (cmb_model_add_spare_fault(target, 1, 0, 9, 0, 0, 1) < 0) fail($sformatf("%s: spare fault refused", what));
   cmb_model_set_repair_mode(1, max_passes);
+  model_launches(lone);
   predict_and_arm(lone, 1'b1);
   passes = cmb_model_passes(target);
   flags  = cmb_model_repair_result(target, repair);
@@ -52,7 +53,7 @@ task automatic diag_retest_run(input diag_mode_e mode, input int max_passes, inp
     fail($sformatf("%s: RESULT_STATUS %h, model %0d passes, REPAIRED %0d, UNREPAIRABLE %0d, SESSION %0d", what,
                    result, passes, flags & 1, flags >> 1, cmb_model_pass_session(target, passes)));
   end
-  reg_expect(REG_SESSIONS, 32'(passes), '1, {what, ": SESSIONS"});
+  reg_expect(REG_SESSIONS, 32'(cmb_model_sessions()), '1, {what, ": SESSIONS"});
   for (int w = 0; w < 3; w++) begin
     reg_read(REG_RESULT_SEL + 12'(8 + 4 * w), word);
     if (word !== repair_word(repair, w)) begin

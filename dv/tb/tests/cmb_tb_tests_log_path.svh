@@ -69,86 +69,53 @@ task automatic log_drain_until_done(input longint limit, input string what);
   end
 endtask
 
-// Element and op index of op number i of March C- on a memory of depth n
-function automatic void march_cm_position(input int i, input int n, output int elem,
-                                          output int op);
-  if (i < n) begin
-    elem = 0;
-    op   = 0;
-  end else if (i < 9 * n) begin
-    elem = 1 + (i - n) / (2 * n);
-    op   = (i - n) % 2;
-  end else begin
-    elem = 5;
-    op   = 0;
-  end
-endfunction
-
-// Records of each memory against the model: count, then the kept fails field by field
-task automatic log_check(input logic [NUM_MEMS-1:0] enables, input int mode,
-                         input int prog_sel, input string what);
+// Records of each memory against the model, every field of every record, with
+// the session of the model's launch order
+task automatic log_check(input logic [NUM_MEMS-1:0] enables, input int mode, input int prog_sel,
+                         input string what);
   logic [31:0]       result;
+  logic [31:0]       sessions;
   logic [DATA_W-1:0] col_fail;
-  bit   [DATA_W-1:0] expected;
-  bit   [DATA_W-1:0] actual;
-  bit   [DATA_W-1:0] diff;
-  int                width;
-  int                depth;
+  bit   [95:0]       expected;
   int                wanted;
-  int                op_number;
-  int                addr;
-  int                low;
-  int                high;
-  int                bits;
-  int                elem;
-  int                op;
-  log_words_t        record;
+  int                prints;
 
+  cmb_model_set_diag_mode(mode);
   for (int m = 0; m < NUM_MEMS; m++) begin
-    width  = int'(MEM_TYPES[type_of(m)].width);
-    depth  = int'(MEM_TYPES[type_of(m)].depth);
-    wanted = (enables[m] && mode inside {1, 2}) ? cmb_model_fail_read_count(m) : 0;
-    if (mode == 1 && wanted > 1) wanted = 1;
+    wanted = enables[m] ? cmb_model_log_count(m) : 0;
     if (log_seen[m].size() != wanted) begin
-      fail($sformatf("%s: mem %0d logged %0d records, model %0d", what, m, log_seen[m].size(),
-                     wanted));
+      fail($sformatf("%s: mem %0d logged %0d records under program %0d, model %0d", what, m,
+                     log_seen[m].size(), prog_sel, wanted));
     end
     read_result(m, result, col_fail);
-    for (int r = 0; r < log_seen[m].size() && r < wanted && r < 16; r++) begin
-      record = log_seen[m][r];
-      cmb_model_get_fail_read(m, r, op_number, addr, expected, actual);
-      diff = (expected ^ actual) & ((256'd1 << width) - 1);
-      low  = -1;
-      high = -1;
-      bits = 0;
-      for (int b = 0; b < width; b++) begin
-        if (diff[b]) begin
-          if (low < 0) low = b;
-          high = b;
-          bits++;
-        end
+    if (enables[m] && int'(result[25:16]) != cmb_model_pass_session(m, 1)) begin
+      fail($sformatf("%s: mem %0d SESSION %0d, model %0d", what, m, result[25:16],
+                     cmb_model_pass_session(m, 1)));
+    end
+    prints = 0;
+    for (int r = 0; r < log_seen[m].size() && r < wanted; r++) begin
+      void'(cmb_model_get_log(m, r, expected));
+      if (96'(log_seen[m][r]) !== expected && prints++ < 5) begin
+        fail($sformatf("%s: mem %0d record %0d is %s, model %s", what, m, r,
+                       record_text(96'(log_seen[m][r])), record_text(expected)));
       end
-      if (bits > 15) bits = 15;
-      if (record.word0[9:0] !== result[25:16] || int'(record.word0[30:18]) != addr) begin
-        fail($sformatf("%s: mem %0d record %0d session %0d addr %0d, expected %0d %0d", what, m, r,
-                       record.word0[9:0], record.word0[30:18], result[25:16], addr));
-      end
-      if (int'(record.word2[7:0]) != low || int'(record.word2[15:8]) != high
-          || int'(record.word2[19:16]) != bits || record.word2[31:20] !== '0) begin
-        fail($sformatf("%s: mem %0d record %0d syndrome %h, expected low %0d high %0d count %0d",
-                       what, m, r, record.word2, low, high, bits));
-      end
-      if (prog_sel == 2) begin
-        march_cm_position(op_number, depth, elem, op);
-        if (int'(record.word1[5:0]) != elem || record.word1[15:6] !== '0
-            || int'(record.word1[18:16]) != op || record.word1[31:19] !== '0) begin
-          fail($sformatf("%s: mem %0d record %0d word 1 %h, expected element %0d op %0d", what,
-                         m, r, record.word1, elem, op));
-        end
+      if (!cmb_model_log_well_formed(96'(log_seen[m][r])) && prints++ < 5) begin
+        fail($sformatf("%s: mem %0d record %0d has unused bits set: %h", what, m, r, log_seen[m][r]));
       end
     end
   end
+  reg_read(REG_SESSIONS, sessions);
+  if (int'(sessions) != cmb_model_sessions()) begin
+    fail($sformatf("%s: SESSIONS %0d, model %0d", what, sessions, cmb_model_sessions()));
+  end
 endtask
+
+// Launch inputs of the model: the build's groups, MEM_EN and BUDGET
+function automatic void model_launches(input logic [NUM_MEMS-1:0] enables, input int budget = 16'hFFFF);
+  cmb_model_set_collars(NUM_COLLARS);
+  for (int m = 0; m < NUM_MEMS; m++) cmb_model_set_enable(m, int'(enables[m]));
+  cmb_model_set_budget(budget);
+endfunction
 
 task automatic log_run(input int prog_sel, input int mode, input string what,
                        input logic [NUM_MEMS-1:0] enables = ALL_MEMS);
@@ -157,6 +124,7 @@ task automatic log_run(input int prog_sel, input int mode, input string what,
   for (int m = 0; m < NUM_MEMS; m++) log_seen[m].delete();
   log_full_count = 0;
   log_continues  = 0;
+  model_launches(enables);
   predict_and_arm(enables, 1'b1);
   host_setup(prog_sel, enables);
   reg_write(REG_MODE, 32'h300 | 32'(mode));
@@ -217,6 +185,13 @@ task automatic test_log_path(input int seed);
     end
   end
   log_run(1, 2, "dense full log", dense);
+
+  // A word-oriented program, so that records carry loop iterations
+  model_setup(4);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    cmb_model_random_faults(m, FAULT_STUCK_AT, 3, seed * 53 + m);
+  end
+  log_run(4, 2, "March LR word test, full log");
 endtask
 
 // Cycles in which at least three collar queues of the first group hold
