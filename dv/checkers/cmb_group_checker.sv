@@ -1,7 +1,37 @@
 // Bound assertions on the group sequencer: program port, launch, descriptors and op streams
+// Steps of a pass: the deepest collar of the batch that takes part, 0 when none does
+package cmb_group_checker_pkg;
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+
+  localparam int unsigned STEP_W = ADDR_W + 1;
+
+  function automatic logic [STEP_W-1:0] barrier_of(input int unsigned group,
+                                                   input logic [NUM_COLLARS-1:0] collars,
+                                                   input desc_t pass);
+    logic [STEP_W-1:0] result;
+    int unsigned type_id;
+    logic part;
+    result = '0;
+    for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+      type_id = mem_type(group, c);
+      part = collars[c] && intra_runs(type_id, pass.intra, pass.intra_invert) &&
+          !(pass.has_mask && MEM_TYPES[type_id].mask_bytes == 0) &&
+          (!pass.in_loop ||
+           pass.iteration < loop_iterations(type_id, pass.loop_mode, pass.loop_count));
+      if (part && STEP_W'(MEM_TYPES[type_id].depth) > result) begin
+        result = STEP_W'(MEM_TYPES[type_id].depth);
+      end
+    end
+    return result;
+  endfunction
+
+endpackage
+
 module cmb_group_checker
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
+  import cmb_group_checker_pkg::*;
 #(
     parameter int unsigned GROUP = 0
 ) (
@@ -28,28 +58,7 @@ module cmb_group_checker
     input logic                        held
 );
 
-  localparam int unsigned STEP_W = ADDR_W + 1;
   localparam int unsigned LEN_W = 16;
-
-  // Steps of a pass: the deepest collar of the batch that takes part, 0 when none does
-  function automatic logic [STEP_W-1:0] barrier_of(input logic [NUM_COLLARS-1:0] collars,
-                                                   input desc_t pass);
-    logic [STEP_W-1:0] result;
-    int unsigned type_id;
-    logic part;
-    result = '0;
-    for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
-      type_id = mem_type(GROUP, c);
-      part = collars[c] && intra_runs(type_id, pass.intra, pass.intra_invert) &&
-          !(pass.has_mask && MEM_TYPES[type_id].mask_bytes == 0) &&
-          (!pass.in_loop ||
-           pass.iteration < loop_iterations(type_id, pass.loop_mode, pass.loop_count));
-      if (part && STEP_W'(MEM_TYPES[type_id].depth) > result) begin
-        result = STEP_W'(MEM_TYPES[type_id].depth);
-      end
-    end
-    return result;
-  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -134,7 +143,7 @@ module cmb_group_checker
           if (ctx_op[k].first) begin
             desc_pending <= 1'b0;
             pass_open <= 1'b1;
-            pass_barrier <= barrier_of(batch[k], last_desc);
+            pass_barrier <= barrier_of(GROUP, batch[k], last_desc);
             steps_done <= ctx_op[k].last ? STEP_W'(1) : '0;
             step_len <= ctx_op[k].last ? '0 : LEN_W'(1);
             first_step_len <= ctx_op[k].last ? LEN_W'(1) : '0;
@@ -196,7 +205,7 @@ module cmb_group_checker
     assert property (ctx_op[k].valid && !ctx_op[k].first |-> pass_open && steps_done < pass_barrier)
     else $error("context %0d op outside a pass", k);
 
-    assert property (ctx_op[k].valid && ctx_op[k].first |-> barrier_of(batch[k], last_desc) != '0)
+    assert property (ctx_op[k].valid && ctx_op[k].first |-> barrier_of(GROUP, batch[k], last_desc) != '0)
     else $error("context %0d runs a pass that no collar takes part in", k);
 
     assert property (ctx_op[k].valid && ctx_op[k].last && !ctx_op[k].first && steps_done != '0
@@ -243,4 +252,150 @@ bind cmb_group_seq cmb_group_checker #(
     .ctx_busy      (ctx_busy),
     .ctx_done      (ctx_done),
     .held          (held)
+);
+
+// Holds of the contexts seen from their sources in cmb_group: the scheduler's
+// hold, the log's hold and the queue thresholds of each context's own collars
+module cmb_group_hold_checker
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+  import cmb_group_checker_pkg::*;
+#(
+    parameter int unsigned GROUP = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                    sched_hold,
+    input logic                                    abort,
+    input logic                                    log_hold,
+    input logic [ NUM_COLLARS-1:0]                 collar_threshold,
+    input logic [ NUM_COLLARS-1:0]                 member,
+    input logic [ NUM_COLLARS-1:0][     CTX_W-1:0] select,
+    input logic [NUM_CONTEXTS-1:0]                 ctx_busy,
+    input op_word_t [NUM_CONTEXTS-1:0]             ctx_op,
+    input logic [NUM_CONTEXTS-1:0]                 ctx_desc_valid,
+    input desc_t [NUM_CONTEXTS-1:0]                ctx_desc
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  bit reset_seen;
+
+  cmb_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
+
+  default disable iff (!rst_n || !reset_seen);
+
+  logic [NUM_CONTEXTS-1:0][NUM_COLLARS-1:0] batch;
+  logic [NUM_CONTEXTS-1:0] own_threshold;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_CONTEXTS; k++) begin
+      own_threshold[k] = 1'b0;
+      for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+        batch[k][c] = member[c] && (select[c] == CTX_W'(k));
+        own_threshold[k] |= collar_threshold[c] && batch[k][c];
+      end
+    end
+  end
+
+  // Source history: bit i is the source i+1 cycles ago
+  logic [2:0] shared_history;
+  logic [NUM_CONTEXTS-1:0][2:0] threshold_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shared_history <= '0;
+      threshold_history <= '0;
+    end else begin
+      shared_history <= {shared_history[1:0], sched_hold || log_hold};
+      for (int unsigned k = 0; k < NUM_CONTEXTS; k++) begin
+        threshold_history[k] <= {threshold_history[k][1:0], own_threshold[k]};
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_CONTEXTS; k++) begin : g_ctx
+    desc_t last_desc;
+    logic pass_open;
+    logic [STEP_W-1:0] pass_barrier;
+    logic [STEP_W-1:0] steps_done;
+    logic abort_seen;
+    logic other_held;
+    logic own_quiet;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        last_desc <= '0;
+        pass_open <= 1'b0;
+        pass_barrier <= '0;
+        steps_done <= '0;
+        abort_seen <= 1'b0;
+      end else begin
+        if (!ctx_busy[k]) begin
+          pass_open  <= 1'b0;
+          abort_seen <= 1'b0;
+        end else if (abort) begin
+          abort_seen <= 1'b1;
+        end
+        if (ctx_desc_valid[k]) begin
+          last_desc <= ctx_desc[k];
+        end
+        if (ctx_op[k].valid && ctx_op[k].first) begin
+          pass_open <= 1'b1;
+          pass_barrier <= barrier_of(GROUP, batch[k], last_desc);
+          steps_done <= ctx_op[k].last ? STEP_W'(1) : '0;
+        end else if (ctx_op[k].valid && ctx_op[k].last) begin
+          steps_done <= steps_done + STEP_W'(1);
+        end
+        if (pass_open && steps_done == pass_barrier && !(ctx_op[k].valid && ctx_op[k].first)) begin
+          pass_open <= 1'b0;
+        end
+      end
+    end
+
+    // Another context of the group stopped by a threshold of its own collars
+    always_comb begin
+      other_held = 1'b0;
+      for (int unsigned j = 0; j < NUM_CONTEXTS; j++) begin
+        if (j != k) other_held |= threshold_history[j][1];
+      end
+    end
+
+    // None of this context's sources high two or three cycles ago. The window
+    // takes one cycle more than the hold path, so that it holds wherever the
+    // shared holds are registered on their way to the contexts.
+    assign own_quiet = threshold_history[k][2:1] == '0 && shared_history[2:1] == '0;
+
+    a_others_issue :
+    assert property (other_held && own_quiet && pass_open && steps_done < pass_barrier && !abort_seen
+                     |-> ctx_op[k].valid)
+    else $error("context %0d stopped while only another context held on its queue threshold", k);
+
+    c_others_issue :
+    cover property (other_held && own_quiet && pass_open && steps_done < pass_barrier && ctx_op[k].valid);
+  end
+
+endmodule
+
+bind cmb_group cmb_group_hold_checker #(
+    .GROUP(GROUP)
+) u_group_hold_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sched_hold      (launch.hold),
+    .abort           (launch.abort),
+    .log_hold        (log_hold),
+    .collar_threshold(collar_threshold),
+    .member          (member),
+    .select          (select),
+    .ctx_busy        (launch.ctx_busy),
+    .ctx_op          (ctx_op),
+    .ctx_desc_valid  (ctx_desc_valid),
+    .ctx_desc        (ctx_desc)
 );

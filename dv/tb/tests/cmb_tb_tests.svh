@@ -17,6 +17,7 @@
 `include "tests/cmb_tb_tests_timing.svh"
 `include "tests/cmb_tb_tests_word.svh"
 `include "tests/cmb_tb_tests_fuse_insert.svh"
+`include "tests/cmb_tb_tests_repair_model.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -85,6 +86,9 @@
 `CMB_TEST("fuse_insert_retire",    test_fuse_insert_retire(test_seed))
 `CMB_TEST("fuse_insert_coupling",  test_fuse_insert_coupling(test_seed))
 `CMB_TEST("fuse_insert_retire_column", test_fuse_insert_retire_column(test_seed))
+`CMB_TEST("repair_spare_faults",   test_repair_spare_faults(test_seed))
+`CMB_TEST("repair_three",          test_repair_three(test_seed))
+`CMB_TEST("context_hold",          test_context_hold(test_seed))
 
 `undef CMB_TEST
 
