@@ -42,6 +42,8 @@ Structure
        and the storage behind the testbench's macro models
    * - ``cmb_log.c``
      - the fail-log prediction and the diagnosis record layout
+   * - ``cmb_sched.c``
+     - the batch launches of one START, which number the sessions
    * - ``cmb_fuse.c``
      - the eFuse array, the image encoder, the power-up decoder and the
        burn delta
@@ -299,12 +301,32 @@ takes MODE.DIAG_MODE and decides how many of them the log shows: none in
 go/no-go, the first one in first-fail mode and all of them in full-log mode.
 The mode can be set before or after the prediction.
 
-The session is not a property of the op stream, because it counts batch
-launches and so depends on the schedule. Pass p of a memory is given session
-p - 1, which is right for a memory launched alone. Otherwise the testbench
-reads each memory's SESSION from the result window and hands it to
-``cmb_model_set_session``, which puts it into every record of that memory, or
-sets one pass's session with ``cmb_model_set_pass_session``.
+The session counts batch launches, so it depends on the schedule and not on
+the op stream. The model numbers the launches with the batch rule of the
+scheduler chapter (doc/scheduler.rst), run as events over the memories that
+``cmb_model_set_enable`` leaves enabled, with the budget of
+``cmb_model_set_budget`` and the groups that ``cmb_model_set_collars`` gives
+(memory m is in group m / collars). Every declared memory is enabled, the
+budget is 0xFFFF and all memories share one group until a test says
+otherwise. Each pass of each memory is one launch member, and a re-test joins
+its group's pending set once the batch of its last pass is done.
+
+The events use the rule's order (type cycles, then type number, then group),
+the budget, the four contexts of a group, one launch every six cycles,
+backfill and the delays after ``ctx_done`` (the context free one cycle later,
+the power three cycles later). A batch runs for its type's ops and delays plus
+a fixed fill of 24 cycles, which stands for the launch, the pipeline and the
+end of the pass. The real fill differs a little by read latency and the
+model counts no hold, so two launches whose order hangs on a few cycles can
+come out swapped. Tests that compare sessions with the model choose cases
+whose order is clear by tens of cycles, and the others hand the session of
+the result window to ``cmb_model_set_session``, which puts it into every
+record of that memory, or set one pass's session with
+``cmb_model_set_pass_session``. For example, tb_mix's buf, tb and ta under
+the program "⇑(w0) ⇓(r0)" with faults that take tb through three passes and
+the other two through two launch as buf, ta and tb (sessions 0 to 2, in rank
+order), then tb's re-test (3), ta's (4), tb's third pass (5) and buf's
+re-test (6). ``cmb_model_sessions`` gives the launch count for SESSIONS.
 
 Repair passes
 ~~~~~~~~~~~~~
@@ -324,8 +346,15 @@ contents from one pass to the next and the retention clock runs on. The
 spares have storage of their own, zero at the start of the prediction, and
 follow the macro rules of doc/ra.rst: a spare column serves its IO in every
 row, spare rows included, a spare row serves the rest of its row, and the
-higher-numbered of two enabled spares wins. A write reaches the main array
-too, as in the testbench's macro models. ``cmb_model_add_spare_fault`` makes
+higher-numbered of two enabled spares wins. As in the testbench's macro
+models, an op does not reach the main array's cells under a live spare: a
+word in a spare row is not accessed there at all, and a word with a bit under
+a spare column is accessed through the ``_bits`` forms without that bit. So a
+coupling whose aggressor lies under a live spare, or an address decoder fault
+whose faulty address does, stays silent. For example, tb with spare row 0 on
+row 3 and an idempotent coupling from a cell of row 3 to one of row 11 fails
+no read under March C-, though the same coupling is caught without the
+spare (``top_one_repair_spare_faults``). ``cmb_model_add_spare_fault`` makes
 a spare cell read a fixed value, a cell of spare row k being (column select,
 IO) and a cell of spare column k being (position, column select), where the
 positions are the main rows followed by one per spare row.
@@ -443,6 +472,14 @@ API
      - bit 0 REPAIRED, bit 1 UNREPAIRABLE, and the register at the end
    * - ``void cmb_model_set_pass_session(int mem, int pass, int session)``, ``int cmb_model_pass_session(int mem, int pass)``
      - one pass's session
+   * - ``void cmb_model_set_collars(int collars)``
+     - collars per group of the build, for the launches (every memory in one
+       group by default)
+   * - ``void cmb_model_set_enable(int mem, int enable)``, ``void cmb_model_set_budget(int budget)``
+     - MEM_EN and BUDGET of the START, for the launches
+   * - ``int cmb_model_sessions()``
+     - launches of the last prediction (SESSIONS), 0 when the program check
+       or the budget refuses START
    * - ``int cmb_model_log_pass(int mem, int number)``
      - the pass of a record, or -1
    * - ``void cmb_fuse_clear()``
@@ -599,6 +636,12 @@ detection properties of MATS+ and March C-:
 - repair passes: the three passes of the faulty spare column above, with
   their records, sessions and final register, the same case stopped by
   MAX_PASSES = 2, and one pass outside repair mode;
+- live spares: an idempotent coupling and a wrong-cell decoder fault from
+  under a spare row and a write disturb coupling from under the spare column,
+  each silent with the spare and caught without it;
+- sessions: the three memories of tb_mix in repair passes given above, two td
+  of one group in one launch at budget 2 and in two at budget 1, two groups,
+  a budget below a weight, and two tb of one group re-tested in one batch;
 - fuse images: the specification's worked example word for word, the largest
   ``tb_one`` image (58 bits), the later of two images winning, an image whose
   LENGTH lost a bit skipped with the one after it loaded, burn deltas

@@ -406,6 +406,46 @@ with ``cmb_top`` started from a random two-state state.
        the model's repair-pass prediction, in full-log and first-fail mode,
        and with MAX_PASSES = 2 (UNREPAIRABLE after the failing re-test)
      - R12
+   * - ``repair_spare_faults``
+     - one
+     - repair mode on tb alone, each START beginning from the spares the one
+       before left: an idempotent coupling and then a wrong-cell decoder
+       fault whose aggressor or faulty address lies under a live spare row,
+       and after a new power-up a write disturb coupling inside one word
+       whose aggressor bit lies under the live spare column; a stuck word
+       elsewhere brings a re-test each time. The model must predict the
+       coupling and decoder faults silent, and every result, the repair
+       register, SESSIONS and every record of both passes must match it
+     - R7
+   * - ``repair_three``
+     - mix
+     - buf, tb and ta (two groups) in repair passes at once under
+       "⇑(w0) ⇓(r0)": tb through three passes with a faulty spare column
+       cell, ta and buf through two, so that the re-tests of tb and ta run
+       during buf's first pass; the sessions of every pass come from the
+       model's launch order, and results, repair registers, SESSIONS and
+       every record must match
+     - R9
+   * - ``context_hold``
+     - one
+     - tb and tc fail every read of a four-op element in full-log mode, so
+       the collector falls behind and their queue thresholds hold their own
+       contexts, while ta and td do not fail. The group's hold checker
+       (``a_others_issue``) asserts that a context whose own sources are low
+       issues an op in every cycle of a pass while another context holds on
+       its threshold, and the test counts the cycles in which ta's macro took
+       an op beside a threshold of tb or tc (at least 8); records against the
+       model
+     -
+   * - ``log_path``
+     - one, mix
+     - March C- with random stuck cells in full-log mode through APB (the
+       log fills and is continued), in first-fail mode through JTAG and in
+       go/no-go mode, MATS+ with every read of the last group failing, and
+       the March LR word test in full-log mode: every record of every memory
+       against the model field by field, the session against the model's
+       launch order, and SESSIONS
+     - R12
    * - ``log_hosts``
      - one, mix
      - every memory below 512 words reads the inverse of what it wrote,
@@ -638,9 +678,13 @@ and not on repairs found by a test in repair mode, except ``fuse_flow``.
 
 Diagnosis tests drain the log through one host and keep each memory's
 records in the order they came out. At the end every memory's records are
-compared one by one with the model's (``cmb_model_get_log``), with the session
-taken from RESULT_STATUS.SESSION: same count, nothing missing or extra, every
-field equal, VALID set and unused bits 0. In full-log mode the count must also
+compared one by one with the model's (``cmb_model_get_log``): same count,
+nothing missing or extra, every field equal, VALID set and unused bits 0.
+``log_path``, ``diag_repair_retest``, ``repair_spare_faults`` and
+``repair_three`` take the session from the model's launch order
+(doc/model.rst) and check RESULT_STATUS.SESSION and SESSIONS against it. The
+other diagnosis tests take the session from RESULT_STATUS.SESSION, because
+their holds or launches can meet within a few cycles. In full-log mode the count must also
 equal the failing reads that the op monitor saw at the pins. While the log is
 full the op monitors must see no op from 40 cycles after LOG_FULL was read
 until CONTINUE, and every memory's op stream must still be the model's, op by
