@@ -20,6 +20,7 @@
 `include "tests/cmb_tb_tests_coverage.svh"
 `include "tests/cmb_tb_tests_powerup.svh"
 `include "tests/cmb_tb_tests_chip.svh"
+`include "tests/cmb_tb_tests_repair_model.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -92,6 +93,9 @@
 `CMB_TEST("word_classes",          test_word_classes(test_seed))
 `CMB_TEST("powerup",               test_powerup(test_seed))
 `CMB_TEST("chip",                  test_chip(test_seed))
+`CMB_TEST("repair_spare_faults",   test_repair_spare_faults(test_seed))
+`CMB_TEST("repair_three",          test_repair_three(test_seed))
+`CMB_TEST("context_hold",          test_context_hold(test_seed))
 
 `undef CMB_TEST
 
