@@ -293,9 +293,9 @@ random stuck cells in full-log mode through APB (the log fills and is
 continued), in first-fail mode through JTAG and in go/no-go mode, then MATS+
 with every read of the last group failing (4,256 records and 106 CONTINUE
 cycles on tb_mix). They compare
-each memory's record count with the model's fail prediction, and the session,
-address, syndrome, element and op index of the first 16 records of each
-memory. Mutant M60 runs against ``top_mix_log_path``.
+every record of each memory with the model field by field, under the session
+that the model's launch order gives, and the SESSIONS register. A last run
+under the March LR word test adds loop iterations. Mutant M60 runs against ``top_mix_log_path``.
 
 The round-robin bound needs a waiting queue beside two busy ones, which the
 dense run does not give on tb_mix. There a group has three collars, and in the

@@ -407,3 +407,8 @@ A second checker, ``cmb_seq_context_checker``, is bound inside each context.
 It checks that a busy context whose head is a retention delay never reports
 held, and that the context keeps the reset state in the table above from the
 first cycle after reset up to and including the cycle of its first launch.
+
+A third, ``cmb_group_hold_checker``, is bound to ``cmb_group``. While one
+context holds on its own queue threshold, it checks that every other context
+whose own hold sources are low issues an op in every cycle of its pass
+(``top_one_context_hold``).

@@ -220,7 +220,10 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
      - no
      - no
 
-Types ta to td exist for tests. Types la to ld have the shapes of the ASAP7
+Types ta to td exist for tests. Type fa (8 x 4, 1RW, mux 1, 8 rows, one
+spare row and one spare column, latency 1, adjacent) exists only for the
+repair-pass proof and lies past ``NUM_TYPES``, so no build, per-type table or
+scheduler sees it. Types la to ld have the shapes of the ASAP7
 platform macros that the layout build places (``fakeram7_256x32``,
 ``fakeram7_2048x39``, ``fakeram7_256x256`` and ``fakeregfile_128x64``). These
 macros have no redundancy. Type la still has the spares of the cache type, so

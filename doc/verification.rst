@@ -1029,17 +1029,31 @@ it too (the unit READMEs give the names).
    * - the running batches never exceed the power budget, repair passes
        included
      - scheduler, ``dv/formal/sched``
-     - bounded at 24 cycles from reset (abc bmc3)
+     - bounded at 24 cycles from reset (abc bmc3), which reaches a launch
+       that waits for a batch end (``c_power_wait``, step 19); the launch
+       rules and bookkeeping unbounded (abc pdr)
    * - a memory is never reported repaired while a fail of the pass is
        uncovered
      - redundancy analysis, ``dv/formal/ra``
      - bounded at 13 (ta), 16 (tb) and 24 (tc) cycles from reset (abc bmc3)
+   * - a memory is never reported repaired while a fail since START is
+       uncovered, over a whole pass, its analysis, a soft repair and the
+       whole re-test
+     - collar repair passes on the formal-only type fa (8 x 4, one spare
+       row and one spare column), ``dv/formal/ra/pass.sby``
+     - bounded at 60 cycles (abc bmc3), 80 in ``make formal-full``; the
+       cover reaches the end of the re-test at step 52
 
 The scheduler harness lets ``retest`` come back free at every ``ctx_done`` in
 repair mode and replaces the program check and the backfill limit by free
 values (``dv/formal/sched/README.rst`` says why this only adds behaviour).
-Its unbounded proofs (k-induction over the launcher's power account) are in
-``make formal-full`` and have no result yet.
+Its proof is split in three layers. The launch rules and the bookkeeping
+(33 properties) are proved unbounded by abc pdr in ``make formal``, and the
+budget follows in one step from the launcher's power account (``budget_*``
+tasks). The account itself, a weight moving from a context through the
+release pipeline back to the free budget, has no inductive result yet
+(``prove_*`` in ``make formal-full``), so the budget stands proved to 24
+cycles.
 
 ``make formal`` runs the tasks tagged ``ci`` in the three ``.sby`` files
 through ``dv/formal/run_proofs``, at most two at a time (``FORMAL_JOBS``), and
