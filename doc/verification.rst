@@ -873,6 +873,12 @@ reached it in any test of the coverage run.
    * - ``c_down_complement_end``, ``c_up_fast_row_end``
      - the address generator ends a descending complement walk and an
        ascending fast-row walk (``cmb_addr_gen_checker``)
+   * - ``c_down_reverse_checked``
+     - a descending pass whose last address was compared with the ascending
+       walk before it (``cmb_addr_gen_checker``)
+   * - ``c_others_issue``
+     - a context issues an op while another context of its group holds on
+       its own queue threshold (``cmb_group_hold_checker``)
    * - ``c_mask_sat_out_buf``, ``c_mask_sat_out_tb``
      - a march element with masked writes that a context's walker drops for
        a batch of a type without a write mask (``cmb_cover_context``). A
@@ -918,6 +924,9 @@ reached it in any test of the coverage run.
        ``c_unrepairable_at_limit``
      - a re-test after soft repair, a third pass, a memory repaired after a
        re-test, and a memory that still fails at the pass limit
+   * - ``c_repaired_after_retest``
+     - a memory reported repaired at the end of its second pass
+       (``cmb_ra_repair_checker``)
    * - ``c_unrepairable``, ``c_retire``
      - the analyzer finds a fail map unrepairable, and retires a faulty
        spare (``cmb_ra_checker``)
@@ -1002,12 +1011,50 @@ a Verilator run before its first reset.
 Figures
 ~~~~~~~
 
-``make coverage`` has not yet run to the end on the current tree, so there
-are no figures here (doc/known_issues.rst). The runs added for the misses of
-the earlier measurement are the access unit's ``tap_paths`` (Pause, Exit2
-and empty captures of the TAP), the top-level ``elements`` and
-``word_classes``, and the Verilator runs of ``repair_cases`` and
-``fuse_errors``.
+These are the figures of ``make coverage`` in a run of ``.ci/run`` on a
+clean clone of this tree, over the 72 Verilator tests, with 112 line and 12
+branch points excluded. All 214 cover points of the plan were hit and none
+is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - folder
+     - line points
+     - branch points
+   * - access
+     - 162 of 163 (99.4%)
+     - 158 of 158 (100%)
+   * - collar
+     - 55 of 55 (100%)
+     - 119 of 120 (99.2%)
+   * - diag
+     - 26 of 26 (100%)
+     - 52 of 52 (100%)
+   * - fuse
+     - 82 of 84 (97.6%)
+     - 102 of 114 (89.5%)
+   * - group
+     - 96 of 98 (98.0%)
+     - 99 of 102 (97.1%)
+   * - prog
+     - 23 of 23 (100%)
+     - 26 of 26 (100%)
+   * - ra
+     - 80 of 80 (100%)
+     - 104 of 104 (100%)
+   * - sched
+     - 128 of 129 (99.2%)
+     - 141 of 142 (99.3%)
+   * - cfg, lib, pkg
+     - 15 of 15 (100%)
+     - 4 of 4 (100%)
+   * - total
+     - 667 of 673 (99.1%)
+     - 805 of 822 (97.9%)
+
+The fuse controller's branch points are the lowest, at 89.5%. The missed
+points are listed in ``build/coverage/misses.txt`` after a run.
 
 Formal proofs
 -------------
@@ -1030,7 +1077,8 @@ it too (the unit READMEs give the names).
        included
      - scheduler, ``dv/formal/sched``
      - bounded at 24 cycles from reset (abc bmc3), which reaches a launch
-       that waits for a batch end (``c_power_wait``, step 19); the launch
+       that waits for a batch end (the harness's cover of a waiting launch,
+       step 19); the launch
        rules and bookkeeping unbounded (abc pdr)
    * - a memory is never reported repaired while a fail of the pass is
        uncovered
