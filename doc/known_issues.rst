@@ -151,12 +151,13 @@ Tests and coverage
      - reset gives every state register a named state and no transition
        leaves the named states, so no input reaches them after reset
        (``dv/coverage/exclusions``)
-   * - CI does not fit 100 minutes on a 2-core machine
+   * - CI does not fit 100 minutes on a 2-core machine, and takes 44.6
+       minutes on 8 cores against the 30-minute aim
      - ``.ci/run`` on a clean clone of this tree, on an idle 8-core
-       machine, spent about 193 CPU minutes up to the end of ``make
-       coverage`` (``make test`` alone 10,250 s user and 669 s system,
-       1,684 s wall), and ``make formal`` and ``make mutants`` add more, so
-       two cores need well over 100 minutes. The Verilator model builds at
+       machine, took 44.6 minutes and about 220 CPU minutes (``make test``
+       10,250 s user and 669 s system in 1,684 s wall, ``make mutants``
+       1,305 s in 181 s, ``make formal`` 393 s in 199 s), so two cores need
+       about 110 minutes even if both stay busy. The Verilator model builds at
        ``-O1`` and the batched four-state runs take about 113 of the 181
        CPU minutes of ``make test``; the longest single runs are
        ``top_one_jtag_slow_vl`` (734 s), ``sched_chip_control`` (398 s) and
