@@ -143,6 +143,7 @@ module cmb_sched_launch
   logic          [  NUM_MEMS-1:0]                   pending;
   logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mine;
   logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_free;
+  logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] busy_seen;
   logic          [  BUDGET_W-1:0]                   ctx_weight     [NUM_GROUPS][NUM_CONTEXTS];
   logic          [   CYCLE_W-1:0]                   run_end        [NUM_GROUPS][NUM_CONTEXTS];
   logic          [  BUDGET_W-1:0]                   free_budget;
@@ -209,7 +210,18 @@ module cmb_sched_launch
   logic          [     CTX_W-1:0]                   ctx_pick;
   logic                                             launching;
 
-  assign ctx_free = ~ctx_busy & ~mine;
+  // ctx_busy comes from the groups across the floorplan, so it is registered before the
+  // context pick. The lag costs no launch: mine is set from the cycle after a launch through
+  // the cycle of its ctx_done, and a group raises busy after that start and drops it by ctx_done.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_seen <= '0;
+    end else begin
+      busy_seen <= ctx_busy;
+    end
+  end
+
+  assign ctx_free = ~busy_seen & ~mine;
   assign budget_next = free_budget + total_release;
 
   // Release: ctx_done, then per group, then the total
