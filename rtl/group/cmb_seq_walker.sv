@@ -86,6 +86,7 @@ module cmb_seq_walker
   logic [NUM_TYPES-1:0][ITER_W-1:0] type_base;
   logic [ITER_W-1:0] batch_base;
   logic enter_loop;
+  logic march_loop_end;
 
   logic [NUM_TYPES-1:0] fresh_runs;
   logic [NUM_TYPES-1:0] fresh_part;
@@ -235,12 +236,14 @@ module cmb_seq_walker
   assign plan_done = (walk_state == WALK_PLAN) && !stopping && (room || !plan_keep);
   assign push = plan_done && plan_keep;
 
+  // Loop marks count on march elements only
+  assign march_loop_end = work_elem.loop_end && (work_elem.kind == KIND_MARCH);
+
   // A loop ends early once an iteration had nothing to run, because every later one is empty too
-  assign loop_again = in_loop && work_elem.loop_end && (iteration != iteration_last)
+  assign loop_again = in_loop && march_loop_end && (iteration != iteration_last)
       && (iteration_active || plan_march || plan_delay);
 
-  assign enter_loop = !in_loop && work_elem.loop_begin
-      && (work_elem.kind == KIND_MARCH || work_elem.kind == KIND_DELAY);
+  assign enter_loop = !in_loop && work_elem.loop_begin && (work_elem.kind == KIND_MARCH);
 
   // The first element is fetched at START while the context is idle, and kept until the launch
   assign prefetching = idle && !launch;
@@ -373,7 +376,7 @@ module cmb_seq_walker
             end else begin
               work_index <= work_index + ELEM_IDX_W'(1);
               walk_state <= WALK_FETCH;
-              if (in_loop && work_elem.loop_end) begin
+              if (in_loop && march_loop_end) begin
                 in_loop   <= 1'b0;
                 iteration <= '0;
               end else begin
