@@ -43,200 +43,249 @@ module cmb_tb_jtag
     #1ps trst_n = 1'b0;
   end
 
-  // One TCK period: TMS and TDI change while TCK is low, TDO is sampled at
-  // the rising edge
-  task automatic clock(input logic tms_value, input logic tdi_value, output logic tdo_value);
-    tms = tms_value;
-    tdi = tdi_value;
-    #(half_period);
-    tck = 1'b1;
-    tdo_value = tdo;
-    #(half_period);
-    tck = 1'b0;
-  endtask
+  // A module task is inlined by Verilator at every call site and a class task is
+  // built once, so the bodies sit in this class and the module tasks only call them.
+  class jtag_tasks;
 
-  task automatic gap();
-    real length;
-    if (gap_max > 0.0) begin
-      length = gap_min + (gap_max - gap_min) * ($urandom_range(1000) / 1000.0);
-      #(length);
-    end
-  endtask
+    // One TCK period: TMS and TDI change while TCK is low, TDO is sampled at
+    // the rising edge
+    static task clock(input logic tms_value, input logic tdi_value, output logic tdo_value);
+      tms = tms_value;
+      tdi = tdi_value;
+      #(half_period);
+      tck = 1'b1;
+      tdo_value = tdo;
+      #(half_period);
+      tck = 1'b0;
+    endtask
 
-  task automatic lock();
-    while (busy) #(half_period);
-    busy = 1'b1;
-  endtask
+    static task gap();
+      real length;
+      if (gap_max > 0.0) begin
+        length = gap_min + (gap_max - gap_min) * ($urandom_range(1000) / 1000.0);
+        #(length);
+      end
+    endtask
 
-  task automatic unlock();
-    busy = 1'b0;
-  endtask
+    static task lock();
+      while (busy) #(half_period);
+      busy = 1'b1;
+    endtask
 
-  // Asynchronous reset, TCK stopped
+    static task unlock();
+      busy = 1'b0;
+    endtask
+
+    // Asynchronous reset, TCK stopped
+    static task pulse_trst(input real width = 50.0);
+      trst_n = 1'b0;
+      in_reset = 1'b1;
+      #(width);
+      if (tdo_en !== 1'b0) begin
+        $error("jtag: tdo_en %b in TRST", tdo_en);
+        errors++;
+      end
+      trst_n = 1'b1;
+      #(half_period);
+    endtask
+
+    // Five TMS-high clocks reach Test-Logic-Reset, then Run-Test/Idle
+    static task reset_tap();
+      logic unused;
+      lock();
+      repeat (5) clock(1'b1, 1'b0, unused);
+      clock(1'b0, 1'b0, unused);
+      in_reset = 1'b0;
+      unlock();
+    endtask
+
+    static task idle(input int count);
+      logic unused;
+      lock();
+      repeat (count) clock(1'b0, 1'b0, unused);
+      unlock();
+    endtask
+
+    // From Run-Test/Idle through Shift, back to Run-Test/Idle
+    static task shift(input bit ir, input logic [63:0] data_in, input int length,
+                      output logic [63:0] data_out);
+      logic sample;
+      logic unused;
+
+      gap();
+      lock();
+      data_out = '0;
+      if (in_reset) clock(1'b0, 1'b0, unused);
+      in_reset = 1'b0;
+      clock(1'b1, 1'b0, unused);
+      if (ir) clock(1'b1, 1'b0, unused);
+      clock(1'b0, 1'b0, unused);
+      clock(1'b0, 1'b0, unused);
+      for (int index = 0; index < length; index++) begin
+        clock(index == length - 1, data_in[index], sample);
+        data_out[index] = sample;
+        if (tdo_en !== 1'b1) begin
+          $error("jtag: tdo_en low during shift bit %0d", index);
+          errors++;
+        end
+      end
+      tms = 1'b1;
+      #(half_period);
+      tck = 1'b1;
+      if (!ir) ->update_dr;
+      #(half_period);
+      tck = 1'b0;
+      clock(1'b0, 1'b0, unused);
+      if (tdo_en !== 1'b0) begin
+        $error("jtag: tdo_en high in Run-Test/Idle");
+        errors++;
+      end
+      scans++;
+      unlock();
+    endtask
+
+    static task scan_ir(input logic [IR_W-1:0] instruction, output logic [IR_W-1:0] captured);
+      logic [63:0] out;
+      shift(1'b1, 64'(instruction), IR_W, out);
+      captured = out[IR_W-1:0];
+    endtask
+
+    static task scan_dr(input logic [63:0] data_in, input int length,
+                        output logic [63:0] data_out);
+      shift(1'b0, data_in, length, data_out);
+    endtask
+
+    static task select_regacc();
+      logic [IR_W-1:0] captured;
+      scan_ir(IR_REGACC, captured);
+      if (captured !== 4'b0001) begin
+        $error("jtag: Capture-IR gave %b, expected 0001", captured);
+        errors++;
+      end
+    endtask
+
+    // One REGACC scan: request in, previous access's answer out
+    static task regacc_scan(input jtag_cmd_e command, input logic [REG_ADDR_W-1:0] address,
+                            input logic [31:0] write_data, output jtag_status_e status,
+                            output logic [REG_ADDR_W-1:0] captured_address,
+                            output logic [31:0] read_data);
+      logic [63:0] out;
+      logic [63:0] request;
+      request = '0;
+      request[31:0]  = write_data;
+      request[43:32] = address;
+      request[49:48] = command;
+      scan_dr(request, REGACC_W, out);
+      read_data        = out[31:0];
+      captured_address = out[43:32];
+      status           = jtag_status_e'(out[49:48]);
+      if ($isunknown(out[49:0])) begin
+        $error("jtag: unknown bits captured %h", out[49:0]);
+        errors++;
+      end
+      if (out[47:44] !== 4'b0) begin
+        $error("jtag: captured bits 47:44 are %b, expected 0", out[47:44]);
+        errors++;
+      end
+    endtask
+
+    // Polls with command none until the answer is no longer pending
+    static task poll(output jtag_status_e status, output logic [REG_ADDR_W-1:0] captured_address,
+                     output logic [31:0] read_data);
+      int polls;
+      polls = 0;
+      do begin
+        regacc_scan(JCMD_NOP, '0, '0, status, captured_address, read_data);
+        polls++;
+      end while (status == JST_PENDING && polls < poll_limit);
+      if (status == JST_PENDING) begin
+        $error("jtag: access still pending after %0d polls", polls);
+        errors++;
+      end
+    endtask
+
+    // Issues one access, repeating the request scan while the previous answer is
+    // pending, then polls for its own answer
+    static task access(input jtag_cmd_e command, input logic [REG_ADDR_W-1:0] address,
+                       input logic [31:0] write_data, output jtag_status_e status,
+                       output logic [31:0] read_data);
+      jtag_status_e previous;
+      logic [REG_ADDR_W-1:0] captured_address;
+      logic [31:0] unused;
+      int tries;
+
+      while (access_busy) #(half_period);
+      access_busy = 1'b1;
+      tries = 0;
+      do begin
+        regacc_scan(command, address, write_data, previous, captured_address, unused);
+        tries++;
+      end while (previous == JST_PENDING && tries < poll_limit);
+      if (previous == JST_PENDING) begin
+        $error("jtag: request for %03h never left pending", address);
+        errors++;
+      end
+      poll(status, captured_address, read_data);
+      if ((status == JST_OK || status == JST_ERR) && captured_address !== address) begin
+        $error("jtag: answer for address %03h names %03h", address, captured_address);
+        errors++;
+      end
+      access_busy = 1'b0;
+    endtask
+
+    static task write(input logic [REG_ADDR_W-1:0] address, input logic [31:0] data,
+                      output jtag_status_e status);
+      logic [31:0] unused;
+      access(JCMD_WRITE, address, data, status, unused);
+    endtask
+
+    static task read(input logic [REG_ADDR_W-1:0] address, output logic [31:0] data,
+                     output jtag_status_e status);
+      access(JCMD_READ, address, '0, status, data);
+    endtask
+
+  endclass
+
   task automatic pulse_trst(input real width = 50.0);
-    trst_n = 1'b0;
-    in_reset = 1'b1;
-    #(width);
-    if (tdo_en !== 1'b0) begin
-      $error("jtag: tdo_en %b in TRST", tdo_en);
-      errors++;
-    end
-    trst_n = 1'b1;
-    #(half_period);
+    jtag_tasks::pulse_trst(width);
   endtask
 
-  // Five TMS-high clocks reach Test-Logic-Reset, then Run-Test/Idle
   task automatic reset_tap();
-    logic unused;
-    lock();
-    repeat (5) clock(1'b1, 1'b0, unused);
-    clock(1'b0, 1'b0, unused);
-    in_reset = 1'b0;
-    unlock();
+    jtag_tasks::reset_tap();
   endtask
 
   task automatic idle(input int count);
-    logic unused;
-    lock();
-    repeat (count) clock(1'b0, 1'b0, unused);
-    unlock();
-  endtask
-
-  // From Run-Test/Idle through Shift, back to Run-Test/Idle
-  task automatic shift(input bit ir, input logic [63:0] data_in, input int length,
-                       output logic [63:0] data_out);
-    logic sample;
-    logic unused;
-
-    gap();
-    lock();
-    data_out = '0;
-    if (in_reset) clock(1'b0, 1'b0, unused);
-    in_reset = 1'b0;
-    clock(1'b1, 1'b0, unused);
-    if (ir) clock(1'b1, 1'b0, unused);
-    clock(1'b0, 1'b0, unused);
-    clock(1'b0, 1'b0, unused);
-    for (int index = 0; index < length; index++) begin
-      clock(index == length - 1, data_in[index], sample);
-      data_out[index] = sample;
-      if (tdo_en !== 1'b1) begin
-        $error("jtag: tdo_en low during shift bit %0d", index);
-        errors++;
-      end
-    end
-    tms = 1'b1;
-    #(half_period);
-    tck = 1'b1;
-    if (!ir) ->update_dr;
-    #(half_period);
-    tck = 1'b0;
-    clock(1'b0, 1'b0, unused);
-    if (tdo_en !== 1'b0) begin
-      $error("jtag: tdo_en high in Run-Test/Idle");
-      errors++;
-    end
-    scans++;
-    unlock();
+    jtag_tasks::idle(count);
   endtask
 
   task automatic scan_ir(input logic [IR_W-1:0] instruction, output logic [IR_W-1:0] captured);
-    logic [63:0] out;
-    shift(1'b1, 64'(instruction), IR_W, out);
-    captured = out[IR_W-1:0];
+    jtag_tasks::scan_ir(instruction, captured);
   endtask
 
-  task automatic scan_dr(input logic [63:0] data_in, input int length, output logic [63:0] data_out);
-    shift(1'b0, data_in, length, data_out);
+  task automatic scan_dr(input logic [63:0] data_in, input int length,
+                         output logic [63:0] data_out);
+    jtag_tasks::scan_dr(data_in, length, data_out);
   endtask
 
   task automatic select_regacc();
-    logic [IR_W-1:0] captured;
-    scan_ir(IR_REGACC, captured);
-    if (captured !== 4'b0001) begin
-      $error("jtag: Capture-IR gave %b, expected 0001", captured);
-      errors++;
-    end
+    jtag_tasks::select_regacc();
   endtask
 
-  // One REGACC scan: request in, previous access's answer out
   task automatic regacc_scan(input jtag_cmd_e command, input logic [REG_ADDR_W-1:0] address,
                              input logic [31:0] write_data, output jtag_status_e status,
                              output logic [REG_ADDR_W-1:0] captured_address,
                              output logic [31:0] read_data);
-    logic [63:0] out;
-    logic [63:0] request;
-    request = '0;
-    request[31:0]  = write_data;
-    request[43:32] = address;
-    request[49:48] = command;
-    scan_dr(request, REGACC_W, out);
-    read_data        = out[31:0];
-    captured_address = out[43:32];
-    status           = jtag_status_e'(out[49:48]);
-    if ($isunknown(out[49:0])) begin
-      $error("jtag: unknown bits captured %h", out[49:0]);
-      errors++;
-    end
-    if (out[47:44] !== 4'b0) begin
-      $error("jtag: captured bits 47:44 are %b, expected 0", out[47:44]);
-      errors++;
-    end
-  endtask
-
-  // Polls with command none until the answer is no longer pending
-  task automatic poll(output jtag_status_e status, output logic [REG_ADDR_W-1:0] captured_address,
-                      output logic [31:0] read_data);
-    int polls;
-    polls = 0;
-    do begin
-      regacc_scan(JCMD_NOP, '0, '0, status, captured_address, read_data);
-      polls++;
-    end while (status == JST_PENDING && polls < poll_limit);
-    if (status == JST_PENDING) begin
-      $error("jtag: access still pending after %0d polls", polls);
-      errors++;
-    end
-  endtask
-
-  // Issues one access, repeating the request scan while the previous answer is
-  // pending, then polls for its own answer
-  task automatic access(input jtag_cmd_e command, input logic [REG_ADDR_W-1:0] address,
-                        input logic [31:0] write_data, output jtag_status_e status,
-                        output logic [31:0] read_data);
-    jtag_status_e previous;
-    logic [REG_ADDR_W-1:0] captured_address;
-    logic [31:0] unused;
-    int tries;
-
-    while (access_busy) #(half_period);
-    access_busy = 1'b1;
-    tries = 0;
-    do begin
-      regacc_scan(command, address, write_data, previous, captured_address, unused);
-      tries++;
-    end while (previous == JST_PENDING && tries < poll_limit);
-    if (previous == JST_PENDING) begin
-      $error("jtag: request for %03h never left pending", address);
-      errors++;
-    end
-    poll(status, captured_address, read_data);
-    if ((status == JST_OK || status == JST_ERR) && captured_address !== address) begin
-      $error("jtag: answer for address %03h names %03h", address, captured_address);
-      errors++;
-    end
-    access_busy = 1'b0;
+    jtag_tasks::regacc_scan(command, address, write_data, status, captured_address, read_data);
   endtask
 
   task automatic write(input logic [REG_ADDR_W-1:0] address, input logic [31:0] data,
                        output jtag_status_e status);
-    logic [31:0] unused;
-    access(JCMD_WRITE, address, data, status, unused);
+    jtag_tasks::write(address, data, status);
   endtask
 
   task automatic read(input logic [REG_ADDR_W-1:0] address, output logic [31:0] data,
                       output jtag_status_e status);
-    access(JCMD_READ, address, '0, status, data);
+    jtag_tasks::read(address, data, status);
   endtask
 
 endmodule

@@ -33,56 +33,6 @@ end
 int host_ticket_next = 0;
 int host_ticket_served = 0;
 
-task automatic host_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
-                           input logic [31:0] data, output logic [31:0] rdata,
-                           output logic error);
-  int ticket;
-  ticket = host_ticket_next;
-  host_ticket_next++;
-  wait (host_ticket_served == ticket);
-  wait (!host_pending);
-  host_write   = write;
-  host_addr    = addr;
-  host_data    = data;
-  host_pending = 1'b1;
-  wait (!host_pending);
-  rdata = host_rdata;
-  error = host_error;
-  host_ticket_served++;
-  if (host_status != JST_OK && host_status != JST_ERR) begin
-    fail($sformatf("jtag %s %03h: status %s", write ? "write" : "read", addr, host_status.name()));
-  end
-endtask
-
-task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
-                         input bit expect_error = 1'b0);
-  logic [31:0] unused;
-  logic        error;
-  host_access(1'b1, addr, data, unused, error);
-  if (error !== expect_error) begin
-    fail($sformatf("write %03h = %h: error %b, expected %b", addr, data, error, expect_error));
-  end
-endtask
-
-task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
-                        input bit expect_error = 1'b0);
-  logic error;
-  host_access(1'b0, addr, '0, data, error);
-  if (error !== expect_error) begin
-    fail($sformatf("read %03h: error %b, expected %b", addr, error, expect_error));
-  end
-  if (error === 1'b1 && data !== '0) fail($sformatf("refused read %03h returned %h", addr, data));
-endtask
-
-task automatic reg_expect(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value,
-                          input logic [31:0] mask = '1, input string what = "");
-  logic [31:0] data;
-  reg_read(addr, data);
-  if ((data & mask) !== (value & mask)) begin
-    fail($sformatf("%s register %03h = %h, expected %h (mask %h)", what, addr, data, value, mask));
-  end
-endtask
-
 // Program image
 elem_t program_elems [PROG_RAM_ELEMS];
 int    program_length = 0;
@@ -172,82 +122,6 @@ endfunction
 logic [NUM_MEMS-1:0][15:0] session_fault_kinds = '0;
 logic [NUM_MEMS-1:0][15:0] session_word_classes = '0;
 
-task automatic model_setup(input int prog_sel);
-  cmb_model_reset();
-  session_fault_kinds  = '0;
-  session_word_classes = '0;
-  for (int m = 0; m < NUM_MEMS; m++) cmb_model_add_memory(m, int'(type_of(m)));
-  if (prog_sel == 0) begin
-    for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
-      for (int w = 0; w < ELEM_WORDS; w++) cmb_model_set_program_word(e, w, program_word(e, w));
-    end
-  end
-  cmb_model_select_program(prog_sel);
-endtask
-
-// Predicts, clears the macro storage and arms the op-stream monitors
-task automatic predict_and_arm(input logic [NUM_MEMS-1:0] enables, input bit faulty);
-  cmb_model_predict();
-  for (int m = 0; m < NUM_MEMS; m++) cmb_mem_clear(m);
-  storage_epoch++;
-  monitor_enabled = enables;
-  monitor_faulty  = faulty;
-  @(posedge clk);
-  monitor_arm <= 1'b1;
-  @(posedge clk);
-  monitor_arm <= 1'b0;
-  @(posedge clk);
-endtask
-
-// Random faults of the given kinds, spread over the memories
-task automatic inject_faults(input int round, input int seed, input int per_memory);
-  for (int m = 0; m < NUM_MEMS; m++) begin
-    for (int k = 0; k < per_memory; k++) begin
-      int kind;
-      kind = (round + m + k) % FAULT_KINDS;
-      cmb_model_random_faults(m, kind, 1 + (seed + m + k) % 2, seed * 131 + round * 17 + m * 7 + k);
-      session_fault_kinds[m][kind] = 1'b1;
-    end
-  end
-endtask
-
-// Host set-up of one test
-task automatic host_program(input int prog_sel);
-  if (prog_sel == 0) begin
-    for (int e = 0; e < program_length; e++) begin
-      for (int w = 0; w < ELEM_WORDS; w++) reg_write(REG_PROG_RAM + 12'(16 * e + 4 * w), program_word(e, w));
-    end
-  end
-  reg_write(REG_PROG_SEL, 32'(prog_sel));
-endtask
-
-task automatic host_setup(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
-                          input int budget = 16'hFFFF);
-  host_program(prog_sel);
-  reg_write(REG_MEM_EN, 32'(enables));
-  reg_write(REG_BUDGET, 32'(budget));
-  budget_shadow = budget;
-  reg_write(REG_IRQ_EN, 32'h7);
-endtask
-
-task automatic wait_status(input int bit_index, input bit value, input longint limit,
-                           output logic [31:0] status, input int interval = 20);
-  longint start;
-  start = cycle;
-  do begin
-    repeat (interval) @(posedge clk);
-    reg_read(REG_STATUS, status);
-  end while (status[bit_index] !== value && cycle - start < limit);
-  if (status[bit_index] !== value) begin
-    fail($sformatf("STATUS bit %0d not %0d after %0d cycles (STATUS %h)", bit_index, value, limit,
-                   status));
-  end
-endtask
-
-task automatic wait_done(input longint limit, output logic [31:0] status);
-  wait_status(ST_DONE, 1'b1, limit, status, use_jtag ? 1 : 40);
-endtask
-
 // Expected number of ops from the model, for sizing waits
 function automatic longint model_total_ops(input logic [NUM_MEMS-1:0] enables);
   longint total;
@@ -256,170 +130,388 @@ function automatic longint model_total_ops(input logic [NUM_MEMS-1:0] enables);
   return total;
 endfunction
 
-// Results of one memory through the result window
+// A module task is inlined by Verilator at every call site and a class task is
+// built once, so the bodies sit in this class and the module tasks only call them.
+class host_tasks;
+
+  static task host_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+                          input logic [31:0] data, output logic [31:0] rdata,
+                          output logic error);
+    int ticket;
+    ticket = host_ticket_next;
+    host_ticket_next++;
+    wait (host_ticket_served == ticket);
+    wait (!host_pending);
+    host_write   = write;
+    host_addr    = addr;
+    host_data    = data;
+    host_pending = 1'b1;
+    wait (!host_pending);
+    rdata = host_rdata;
+    error = host_error;
+    host_ticket_served++;
+    if (host_status != JST_OK && host_status != JST_ERR) begin
+      fail($sformatf("jtag %s %03h: status %s", write ? "write" : "read", addr,
+                     host_status.name()));
+    end
+  endtask
+
+  static task reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                        input bit expect_error = 1'b0);
+    logic [31:0] unused;
+    logic        error;
+    host_access(1'b1, addr, data, unused, error);
+    if (error !== expect_error) begin
+      fail($sformatf("write %03h = %h: error %b, expected %b", addr, data, error, expect_error));
+    end
+  endtask
+
+  static task reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
+                       input bit expect_error = 1'b0);
+    logic error;
+    host_access(1'b0, addr, '0, data, error);
+    if (error !== expect_error) begin
+      fail($sformatf("read %03h: error %b, expected %b", addr, error, expect_error));
+    end
+    if (error === 1'b1 && data !== '0) fail($sformatf("refused read %03h returned %h", addr, data));
+  endtask
+
+  static task reg_expect(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value,
+                         input logic [31:0] mask = '1, input string what = "");
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (value & mask)) begin
+      fail($sformatf("%s register %03h = %h, expected %h (mask %h)", what, addr, data, value,
+                     mask));
+    end
+  endtask
+
+  static task model_setup(input int prog_sel);
+    cmb_model_reset();
+    session_fault_kinds  = '0;
+    session_word_classes = '0;
+    for (int m = 0; m < NUM_MEMS; m++) cmb_model_add_memory(m, int'(type_of(m)));
+    if (prog_sel == 0) begin
+      for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
+        for (int w = 0; w < ELEM_WORDS; w++) cmb_model_set_program_word(e, w, program_word(e, w));
+      end
+    end
+    cmb_model_select_program(prog_sel);
+  endtask
+
+  // Predicts, clears the macro storage and arms the op-stream monitors
+  static task predict_and_arm(input logic [NUM_MEMS-1:0] enables, input bit faulty);
+    cmb_model_predict();
+    for (int m = 0; m < NUM_MEMS; m++) cmb_mem_clear(m);
+    storage_epoch++;
+    monitor_enabled = enables;
+    monitor_faulty  = faulty;
+    @(posedge clk);
+    monitor_arm <= 1'b1;
+    @(posedge clk);
+    monitor_arm <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Random faults of the given kinds, spread over the memories
+  static task inject_faults(input int round, input int seed, input int per_memory);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      for (int k = 0; k < per_memory; k++) begin
+        int kind;
+        kind = (round + m + k) % FAULT_KINDS;
+        cmb_model_random_faults(m, kind, 1 + (seed + m + k) % 2,
+                                seed * 131 + round * 17 + m * 7 + k);
+        session_fault_kinds[m][kind] = 1'b1;
+      end
+    end
+  endtask
+
+  // Host set-up of one test
+  static task host_program(input int prog_sel);
+    if (prog_sel == 0) begin
+      for (int e = 0; e < program_length; e++) begin
+        for (int w = 0; w < ELEM_WORDS; w++) begin
+          reg_write(REG_PROG_RAM + 12'(16 * e + 4 * w), program_word(e, w));
+        end
+      end
+    end
+    reg_write(REG_PROG_SEL, 32'(prog_sel));
+  endtask
+
+  static task host_setup(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
+                         input int budget = 16'hFFFF);
+    host_program(prog_sel);
+    for (int w = 0; w < (NUM_MEMS + 31) / 32; w++) begin
+      reg_write(REG_MEM_EN + 12'(4 * w), 32'(enables >> (32 * w)));
+    end
+    reg_write(REG_BUDGET, 32'(budget));
+    budget_shadow = budget;
+    reg_write(REG_IRQ_EN, 32'h7);
+  endtask
+
+  static task wait_status(input int bit_index, input bit value, input longint limit,
+                          output logic [31:0] status, input int interval = 20);
+    longint start;
+    start = cycle;
+    do begin
+      repeat (interval) @(posedge clk);
+      reg_read(REG_STATUS, status);
+    end while (status[bit_index] !== value && cycle - start < limit);
+    if (status[bit_index] !== value) begin
+      fail($sformatf("STATUS bit %0d not %0d after %0d cycles (STATUS %h)", bit_index, value, limit,
+                     status));
+    end
+  endtask
+
+  static task wait_done(input longint limit, output logic [31:0] status);
+    wait_status(ST_DONE, 1'b1, limit, status, use_jtag ? 1 : 40);
+  endtask
+
+  // Results of one memory through the result window
+  static task read_result(input int mem, output logic [31:0] status,
+                          output logic [DATA_W-1:0] col_fail);
+    logic [31:0] word;
+    reg_write(REG_RESULT_SEL, 32'(mem));
+    reg_read(REG_RESULT_STATUS, status);
+    for (int w = 0; w < DATA_W / 32; w++) begin
+      reg_read(REG_RESULT_COLFAIL + 12'(4 * w), word);
+      col_fail[w*32 +: 32] = word;
+    end
+  endtask
+
+  // End-of-test checks against the model. With aborted set, each op stream
+  // must be a prefix of the model's and results are checked against the
+  // monitors' own view of the reads.
+  static task check_results(input logic [NUM_MEMS-1:0] enables, input bit aborted,
+                            input string what);
+    logic [31:0]       status;
+    logic [31:0]       result;
+    logic [31:0]       word;
+    logic [DATA_W-1:0] col_fail;
+    bit   [DATA_W-1:0] model_col_fail;
+    bit                model_fail;
+    bit                any_fail;
+    logic [31:0]       group_fail;
+    logic [31:0]       sessions;
+    longint            span;
+    longint            cycles;
+
+    any_fail   = 1'b0;
+    group_fail = '0;
+    span       = 0;
+
+    reg_read(REG_STATUS, status);
+    if (status[ST_BUSY] !== 1'b0 || status[ST_DONE] !== 1'b1 || status[ST_PAUSED] !== 1'b0) begin
+      fail($sformatf("%s: STATUS %h after the test, expected DONE without BUSY or PAUSED", what,
+                     status));
+    end
+    if (status[ST_ABORTED] !== aborted) begin
+      fail($sformatf("%s: STATUS.ABORTED %b, expected %b", what, status[ST_ABORTED], aborted));
+    end
+    if (mem_test !== '0) fail($sformatf("%s: mem_test %b after DONE", what, mem_test));
+
+    reg_read(REG_SESSIONS, sessions);
+
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      model_fail = cmb_model_fail(m) != 0 && enables[m];
+      cmb_model_col_fail(m, model_col_fail);
+      if (!enables[m]) model_col_fail = '0;
+
+      // Op stream
+      if (!aborted && op_seen[m] != op_expected[m]) begin
+        fail($sformatf("%s: mem %0d issued %0d of %0d predicted ops", what, m, op_seen[m],
+                       op_expected[m]));
+      end
+      if (aborted && op_seen[m] > op_expected[m]) begin
+        fail($sformatf("%s: mem %0d issued %0d ops, beyond the %0d predicted", what, m, op_seen[m],
+                       op_expected[m]));
+      end
+      if (op_seen[m] > 0 && last_op_cycle[m] - first_op_cycle[m] + 1 > span) begin
+        span = last_op_cycle[m] - first_op_cycle[m] + 1;
+      end
+
+      // Testbench view of the reads against the model
+      if (!aborted && (seen_fail[m] != model_fail || seen_col_fail[m] != model_col_fail)) begin
+        fail($sformatf("%s: mem %0d reads seen at the pins fail %b col %h, model fail %b col %h",
+                       what, m, seen_fail[m], seen_col_fail[m], model_fail, model_col_fail));
+      end
+      if (aborted) begin
+        model_fail     = seen_fail[m];
+        model_col_fail = seen_col_fail[m];
+      end
+
+      // Result window
+      read_result(m, result, col_fail);
+      if (result[0] !== (aborted ? (op_seen[m] > 0 || result[0]) : enables[m])) begin
+        fail($sformatf("%s: mem %0d TESTED %b, enabled %b, %0d ops", what, m, result[0], enables[m],
+                       op_seen[m]));
+      end
+      if (result[1] !== model_fail || col_fail !== DATA_W'(model_col_fail)) begin
+        fail($sformatf("%s: mem %0d result FAIL %b COLFAIL %h, expected %b %h", what, m, result[1],
+                       col_fail, model_fail, model_col_fail));
+      end
+      if (result[0] === 1'b1 && result[25:16] >= sessions[9:0]) begin
+        fail($sformatf("%s: mem %0d SESSION %0d, SESSIONS %0d", what, m, result[25:16], sessions));
+      end
+      if (result !== (result & 32'h03FF_00F3)) begin
+        fail($sformatf("%s: mem %0d RESULT_STATUS reserved bits set: %h", what, m, result));
+      end
+      // Outside repair mode a tested memory has run exactly one pass
+      if (result[7:4] !== {3'b000, result[0]}) begin
+        fail($sformatf("%s: mem %0d PASSES %0d, TESTED %b", what, m, result[7:4], result[0]));
+      end
+      if (model_fail) begin
+        any_fail = 1'b1;
+        group_fail[m / NUM_COLLARS] = 1'b1;
+      end
+    end
+
+    if (status[ST_FAIL] !== any_fail) begin
+      fail($sformatf("%s: STATUS.FAIL %b, expected %b", what, status[ST_FAIL], any_fail));
+    end
+    if (status[ST_PASS] !== (!any_fail && !aborted)) begin
+      fail($sformatf("%s: STATUS.PASS %b, expected %b", what, status[ST_PASS],
+                     !any_fail && !aborted));
+    end
+    reg_expect(REG_GROUP_FAIL, group_fail, '1, {what, ": GROUP_FAIL"});
+    if (enables != '0 && !aborted && sessions == 0) fail($sformatf("%s: SESSIONS is 0", what));
+
+    reg_read(REG_CYCLES_LO, word);
+    cycles = longint'(word);
+    reg_read(REG_CYCLES_HI, word);
+    cycles += longint'(word[7:0]) << 32;
+    if (word[31:8] !== '0) fail($sformatf("%s: CYCLES_HI reserved bits %h", what, word));
+    if (cycles < span) fail($sformatf("%s: CYCLES %0d below the op span %0d", what, cycles, span));
+
+    reg_read(REG_IRQ_STATUS, word);
+    if (word[0] !== 1'b1) fail($sformatf("%s: IRQ_STATUS.DONE not set (%h)", what, word));
+    $display("%s: done, %0d cycles, %0d sessions, STATUS %h, fail %b, peak weight %0d", what,
+             cycles, sessions, status, any_fail, budget_peak);
+  endtask
+
+  // Clears DONE and ERROR causes
+  static task clear_irq();
+    reg_write(REG_IRQ_STATUS, 32'h7);
+    reg_write(REG_ERROR, 32'hF);
+  endtask
+
+  // One complete test: model, host set-up, START, DONE, results
+  static task run_full(input int prog_sel, input logic [NUM_MEMS-1:0] enables, input bit faulty,
+                       input string what, input int budget = 16'hFFFF);
+    logic [31:0] status;
+    longint      limit;
+    predict_and_arm(enables, faulty);
+    host_setup(prog_sel, enables, budget);
+    clear_irq();
+    budget_peak = 0;
+    reg_write(REG_CTRL, CMD_START);
+    limit = 4 * model_total_ops(enables) + 20000;
+    wait_done(limit, status);
+    check_results(enables, 1'b0, what);
+    if (irq !== 1'b1) fail($sformatf("%s: irq low with IRQ_STATUS.DONE and IRQ_EN.DONE set", what));
+    clear_irq();
+  endtask
+
+  static task wait_repair_ready();
+    int count;
+    count = 0;
+    while (repair_ready !== 1'b1 && count < 200000) begin
+      @(posedge clk);
+      count++;
+    end
+    if (repair_ready !== 1'b1) fail("repair_ready did not rise");
+  endtask
+
+  // Power-up: both resets, TAP in Run-Test/Idle with REGACC selected
+  static task power_up();
+    logic [63:0] out;
+    rst_n = 1'b0;
+    jtag.pulse_trst(40.0);
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_en = 1'b1;
+    wait_repair_ready();
+    jtag.reset_tap();
+    jtag.select_regacc();
+  endtask
+
+endclass
+
+task automatic host_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+                           input logic [31:0] data, output logic [31:0] rdata,
+                           output logic error);
+  host_tasks::host_access(write, addr, data, rdata, error);
+endtask
+
+task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                         input bit expect_error = 1'b0);
+  host_tasks::reg_write(addr, data, expect_error);
+endtask
+
+task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
+                        input bit expect_error = 1'b0);
+  host_tasks::reg_read(addr, data, expect_error);
+endtask
+
+task automatic reg_expect(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value,
+                          input logic [31:0] mask = '1, input string what = "");
+  host_tasks::reg_expect(addr, value, mask, what);
+endtask
+
+task automatic model_setup(input int prog_sel);
+  host_tasks::model_setup(prog_sel);
+endtask
+
+task automatic predict_and_arm(input logic [NUM_MEMS-1:0] enables, input bit faulty);
+  host_tasks::predict_and_arm(enables, faulty);
+endtask
+
+task automatic inject_faults(input int round, input int seed, input int per_memory);
+  host_tasks::inject_faults(round, seed, per_memory);
+endtask
+
+task automatic host_program(input int prog_sel);
+  host_tasks::host_program(prog_sel);
+endtask
+
+task automatic host_setup(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
+                          input int budget = 16'hFFFF);
+  host_tasks::host_setup(prog_sel, enables, budget);
+endtask
+
+task automatic wait_status(input int bit_index, input bit value, input longint limit,
+                           output logic [31:0] status, input int interval = 20);
+  host_tasks::wait_status(bit_index, value, limit, status, interval);
+endtask
+
+task automatic wait_done(input longint limit, output logic [31:0] status);
+  host_tasks::wait_done(limit, status);
+endtask
+
 task automatic read_result(input int mem, output logic [31:0] status,
                            output logic [DATA_W-1:0] col_fail);
-  logic [31:0] word;
-  reg_write(REG_RESULT_SEL, 32'(mem));
-  reg_read(REG_RESULT_STATUS, status);
-  for (int w = 0; w < DATA_W / 32; w++) begin
-    reg_read(REG_RESULT_COLFAIL + 12'(4 * w), word);
-    col_fail[w*32 +: 32] = word;
-  end
+  host_tasks::read_result(mem, status, col_fail);
 endtask
 
-// End-of-test checks against the model. With aborted set, each op stream
-// must be a prefix of the model's and results are checked against the
-// monitors' own view of the reads.
 task automatic check_results(input logic [NUM_MEMS-1:0] enables, input bit aborted,
                              input string what);
-  logic [31:0]       status;
-  logic [31:0]       result;
-  logic [31:0]       word;
-  logic [DATA_W-1:0] col_fail;
-  bit   [DATA_W-1:0] model_col_fail;
-  bit                model_fail;
-  bit                any_fail;
-  logic [31:0]       group_fail;
-  logic [31:0]       sessions;
-  longint            span;
-  longint            cycles;
-
-  any_fail   = 1'b0;
-  group_fail = '0;
-  span       = 0;
-
-  reg_read(REG_STATUS, status);
-  if (status[ST_BUSY] !== 1'b0 || status[ST_DONE] !== 1'b1 || status[ST_PAUSED] !== 1'b0) begin
-    fail($sformatf("%s: STATUS %h after the test, expected DONE without BUSY or PAUSED", what,
-                   status));
-  end
-  if (status[ST_ABORTED] !== aborted) begin
-    fail($sformatf("%s: STATUS.ABORTED %b, expected %b", what, status[ST_ABORTED], aborted));
-  end
-  if (mem_test !== '0) fail($sformatf("%s: mem_test %b after DONE", what, mem_test));
-
-  reg_read(REG_SESSIONS, sessions);
-
-  for (int m = 0; m < NUM_MEMS; m++) begin
-    model_fail = cmb_model_fail(m) != 0 && enables[m];
-    cmb_model_col_fail(m, model_col_fail);
-    if (!enables[m]) model_col_fail = '0;
-
-    // Op stream
-    if (!aborted && op_seen[m] != op_expected[m]) begin
-      fail($sformatf("%s: mem %0d issued %0d of %0d predicted ops", what, m, op_seen[m],
-                     op_expected[m]));
-    end
-    if (aborted && op_seen[m] > op_expected[m]) begin
-      fail($sformatf("%s: mem %0d issued %0d ops, beyond the %0d predicted", what, m, op_seen[m],
-                     op_expected[m]));
-    end
-    if (op_seen[m] > 0 && last_op_cycle[m] - first_op_cycle[m] + 1 > span) begin
-      span = last_op_cycle[m] - first_op_cycle[m] + 1;
-    end
-
-    // Testbench view of the reads against the model
-    if (!aborted && (seen_fail[m] != model_fail || seen_col_fail[m] != model_col_fail)) begin
-      fail($sformatf("%s: mem %0d reads seen at the pins fail %b col %h, model fail %b col %h",
-                     what, m, seen_fail[m], seen_col_fail[m], model_fail, model_col_fail));
-    end
-    if (aborted) begin
-      model_fail     = seen_fail[m];
-      model_col_fail = seen_col_fail[m];
-    end
-
-    // Result window
-    read_result(m, result, col_fail);
-    if (result[0] !== (aborted ? (op_seen[m] > 0 || result[0]) : enables[m])) begin
-      fail($sformatf("%s: mem %0d TESTED %b, enabled %b, %0d ops", what, m, result[0], enables[m],
-                     op_seen[m]));
-    end
-    if (result[1] !== model_fail || col_fail !== DATA_W'(model_col_fail)) begin
-      fail($sformatf("%s: mem %0d result FAIL %b COLFAIL %h, expected %b %h", what, m, result[1],
-                     col_fail, model_fail, model_col_fail));
-    end
-    if (result[0] === 1'b1 && result[25:16] >= sessions[9:0]) begin
-      fail($sformatf("%s: mem %0d SESSION %0d, SESSIONS %0d", what, m, result[25:16], sessions));
-    end
-    if (result !== (result & 32'h03FF_00F3)) begin
-      fail($sformatf("%s: mem %0d RESULT_STATUS reserved bits set: %h", what, m, result));
-    end
-    // Outside repair mode a tested memory has run exactly one pass
-    if (result[7:4] !== {3'b000, result[0]}) begin
-      fail($sformatf("%s: mem %0d PASSES %0d, TESTED %b", what, m, result[7:4], result[0]));
-    end
-    if (model_fail) begin
-      any_fail = 1'b1;
-      group_fail[m / NUM_COLLARS] = 1'b1;
-    end
-  end
-
-  if (status[ST_FAIL] !== any_fail) begin
-    fail($sformatf("%s: STATUS.FAIL %b, expected %b", what, status[ST_FAIL], any_fail));
-  end
-  if (status[ST_PASS] !== (!any_fail && !aborted)) begin
-    fail($sformatf("%s: STATUS.PASS %b, expected %b", what, status[ST_PASS], !any_fail && !aborted));
-  end
-  reg_expect(REG_GROUP_FAIL, group_fail, '1, {what, ": GROUP_FAIL"});
-  if (enables != '0 && !aborted && sessions == 0) fail($sformatf("%s: SESSIONS is 0", what));
-
-  reg_read(REG_CYCLES_LO, word);
-  cycles = longint'(word);
-  reg_read(REG_CYCLES_HI, word);
-  cycles += longint'(word[7:0]) << 32;
-  if (word[31:8] !== '0) fail($sformatf("%s: CYCLES_HI reserved bits %h", what, word));
-  if (cycles < span) fail($sformatf("%s: CYCLES %0d below the op span %0d", what, cycles, span));
-
-  reg_read(REG_IRQ_STATUS, word);
-  if (word[0] !== 1'b1) fail($sformatf("%s: IRQ_STATUS.DONE not set (%h)", what, word));
-  $display("%s: done, %0d cycles, %0d sessions, STATUS %h, fail %b, peak weight %0d", what,
-           cycles, sessions, status, any_fail, budget_peak);
+  host_tasks::check_results(enables, aborted, what);
 endtask
 
-// Clears DONE and ERROR causes
 task automatic clear_irq();
-  reg_write(REG_IRQ_STATUS, 32'h7);
-  reg_write(REG_ERROR, 32'hF);
+  host_tasks::clear_irq();
 endtask
 
-// One complete test: model, host set-up, START, DONE, results
 task automatic run_full(input int prog_sel, input logic [NUM_MEMS-1:0] enables, input bit faulty,
                         input string what, input int budget = 16'hFFFF);
-  logic [31:0] status;
-  longint      limit;
-  predict_and_arm(enables, faulty);
-  host_setup(prog_sel, enables, budget);
-  clear_irq();
-  budget_peak = 0;
-  reg_write(REG_CTRL, CMD_START);
-  limit = 4 * model_total_ops(enables) + 20000;
-  wait_done(limit, status);
-  check_results(enables, 1'b0, what);
-  if (irq !== 1'b1) fail($sformatf("%s: irq low with IRQ_STATUS.DONE and IRQ_EN.DONE set", what));
-  clear_irq();
+  host_tasks::run_full(prog_sel, enables, faulty, what, budget);
 endtask
 
 task automatic wait_repair_ready();
-  int count;
-  count = 0;
-  while (repair_ready !== 1'b1 && count < 200000) begin
-    @(posedge clk);
-    count++;
-  end
-  if (repair_ready !== 1'b1) fail("repair_ready did not rise");
+  host_tasks::wait_repair_ready();
 endtask
 
-// Power-up: both resets, TAP in Run-Test/Idle with REGACC selected
 task automatic power_up();
-  logic [63:0] out;
-  rst_n = 1'b0;
-  jtag.pulse_trst(40.0);
-  repeat (8) @(posedge clk);
-  rst_n <= 1'b1;
-  @(posedge clk);
-  check_en = 1'b1;
-  wait_repair_ready();
-  jtag.reset_tap();
-  jtag.select_regacc();
+  host_tasks::power_up();
 endtask
