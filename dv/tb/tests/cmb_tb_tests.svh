@@ -21,6 +21,8 @@
 `include "tests/cmb_tb_tests_powerup.svh"
 `include "tests/cmb_tb_tests_chip.svh"
 `include "tests/cmb_tb_tests_repair_model.svh"
+`include "tests/cmb_tb_tests_review.svh"
+`include "tests/cmb_tb_tests_closure.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -92,10 +94,19 @@
 `CMB_TEST("elements",              test_elements(test_seed))
 `CMB_TEST("word_classes",          test_word_classes(test_seed))
 `CMB_TEST("powerup",               test_powerup(test_seed))
-`CMB_TEST("chip",                  test_chip(test_seed))
+`CMB_TEST("chip_load",             test_chip_load(test_seed))
+`CMB_TEST("chip_repair",           test_chip_repair(test_seed))
+`CMB_TEST("chip_burn",             test_chip_burn(test_seed))
 `CMB_TEST("repair_spare_faults",   test_repair_spare_faults(test_seed))
 `CMB_TEST("repair_three",          test_repair_three(test_seed))
 `CMB_TEST("context_hold",          test_context_hold(test_seed))
+`CMB_TEST("reset_handshake",       test_reset_handshake(test_seed))
+`CMB_TEST("descending_cfid",       test_descending_cfid(test_seed))
+`CMB_TEST("loop_widths",           test_loop_widths(test_seed))
+`CMB_TEST("word_levels",           test_word_levels(test_seed))
+`CMB_TEST("closure_fuse",          test_closure_fuse(test_seed))
+`CMB_TEST("closure_program",       test_closure_program(test_seed))
+`CMB_TEST("closure_delay_mark",    test_closure_delay_mark(test_seed))
 
 `undef CMB_TEST
 

@@ -165,10 +165,29 @@ task automatic test_log_path(input int seed);
   for (int m = 0; m < NUM_MEMS; m++) total += cmb_model_fail_read_count(m);
   if (total <= 40 || log_full_count == 0) fail($sformatf("full log: %0d fails, log full %0d times", total, log_full_count));
 
-  // First fail of the same faults, read through JTAG
+  // First fail of the same faults, with the records taken through JTAG. Set-up
+  // and the result windows go by APB, because by JTAG they took most of the
+  // test's simulated time.
+  for (int m = 0; m < NUM_MEMS; m++) log_seen[m].delete();
+  log_full_count = 0;
+  log_continues  = 0;
+  model_launches(ALL_MEMS);
+  predict_and_arm(ALL_MEMS, 1'b1);
+  host_setup(2, ALL_MEMS);
+  reg_write(REG_MODE, 32'h301);
+  clear_irq();
+  budget_peak = 0;
+  reg_write(REG_CTRL, CMD_START);
   use_jtag = 1'b1;
-  log_run(2, 1, "first fail");
+  log_drain_until_done(40 * model_total_ops(ALL_MEMS) + 200000, "first fail");
   use_jtag = 1'b0;
+  reg_expect(REG_STATUS, 32'h0, 32'h40, "first fail: STATUS.LOG_FULL at the end");
+  check_results(ALL_MEMS, 1'b0, "first fail");
+  log_check(ALL_MEMS, 1, 2, "first fail");
+  total = 0;
+  for (int m = 0; m < NUM_MEMS; m++) total += log_seen[m].size();
+  $display("first fail: %0d records by JTAG", total);
+  clear_irq();
 
   // Go/no-go logs nothing
   log_run(2, 0, "go/no-go");

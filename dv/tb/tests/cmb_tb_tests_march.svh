@@ -205,6 +205,7 @@ function automatic void build_user_program(input int delay_count);
 endfunction
 
 task automatic test_user(input bit via_jtag, input int seed);
+  logic [31:0] status;
   power_up();
   use_jtag     = via_jtag;
   apb.idle_max = 4;
@@ -214,11 +215,20 @@ task automatic test_user(input bit via_jtag, input int seed);
   if (cmb_model_check_program() != 0) fail("model refuses the user program");
   run_full(0, ALL_MEMS, 1'b0, via_jtag ? "user program by JTAG" : "user program by APB");
 
-  // Again with faults; the program stays in the RAM
+  // Again with faults, by APB, because the run above has checked the JTAG path.
+  // The program and the other settings stay from that run, so only START and
+  // the read-back go over the bus.
+  use_jtag = 1'b0;
   model_setup(0);
   inject_faults(seed, seed, 2);
   func_random = 1'b0;
-  run_full(0, ALL_MEMS, 1'b1, "user program with faults");
+  predict_and_arm(ALL_MEMS, 1'b1);
+  budget_peak = 0;
+  reg_write(REG_CTRL, CMD_START);
+  wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
+  check_results(ALL_MEMS, 1'b0, "user program with faults");
+  if (irq !== 1'b1) fail("user program with faults: irq low with IRQ_STATUS.DONE and IRQ_EN.DONE set");
+  clear_irq();
 endtask
 
 // The user program again, with random bits in every field that its elements do

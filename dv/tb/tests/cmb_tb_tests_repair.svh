@@ -227,6 +227,7 @@ task automatic test_repair_cases(input int seed);
     @(posedge clk);
     limit++;
   end
+  if (limit >= 200000) fail("abort in re-test: no re-test to interrupt");
   kept = ra_repair[ta];
   reg_write(REG_CTRL, CMD_ABORT);
   repair_finish(NUM_MEMS'(1) << ta, 1'b1, "abort in re-test");
@@ -241,19 +242,26 @@ task automatic test_repair_cases(input int seed);
     @(posedge clk);
     limit++;
   end
+  if (limit >= 200000) fail("trst in re-test: no re-test to interrupt");
   jtag.pulse_trst(40.0);
   repair_finish(NUM_MEMS'(1) << ta, 1'b0, "trst in re-test");
   expect_flags(ta, 3, 1'b1, 1'b0, "trst in re-test");
   jtag.reset_tap();
   jtag.select_regacc();
 
-  // System reset in the re-test clears the repair register; the run then starts over
+  // System reset in the re-test clears the repair register; the run then starts over.
+  // Power up first, or the soft repairs left by the TRST case make the first pass clean.
+  power_up();
   repair_start(NUM_MEMS'(1) << ta, 3);
   limit = 0;
   while (!(ra_passes[ta] == 2 && ra_pass_open[ta] && op_seen[ta] > 20) && limit < 200000) begin
     @(posedge clk);
     limit++;
   end
+  if (limit >= 200000) fail("system reset in re-test: no re-test to interrupt");
+
+  // Reset between edges, so that rst_n does not fall in the time step of the edge above
+  @(negedge clk);
   power_up();
   repeat (4) @(posedge clk);
   if (mem_rep_row_en[ta] !== '0 || mem_rep_col_en[ta] !== '0) fail("system reset: spares still enabled");
