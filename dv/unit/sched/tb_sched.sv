@@ -37,11 +37,16 @@ module tb_sched;
   int unsigned errors;
   int unsigned target_misses;
   int unsigned target_runs;
+  int unsigned control_prog;
+  longint unsigned max_cycles;
+  longint unsigned run_limit;
 
-  // Programs: 0 is the RAM, 1 MATS+, 2 March C-
+  // Programs: 0 is the RAM, 1 MATS+, 2 March C-, and 3 a single write element
+  // that only this testbench's store holds
+  localparam int unsigned PROGS = 4;
   elem_t ram_prog [RAM_LEN];
-  elem_t rom_prog [3][8];
-  int unsigned rom_len [3];
+  elem_t rom_prog [PROGS][8];
+  int unsigned rom_len [PROGS];
 
   // Per-test scoreboard
   logic [NUM_MEMS-1:0]                     sb_enable;
@@ -126,13 +131,21 @@ module tb_sched;
     rom_prog[2][5] = mk_march(ORDER_EITHER, 1, r0);
     rom_prog[2][6] = mk_end();
     rom_len[2] = 7;
+    rom_prog[3][0] = mk_march(ORDER_EITHER, 1, w0);
+    rom_prog[3][1] = mk_end();
+    rom_len[3] = 2;
   endtask
+
+  // Program of a control scenario: its usual one, or the one given by +control_prog
+  function automatic int unsigned control_select(int unsigned usual);
+    return (control_prog != 0) ? control_prog : usual;
+  endfunction
 
   function automatic elem_t prog_elem(int unsigned select, int unsigned index);
     if (select == 0) begin
       return (index < RAM_LEN) ? ram_prog[index] : mk_end();
     end
-    if (select <= 2) begin
+    if (select < PROGS) begin
       return (index < rom_len[select]) ? rom_prog[select][index] : mk_end();
     end
     return mk_end();
@@ -610,7 +623,7 @@ module tb_sched;
     got_prog_err = 0;
     got_budget_err = 0;
     cycles_waited = 0;
-    limit = (watchdog != 0) ? watchdog : 64'd50_000_000;
+    limit = (watchdog != 0) ? watchdog : run_limit;
     while (ctrl.busy) begin
       @(negedge clk);
       got_prog_err |= ctrl.prog_err;
@@ -683,6 +696,28 @@ module tb_sched;
 
   function automatic logic [NUM_MEMS-1:0] all_present();
     return '1;
+  endfunction
+
+  // Scheduling bound of the selected program before START, with every memory
+  // re-tested up to MAX_PASSES in repair mode
+  function automatic longint unsigned schedule_bound(int unsigned budget, logic [NUM_MEMS-1:0] enable);
+    longint unsigned longest;
+    longint unsigned area;
+    longint unsigned cycles;
+    longint unsigned passes;
+    longest = 0;
+    area = 0;
+    passes = (ctrl.repair_mode && ctrl.max_passes > 1) ? ctrl.max_passes : 1;
+    for (int m = 0; m < mem_limit; m++) begin
+      if (enable[m]) begin
+        int unsigned t;
+        t = mem_type(m / NC, m % NC);
+        cycles = type_length(prog_select, t) * passes;
+        if (cycles > longest) longest = cycles;
+        area += MEM_TYPES[t].weight * cycles;
+      end
+    end
+    return (area / budget > longest) ? area / budget : longest;
   endfunction
 
   function automatic int unsigned max_weight(logic [NUM_MEMS-1:0] enable);
@@ -795,12 +830,20 @@ module tb_sched;
     int unsigned outcome;
     logic [NUM_MEMS-1:0] enable;
     int unsigned budget;
+    int unsigned draws;
     prog_select = 0;
     for (int r = 0; r < runs; r++) begin
-      random_program(10);
-      for (int m = 0; m < mem_limit; m++) enable[m] = ($urandom_range(0, 3) != 0);
-      budget = max_weight(enable) + $urandom_range(0, 12);
-      if (budget == 0) budget = 1;
+      draws = 0;
+      do begin
+        random_program(10);
+        for (int m = 0; m < mem_limit; m++) enable[m] = ($urandom_range(0, 3) != 0);
+        budget = max_weight(enable) + $urandom_range(0, 12);
+        if (budget == 0) budget = 1;
+        draws++;
+      end while (max_cycles != 0 && schedule_bound(budget, enable) > max_cycles && draws < 1000);
+      if (max_cycles != 0 && schedule_bound(budget, enable) > max_cycles) begin
+        fail($sformatf("random program %0d: no draw under %0d cycles", r, max_cycles));
+      end
       run_test(budget, enable, outcome);
       expect_outcome(outcome, 0, $sformatf("random program %0d", r));
       check_done($sformatf("ram%0d", r));
@@ -875,7 +918,7 @@ module tb_sched;
     check_done("last-end");
 
     // Budget one below the heaviest enabled memory, then that memory disabled
-    prog_select = 2;
+    prog_select = control_select(2);
     budget = max_weight(all_present()) - 1;
     run_test(budget, all_present(), outcome);
     expect_outcome(outcome, 2, "budget error");
@@ -908,7 +951,7 @@ module tb_sched;
     int unsigned when;
     int unsigned launches_at_abort;
     longint unsigned waited;
-    prog_select = 2;
+    prog_select = control_select(2);
     for (int r = 0; r < runs; r++) begin
       begin_test(max_weight(all_present()) * 2, all_present());
       when = $urandom_range(1, (r == 0) ? 5 : 400);
@@ -948,7 +991,7 @@ module tb_sched;
   task automatic scenario_pause(int unsigned runs);
     int unsigned launches_at_pause;
     longint unsigned waited;
-    prog_select = 2;
+    prog_select = control_select(2);
     for (int r = 0; r < runs; r++) begin
       ctrl.budget = BUDGET_W'(max_weight(all_present()) + r);
       ctrl.mem_enable = all_present();
@@ -984,7 +1027,7 @@ module tb_sched;
       while (ctrl.busy) begin
         idle_cycles(1);
         waited++;
-        if (waited > 50000000) begin
+        if (waited > run_limit) begin
           fail("pause: never finished");
           break;
         end
@@ -997,7 +1040,7 @@ module tb_sched;
   // START in the first cycle after reset, and a reset in the middle of a test
   task automatic scenario_reset();
     int unsigned outcome;
-    prog_select = 1;
+    prog_select = control_select(1);
     run_test(max_weight(all_present()), all_present(), outcome);
     expect_outcome(outcome, 0, "start after reset");
     check_done("first-cycle");
@@ -1044,6 +1087,10 @@ module tb_sched;
     if (!$value$plusargs("fail_percent=%d", fail_percent)) fail_percent = 10;
     if (!$value$plusargs("retest=%d", retest_percent)) retest_percent = 0;
     if (!$value$plusargs("retest_mem=%d", retest_mem)) retest_mem = -1;
+    if (!$value$plusargs("control_prog=%d", control_prog)) control_prog = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+    if (!$value$plusargs("watchdog=%d", run_limit)) run_limit = 50_000_000;
+    if (control_prog >= PROGS) fail($sformatf("no program %0d", control_prog));
     enforce_target = $test$plusargs("enforce_target");
     errors = 0;
     target_misses = 0;
