@@ -35,12 +35,24 @@ lint-format:
 	  verible-verilog-format --flagfile=rtl/lint/verible.flags $$f | cmp -s - $$f || { echo "not formatted: $$f"; bad=1; }; \
 	done; [ $$bad = 0 ] && echo "lint: every RTL file in the formatter's output"
 
-lint: lint-format
-	@$(foreach b,$(BUILDS), \
-	  echo "lint $(b): verilator" && \
-	  $(if $(filter chip,$(b)),$(HEAVY_LOCK)) verilator --lint-only -Wall rtl/lint/waivers.vlt $(call build_lists,$(b)) --top-module $(call build_top,$(b)) && \
-	  echo "lint $(b): slang" && \
-	  slang -q $(call build_lists,$(b)) --top $(call build_top,$(b)) &&) true
+# One target for each build and checker, so that make -j overlaps the chip
+# build's Verilator lint (single-threaded, about 500 s) with all the others
+LINT_BUILDS = $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint: lint-format $(LINT_BUILDS)
+
+lint-verilator-%:
+	@$(if $(filter chip,$*),$(HEAVY_LOCK)) verilator --lint-only -Wall rtl/lint/waivers.vlt $(call build_lists,$*) --top-module $(call build_top,$*) > build/lint/verilator-$*.log 2>&1; \
+	  status=$$?; cat build/lint/verilator-$*.log; echo "lint $*: verilator $$([ $$status = 0 ] && echo clean || echo failed)"; exit $$status
+
+lint-slang-%:
+	@slang -q $(call build_lists,$*) --top $(call build_top,$*) > build/lint/slang-$*.log 2>&1; \
+	  status=$$?; cat build/lint/slang-$*.log; echo "lint $*: slang $$([ $$status = 0 ] && echo clean || echo failed)"; exit $$status
+
+$(LINT_BUILDS): | build/lint
+
+build/lint:
+	@mkdir -p $@
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -83,10 +95,12 @@ coverage:
 	@dv/bin/run_tests --coverage -j $(COVERAGE_JOBS); status=$$?; \
 	  dv/coverage/report || exit 1; exit $$status
 
-# The chip build in the four-state simulator, outside CI: the end-to-end chip
-# test and the cCFst issue-efficiency run on full-depth spad and cache. Each
-# run writes run.log in build/chip-sim/NAME and fails without its pass line.
-# CHIP_ARGS gives the chip test +PROG=1 (MATS+) or +BUDGET=N.
+# The chip build in the four-state simulator, outside CI: the cCFst
+# issue-efficiency run on full-depth spad and cache, and the chip test in three
+# parts that are separate simulations (make -j 2 chip-sim runs two at a time).
+# Each run writes run.log in build/chip-sim/NAME and fails without its pass
+# line. CHIP_ARGS gives the chip tests +PROG=1 (MATS+) or +BUDGET=N. A chip
+# part peaks at about 8 GB, so HEAVY_LOCK goes in front of it as well.
 CHIP_SIM_DIR ?= build/chip-sim
 CHIP_ARGS ?=
 CHIP_SIM_THREADS ?= 4
@@ -94,14 +108,25 @@ CHIP_SIM_THREADS ?= 4
 define chip_sim_run
 	@rm -rf $(CHIP_SIM_DIR)/$(1) && mkdir -p $(CHIP_SIM_DIR)/$(1)
 	@echo "chip-sim: $(1)"
-	@cd $(CHIP_SIM_DIR)/$(1) && SIM_THREADS=$(CHIP_SIM_THREADS) /usr/bin/time -f "wall_seconds %e peak_memory_kb %M" \
+	@cd $(CHIP_SIM_DIR)/$(1) && SIM_THREADS=$(CHIP_SIM_THREADS) $(if $(filter tb_chip,$(2)),$(HEAVY_LOCK)) /usr/bin/time -f "wall_seconds %e peak_memory_kb %M" \
 	  $(CURDIR)/tools/sim -F $(CURDIR)/dv/tb/$(2).f --top tb_top --seed $(SEED) $(3) > run.log 2>&1; \
 	  grep -h -e "^FIGURE" -e "^wall_seconds" -e "^errors:" run.log; grep -q "^TEST PASSED" run.log
 endef
 
-chip-sim:
+.PHONY: chip-sim-deep chip-sim-load chip-sim-repair chip-sim-burn
+chip-sim: chip-sim-deep chip-sim-load chip-sim-repair chip-sim-burn
+
+chip-sim-deep:
 	$(call chip_sim_run,deep_ccfst,tb_deep,+TEST=word_efficiency +SELECTS=8 +WATCHDOG=20000000)
-	$(call chip_sim_run,chip,tb_chip,+TEST=chip $(CHIP_ARGS))
+
+chip-sim-load:
+	$(call chip_sim_run,chip_load,tb_chip,+TEST=chip_load $(CHIP_ARGS))
+
+chip-sim-repair:
+	$(call chip_sim_run,chip_repair,tb_chip,+TEST=chip_repair $(CHIP_ARGS))
+
+chip-sim-burn:
+	$(call chip_sim_run,chip_burn,tb_chip,+TEST=chip_burn $(CHIP_ARGS))
 
 clean:
 	rm -rf build
