@@ -45,18 +45,38 @@ if {$unrouted != 0} {
   lappend failures "$unrouted unrouted nets"
 }
 
-# Router DRC: one entry per violation in the detailed router's report
+# Violations in a router DRC report, one entry each
+proc count_violations {path} {
+  set handle [open $path r]
+  set count [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+  return $count
+}
+
+# Router DRC from the detailed router's report
 set drc_file $reports/5_route_drc.rpt
 if {![file exists $drc_file]} {
   lappend failures "no router DRC report"
   puts $summary "route_drc none"
 } else {
-  set handle [open $drc_file r]
-  set drc [regexp -all -line {^\s*violation type:} [read $handle]]
-  close $handle
+  set drc [count_violations $drc_file]
   puts $summary "route_drc $drc"
   if {$drc != 0} {
     lappend failures "$drc router DRC violations"
+  }
+}
+
+# Router DRC on the final layout, fill included
+set final_file $reports/check_drc.rpt
+file delete -force $final_file
+if {[catch {drt::check_drc -output_file $final_file} message] || ![file exists $final_file]} {
+  lappend failures "no DRC check of the final layout"
+  puts $summary "final_drc none"
+} else {
+  set final_drc [count_violations $final_file]
+  puts $summary "final_drc $final_drc"
+  if {$final_drc != 0} {
+    lappend failures "$final_drc DRC violations in the final layout"
   }
 }
 

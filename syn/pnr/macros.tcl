@@ -6,7 +6,13 @@
 place_macro -macro_name {g_mem\[2\].u_ram.g_lc.u_macro} -location {7.022 5.28} -orientation R0
 place_macro -macro_name {g_mem\[1\].u_ram.g_lb.u_macro} -location {42.407 5.312} -orientation MX
 place_macro -macro_name {g_mem\[0\].u_ram.g_la.u_macro} -location {64.872 5.28} -orientation R0
-place_macro -macro_name {g_mem\[3\].u_ram.g_ld.u_macro} -location {100.872 5.28} -orientation R0
+place_macro -macro_name {g_mem\[3\].u_ram.g_ld.u_macro} -location {100.86 5.28} -orientation R0
+
+# The register file sits at a multiple of 48 nm plus 12 in x, so that an M5
+# track runs along its pin edge and a via there keeps its M4 inside the 24 nm
+# pin. At 100.872 the router took the next track inside instead, and its M4
+# patch came 24 nm from one of the macro's 96 nm supply straps, where wide
+# metal needs 72 nm.
 
 # Soft placement halos: one site on three sides, and on the pin side 2 um, or
 # 6 um for the register file. Its 212 pins on 33.6 um left two pins with
