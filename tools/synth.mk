@@ -107,15 +107,28 @@ synth-split: synth-libs
 synth-split-top: synth-libs
 	$(call syn_run,cmb_top,$(SYN_LIST),syn/cmb.sdc,$(SYN_SPLIT_DIR)/top,,cmb_group)
 
-# syn_time: folder holding cmb_top.v, libraries. Static timing of a netlist
-# of cmb_top under cmb.sdc, with the worst path through each group's pins in
-# borders.txt.
+# syn_time: folder holding cmb_top.v, libraries, broadcast registers, verdict. Static
+# timing of a netlist of cmb_top under cmb.sdc with the reset network ideal,
+# the worst path across each group's border in borders.txt, and the fan-out
+# and worst path of each broadcast register in sources.txt.
+SYN_RESET_REGISTER = u_reset_sync.stage?1?*
+
+# Registers that drive the groups from the central units, and the group
+# registers that take each of them on to the collars
+SYN_BROADCASTS = u_fuse_ctrl.*chain_shift?_* u_fuse_ctrl.capture?_* u_fuse_ctrl.update?_* \
+                 u_scheduler.test_start?_* u_scheduler.u_launch.launch_ctx* \
+                 u_scheduler.u_launch.launch_collars* u_scheduler.u_launch.launch_session* \
+                 u_prog_store.rsp_elem* \
+                 g_group*.u_group.chain_shift?_* g_group*.u_group.chain_capture?_* \
+                 g_group*.u_group.chain_update?_* g_group*.u_group.clear?_*
+
 define syn_time
 	@start=$$(date +%s); \
-	boxes=$$(for g in $$(seq 0 $$(( $(SYN_GROUPS) - 1 ))); do printf 'g_group?%s?.u_group ' $$g; done); \
+	parts=$$(for g in $$(seq 0 $$(( $(SYN_GROUPS) - 1 ))); do printf 'g_group?%s?.u_group ' $$g; done); \
 	TMPDIR=/tmp /usr/bin/time -f "peak_memory_mb %M" -o $(1)/memory.txt \
 	  gatesyn tools/synth-time.tcl top=cmb_top netlist=$(1)/cmb_top.v sdc=syn/cmb.sdc \
-	  out=$(1) "libs=$(2)" "lefs=$(SYN_LEFS)" "boxes=$$boxes" > $(1)/time.log 2>&1; \
+	  out=$(1) "libs=$(2)" "lefs=$(SYN_LEFS)" "parts=$$parts" "ideal=$(SYN_RESET_REGISTER)" \
+	  "sources=$(3)" verdict=$(4) > $(1)/time.log 2>&1; \
 	status=$$?; \
 	if [ ! -s $(1)/summary.txt ]; then \
 	  grep -E "ERROR|Error" $(1)/time.log | head -20; \
@@ -129,29 +142,35 @@ define syn_time
 	exit $$status
 endef
 
-# The top part of synth-split timed again with a model of cmb_group at each
-# group instance that takes the complement of the group's port budgets
-# (tools/synth-boxlib), so that the top's half of each path between a group
-# and the central units is checked. Reports in SYN_SPLIT_DIR/boxed.
+# The top part of synth-split timed again with a model of each group at its
+# instance, which gives every group pin the time that the group's own run
+# measured there (tools/synth-boxlib), so that each path between a group and
+# the central units or another group is checked as the sum of its halves.
+# Reports in SYN_SPLIT_DIR/boxed.
 SYN_BOX_DIR = $(SYN_SPLIT_DIR)/boxed
 
 synth-boxed: synth-libs
 	@test -n "$(SYN_GROUPS)" || { echo "synth: no NUM_GROUPS in rtl/cfg/$(BUILD)"; exit 1; }
 	@rm -rf $(SYN_BOX_DIR) && mkdir -p $(SYN_BOX_DIR)
-	tools/synth-boxlib $(SYN_SPLIT_DIR)/unit/cmb_group_GROUP0/cmb_group.v $(SYN_BOX_DIR)/cmb_group.lib
-	sed -E "s/cmb_group #\(\.GROUP\([^)]*\)\) /cmb_group /" $(SYN_SPLIT_DIR)/top/cmb_top.v > $(SYN_BOX_DIR)/cmb_top.v
-	$(call syn_time,$(SYN_BOX_DIR),$(SYN_LIBS) $(SYN_BOX_DIR)/cmb_group.lib)
+	tools/synth-boxlib $(SYN_SPLIT_DIR) $(SYN_GROUPS) $(SYN_BOX_DIR)/cmb_group.lib
+	tools/synth-join $(SYN_SPLIT_DIR) $(SYN_GROUPS) $(SYN_BOX_DIR)/cmb_top.v --boxes
+	$(call syn_time,$(SYN_BOX_DIR),$(SYN_LIBS) $(SYN_BOX_DIR)/cmb_group.lib,,whole)
 
 # The parts of synth-split joined into one netlist of cmb_top and timed whole,
 # so that every path between a group and the central units, and every net from
 # the central units to the collars, is timed with its real loads. Reports in
 # SYN_SPLIT_DIR/joined.
-SYN_JOIN_DIR = $(SYN_SPLIT_DIR)/joined
+# SYN_JOIN_REAL (for example 0,1,2,3) joins only those groups and keeps the
+# others as the boxes of synth-boxed, in a share of the memory.
+SYN_JOIN_REAL ?=
+SYN_JOIN_DIR = $(SYN_SPLIT_DIR)/joined$(if $(SYN_JOIN_REAL),_$(subst $(syn_comma),_,$(SYN_JOIN_REAL)))
+syn_comma := ,
 
 synth-join: synth-libs
 	@test -n "$(SYN_GROUPS)" || { echo "synth: no NUM_GROUPS in rtl/cfg/$(BUILD)"; exit 1; }
 	@rm -rf $(SYN_JOIN_DIR) && mkdir -p $(SYN_JOIN_DIR)
-	tools/synth-join $(SYN_SPLIT_DIR) $(SYN_GROUPS) $(SYN_JOIN_DIR)/cmb_top.v
-	$(call syn_time,$(SYN_JOIN_DIR),$(SYN_LIBS))
+	$(if $(SYN_JOIN_REAL),tools/synth-boxlib $(SYN_SPLIT_DIR) $(SYN_GROUPS) $(SYN_JOIN_DIR)/cmb_group.lib --except $(SYN_JOIN_REAL))
+	tools/synth-join $(SYN_SPLIT_DIR) $(SYN_GROUPS) $(SYN_JOIN_DIR)/cmb_top.v $(if $(SYN_JOIN_REAL),--real $(SYN_JOIN_REAL))
+	$(call syn_time,$(SYN_JOIN_DIR),$(SYN_LIBS)$(if $(SYN_JOIN_REAL), $(SYN_JOIN_DIR)/cmb_group.lib),$(SYN_BROADCASTS),borders)
 
 .DEFAULT_GOAL := $(syn_default_goal)

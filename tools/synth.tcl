@@ -33,6 +33,7 @@ foreach lef [dict get $settings lefs] {
   read_lef $lef
 }
 set_thread_count [dict get $settings threads]
+source [file join [file dirname [info script]] synth-report.tcl]
 
 # Sources. File lists are read as -F: paths count from the list's folder.
 proc list_sources {list_file {from_list 1}} {
@@ -126,77 +127,15 @@ report_estimate -path_count 4 > $out/estimate.txt
 set summary [open $out/summary.txt w]
 set failures {}
 
-set flops   [llength [all_registers -cells -edge_triggered]]
-set latches [llength [all_registers -cells -level_sensitive]]
 set cells   [llength [get_cells *]]
 puts $summary "top $top"
 puts $summary "params [join [dict get $settings params] ,]"
 puts $summary "blackbox [join [dict get $settings blackbox] ,]"
 puts $summary "cells $cells"
-puts $summary "flops $flops"
-puts $summary "latches $latches"
-set handle [open $out/area.txt r]
-puts $summary "area [lindex [read $handle] end]"
-close $handle
-if {$latches != 0} {
-  lappend failures "$latches latches"
-}
-
-# Worst setup slack and paths per capturing clock
-file delete $out/paths.txt
-foreach clock [all_clocks] {
-  set name [get_full_name $clock]
-  report_checks -to [get_clocks $name] -format end -path_count 1 > $out/worst_$name.txt
-  set handle [open $out/worst_$name.txt r]
-  set worst_line [read $handle]
-  close $handle
-  if {![regexp {slack (-?[0-9.]+)} $worst_line match worst]} {
-    puts $summary "clock $name period [get_property $clock period] worst_setup_slack none"
-    lappend failures "nothing timed on clock $name"
-    continue
-  }
-  puts $summary "clock $name period [get_property $clock period] worst_setup_slack [format %.1f $worst]"
-  if {$worst < 0} {
-    lappend failures "clock $name misses by [format %.1f [expr {-$worst}]] ps"
-  }
-  set paths [open $out/paths.txt a]
-  puts $paths "==== clock $name"
-  close $paths
-  report_checks -to [get_clocks $name] -path_count 10 >> $out/paths.txt
-}
-
-set design_worst [worst_slack -max]
-if {$design_worst >= 1e29} {
-  puts $summary "worst_setup_slack none"
-  lappend failures "no path is timed"
-} else {
-  puts $summary "worst_setup_slack [format %.1f $design_worst]"
-}
-puts $summary "total_negative_slack [format %.1f [total_negative_slack -max]]"
-
-# Worst slack by unit instance, from every register data pin and output port
-array set unit_worst {}
-array set unit_ends {}
-foreach pin [concat [all_registers -data_pins] [all_outputs]] {
-  set slack [get_property $pin slack_max]
-  if {$slack >= 1e29} {
-    continue
-  }
-  set name [get_full_name $pin]
-  set unit [join [lrange [split $name /] 0 end-2] /]
-  if {$unit eq ""} {
-    set unit "(top)"
-  }
-  if {![info exists unit_worst($unit)] || $slack < $unit_worst($unit)} {
-    set unit_worst($unit) $slack
-    set unit_ends($unit) $name
-  }
-}
-set unit_report [open $out/units.txt w]
-foreach unit [lsort [array names unit_worst]] {
-  puts $unit_report [format "%-60s %10.1f  %s" $unit $unit_worst($unit) $unit_ends($unit)]
-}
-close $unit_report
+set failures [concat $failures [report_counts $summary $out]]
+set failures [concat $failures [report_clocks $summary $out]]
+report_units $out
+report_ports $out
 
 # Flops by unit instance, not counting the units below it
 array set unit_flops {}
