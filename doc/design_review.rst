@@ -23,8 +23,13 @@ the plan.
      - serious
      - Four contexts per group, batches of one length class, power released
        as each batch ends, packing rule chosen by a budget sweep.
-     - scheduler testbench budget sweep (``sched_*`` tests); top-level
-       scheduling figure (``top_mix_schedule``)
+     - ``sched_chip_marchc_target`` (the chip table under March C- at 17
+       budgets against the bound, 1.006 at budget 120 and 1.137 at 400),
+       ``sched_chip_mats_target``, ``sched_rand_a_target`` and
+       ``sched_rand_b_target``; ``sched_chip_marchc_b8``,
+       ``sched_rand_c_target`` and ``sched_rand_d_target`` miss only at
+       budgets that the weights cannot fill (doc/known_issues.rst);
+       ``top_mix_schedule`` at the top level
    * - R2
      - A loop over B iterations sized by the widest memory runs every
        iteration at the deepest memory's depth (3.5 times the longest memory
@@ -32,72 +37,102 @@ the plan.
      - serious
      - Barrier per element pass at the deepest collar that takes part; the
        scheduler computes each type's cycles for the loaded program.
-     - group checker barrier assertion; ``top_mix_efficiency``
+     - the pass-barrier assertions of ``cmb_group_checker`` in every
+       top-level test; ``top_mix_loop_widths`` (a loop counted from each
+       memory's own width, on every ``tb_mix`` memory at once: each memory
+       runs its own levels at its own depth, the chip types with no idle
+       cycle, in 1.001 of the bound); ``top_mix_word_programs_ccfst`` (B
+       iterations per width, op by op)
    * - R3
      - START in the first cycle after reset runs while the fuse load is still
        writing repairs.
      - serious
-     - START, BURN and repair-register writes refused with NOT_READY until
-       repair-ready.
-     - ``top_one_start_after_reset``
+     - START and BURN refused with NOT_READY until repair-ready. The host
+       has no repair-register writes (RESULT_REPAIR_ROW and
+       RESULT_REPAIR_COL are read-only).
+     - ``top_one_start_after_reset`` (START and BURN in the first cycle
+       after reset); ``top_one_fuse_not_ready`` (START by APB and JTAG and
+       BURN during a six-image load, then March C- with the fused spares)
    * - R4
      - Rewriting the full fuse image at every insertion overflows the array.
      - serious
      - Delta images, merged in order at power-up, 8,192-bit array.
-     - ``top_one_fuse_path`` (two images merged), ``top_one_fuse_errors``
-       (three burns, a burn that does not fit); the chip's largest image is
-       184 of 256 words (doc/interface.rst)
+     - ``top_*_fuse_insert_merge`` (three insertions, the delta image
+       merged with the first at power-up), ``top_*_fuse_load`` (three images
+       merged at load, one retiring and one overriding a spare),
+       ``top_*_fuse_burn`` and ``top_*_fuse_errors`` (a burn that does not
+       fit ends NO_ROOM with no pulse); the chip's largest image is 184 of
+       256 words (doc/interface.rst)
    * - R5
      - A toggle handshake in the JTAG bridge replays or invents an access
        after TRST or system reset.
      - serious
      - Four-phase level handshake with each side aware of the other's reset.
-     - ``access_sys_reset_*``, ``access_trst_*``, ``access_tlr_*``; ``top_one_reset_system``, ``top_one_reset_trst``
+     - ``access_sys_reset_*``, ``access_trst_*`` and ``access_tlr_*`` (each
+       reset with the request waiting and with the answer up),
+       ``access_first_cycle``; ``top_one_reset_handshake`` (a JTAG START or
+       write in flight at both phases under each reset alone, never run
+       again, and the first access after each reset),
+       ``top_one_reset_system``, ``top_one_reset_trst``
    * - R6
      - Descending with complement defined as 1535, 0, 1534, 1 misses a CFid
        for aggressor 1 and victim 1535.
      - serious
      - Descending is the exact reverse of ascending in every mode.
-     - address-generator proof (``make formal``) and testbench; ``top_mix_descending``
+     - ``a_down_reverses_up`` proved at depths 4 to 9 (``make formal``) and
+       asserted in every simulation; ``addr_gen_odd``;
+       ``top_mix_descending_cfid`` (couplings between the addresses of walk
+       steps 1 and 2 on every memory, the 1,536-word buf included, caught
+       with either one as aggressor, and both descending elements the exact
+       reverse of the ascending walk); ``top_*_descending``
    * - R7
      - A faulty spare row with no rule for covering it by a column leaves a
        repairable memory unrepaired.
      - serious
      - A fail under a live spare is a new fail, covered by each sub-analyzer's
        next kind.
-     - ``ra_smoke``, ``ra_directed_*`` (a live spare row failing at one IO is
-       covered by a spare column); ``top_*_repair_cases`` (a faulty spare row
-       repaired by a column at the top level)
+     - ``ra_directed_spad`` (this finding's spad, spare row 1 failing at IO
+       9, covered by a spare column); ``top_*_repair_cases`` (the same on ta
+       at the top level, repaired in three passes);
+       ``top_*_fuse_insert_retire_column`` (a bad cell in a fused spare
+       column covered by a spare row)
    * - R8
      - Must-repair counting covered bits kills every sub-analyzer on a
        repairable map.
      - serious
      - Row must-repair counts uncovered bits only; no column rule.
      - ``ra_smoke`` and ``ra_directed_cache`` (the cache map of this finding,
-       repaired by columns 10 and 20); ``ra_random_*`` against
-       the model's repairability search
+       repaired by columns 10 and 20 and no row); ``ra_random_*`` (10,000
+       maps per type against the model's exhaustive search)
    * - R9
      - Global repair passes make one repaired memory wait for the longest
        pass.
      - serious
      - Per-memory passes with soft repair and re-test.
      - ``sched_chip_repair_r9`` (1.001 of the bound), ``top_mix_repair_schedule``
-       (1.004)
+       (1.003)
    * - R10
      - A cache beside a spad in the word test runs levels it does not have and
        fails on every word.
      - serious
      - The descriptor carries loop mode and count, intra-word class and mask
        pattern; each collar decides locally.
-     - ``top_one_user_program``; ``top_*_word_programs`` (every ROM program,
-       the March LR word test included, op by op on widths 4 to 256)
+     - ``top_deep_word_levels`` (the word test's level loop and last-level
+       read on spad and cache at once, 8 and 6 levels, op by op against the
+       model with no idle cycle; the March LR word test itself on the same
+       pair passed in a run by hand, doc/verification.rst);
+       ``top_mix_loop_widths`` (the same loop on widths 4 to 256);
+       ``top_*_word_programs`` (every ROM program on widths 4 to 256 at
+       once, op by op); ``top_*_user_program`` (masked elements with two
+       mask patterns, skipped on types without a mask)
    * - R11
      - A fail FIFO of about ten entries loses two records with every read
        failing at latency 3 while the log is full.
      - minor
      - Depth derived from the stage list (doc/diag.rst); an assertion checks
        for overflow.
-     - assertion ``a_no_overflow`` in every top-level test;
+     - assertion ``a_no_overflow`` of ``cmb_fail_fifo_checker`` in every
+       top-level test;
        ``top_*_diag_lat3_full`` (every read failing at latency 3 while the log
        is full, records against the model)
    * - R12
@@ -110,7 +145,7 @@ the plan.
      - The flop estimate of 350,000 is short of the real count.
      - minor
      - Estimate raised to about 500,000.
-     - measured at 583,024 flops, over the raised estimate, in the chip
+     - measured at 584,338 flops, over the raised estimate, in the chip
        synthesized in parts (``make synth-split BUILD=chip``, syn/README.rst);
        the fail queues hold 137,408 of them. The whole build
        (``make synth BUILD=chip``) has not finished a run.
@@ -121,15 +156,19 @@ the plan.
      - After a failed check the marker search resumes at the next word; a
        burn appends after every programmed word and succeeds only if a
        power-up decode finds it.
-     - ``top_one_fuse_errors`` (bad length bit before a good image, a retry
-       after a verify mismatch)
+     - ``top_*_fuse_errors`` (bad length bit before a good image, a retry
+       after a verify mismatch); ``top_*_fuse_load`` (a LENGTH bit that did
+       not blow, a damaged check word and a stray marker before good
+       images); ``top_*_fuse_burn`` (a load that skips the short image)
    * - S2
      - A system reset that the TCK side never samples (TCK stopped, or a reset
        shorter than a TCK period) deadlocks JTAG access.
      - serious
      - The system side keeps its reset indication asserted until it has seen
        the request low.
-     - ``access_reset_tck_stopped``
+     - ``access_reset_tck_stopped`` (a reset of half a ``clk`` cycle with
+       TCK stopped and the request high); ``top_one_reset_handshake`` (a
+       START answered with TCK stopped, then a system reset)
    * - S3
      - Fails still queued in a collar FIFO are logged with the session number
        of the re-test.
@@ -141,16 +180,21 @@ the plan.
      - A retired spare looks unused to the next pass and to the fuse image.
      - serious
      - A retired bit per spare in the repair register and chain.
-     - ``ra_smoke`` (a retired spare is never allocated again);
-       ``top_one_fuse_burn`` and ``top_one_fuse_flow`` (a retired spare burnt and
-       loaded again)
+     - ``ra_smoke`` and ``ra_directed_all_vl`` (a retired spare is never
+       allocated again); ``top_*_fuse_insert_retire`` (the retired spare row
+       burnt, loaded, off at the repair port, and still spent when a later
+       row fails) and ``top_*_fuse_insert_retire_column`` (the same for a
+       spare column, up to the clean re-test);
+       ``top_one_fuse_flow``
    * - S5
      - Back-to-back JTAG scans read a pending access as not done and lose the
        popped data.
      - serious
      - A pending status separate from done and dropped; a scan that captured
        pending starts nothing.
-     - ``access_back_to_back``
+     - ``access_back_to_back``; ``top_one_diag_volume_jtag`` (back-to-back
+       scans at 50 MHz that capture pending, every popped record against
+       the model)
    * - S6
      - The reset synchronizer on TRST makes the TAP miss the first two TCK
        edges after release.

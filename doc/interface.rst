@@ -833,7 +833,9 @@ The REGACC register is shifted least significant bit first.
      - status of the last access: 0 OK, 1 error response, 2 pending,
        3 not done
 
-Update-DR with a read or write command hands the access to the system side.
+Update-DR with a read or write command hands the access to the system side
+at the next rising edge of TCK, so a TAP reset (TRST or Test-Logic-Reset)
+before that edge drops it.
 The next Capture-DR reports its status. A scan that captured pending starts no
 access at its Update-DR, and the answer stays for a later capture, so the host
 repeats that scan's request. A scan with command none starts nothing and is
@@ -1913,6 +1915,12 @@ is set, and FUSE_STATUS.BURN_RESULT gives the outcome when it clears.
    back as intended. Otherwise it ends with VERIFY when a word read back
    wrong, or NOT_FOUND, and sets ERROR.BURN_ERR. FUSE_STATUS.NEXT_WORD is
    updated from this search.
+
+NOT_FOUND means the words were written as intended but the search stepped
+over them. This happens when an invalid image's check word is the blank
+next free word, so that the new image's marker is written there and can
+complete that image. The search then takes the old image as valid and goes
+on after it, past the new marker, and so will every later load.
 
 The repair registers keep their values through a burn. While a burn runs,
 START and BURN are refused, ABORT, PAUSE, RESUME and CONTINUE have no effect

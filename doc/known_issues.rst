@@ -54,6 +54,12 @@ Scheduling
        and holds are not counted, so two launches whose order hangs on a few
        cycles can come out swapped; tests with close launches or log-full
        holds still take the session from RESULT_STATUS (doc/model.rst)
+   * - The repair run at chip size takes 1.350 of a bound that counts the
+       re-tests' ops (91,136 cycles)
+     - ``make chip-sim-repair`` (March C-, budget 400, a spad and a fifo
+       re-tested) took 123,043 cycles; a re-test can only launch after its
+       memory's first pass has failed, which the bound leaves out. The same
+       run without faults meets the target (1.137, ``make chip-sim-load``)
    * - Passes that no collar takes part in cost about 5 cycles each in the
        element fetch, so a run of them after a short pass of a small test
        type leaves a gap
@@ -114,10 +120,32 @@ Tests and coverage
    * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
      - 10,304 records at four JTAG scans each; it is the longest test of the
        suite
-   * - ``top_one_repair_path`` does not catch a collar that sets REPAIRED
-       after a failing re-test
-     - its re-tests are clean; the repair-pass proof (``pass_bmc_60``)
-       catches such a fault, and a copy of the tree with it failed there
+   * - ``top_one_repair_path`` alone does not catch a collar that sets
+       REPAIRED after a failing re-test
+     - its re-tests are clean; ``top_*_repair_cases`` and
+       ``top_*_diag_repair_retest`` end a run on a failing re-test at
+       MAX_PASSES 2 and expect REPAIRED clear and UNREPAIRABLE set, and the
+       repair-pass proof (``pass_bmc_60``) catches such a fault (a copy of
+       the tree with it failed there)
+   * - A TAP reset (TRST or Test-Logic-Reset) after Update-DR and before
+       the next rising edge of TCK drops the access
+     - the bridge takes the access on that edge (doc/access.rst,
+       doc/interface.rst); after a TAP reset every answer is hidden, so the
+       host reads back in either case. ``top_one_reset_handshake`` resets
+       1 ns after that edge, where the write lands once
+   * - The March LR word test on spad and cache at once runs by hand only
+     - ``top_deep_word_levels +SELECTS=4`` passed (475,192 cycles) but takes
+       33 to 44 CPU seconds; CI runs its level loop thinned to two ops per
+       level
+   * - The scheduler testbench has no progress check of its own
+     - a scheduler that stops launching (mutants M10 to M12) is caught only
+       by the run watchdog, after 200,000 cycles in ``sched_one_all`` and
+       50 million cycles in the other scheduler tests
+   * - No test would catch the loss of ``ctx_busy`` from the launcher's
+       free-context check
+     - the launcher's own record of launched contexts (``mine``) already
+       covers every busy context, so the term changes nothing while that
+       bookkeeping holds (mutant M130 inverts it instead, and is caught)
    * - ``top_one_context_hold``'s own count of ta's ops beside a threshold
        hold does not tell a hold of every context apart
      - the bound assertion ``a_others_issue`` in ``cmb_group_hold_checker``
@@ -151,21 +179,24 @@ Tests and coverage
      - reset gives every state register a named state and no transition
        leaves the named states, so no input reaches them after reset
        (``dv/coverage/exclusions``)
-   * - CI does not fit 100 minutes on a 2-core machine, and takes 44.6
-       minutes on 8 cores against the 30-minute aim
-     - ``.ci/run`` on a clean clone of this tree, on an idle 8-core
-       machine, took 44.6 minutes and about 220 CPU minutes (``make test``
-       10,250 s user and 669 s system in 1,684 s wall, ``make mutants``
-       1,305 s in 181 s, ``make formal`` 393 s in 199 s), so two cores need
-       about 110 minutes even if both stay busy. The Verilator model builds at
-       ``-O1`` and the batched four-state runs take about 113 of the 181
-       CPU minutes of ``make test``; the longest single runs are
-       ``top_one_jtag_slow_vl`` (734 s), ``sched_chip_control`` (398 s) and
-       ``top_one_user_program_jtag_vl`` (273 s)
-   * - The chip build's Verilator lint runs alone for about 8.5 minutes at
-       8.3 GB at the start of CI
-     - measured in ``.ci/run`` (512 s wall, one thread); the 192 collars
-       are elaborated flat, and nothing else runs beside it
+   * - Two line points of ``cmb_seq_walker`` (a launch while the context
+       still fetches its first element, lines 276 and 279) are not reached
+     - in tb_one every first element lands at least 6 cycles before its
+       launch; the chip build may reach them but has no Verilator test, so
+       they are neither tested nor excluded
+   * - Arms for a group without spares and for a scheduler of more than
+       four groups are left out of the coverage figures
+     - they are reached only in the chip build, which has no Verilator test
+       (``dv/coverage/exclusions``)
+   * - The chip build's Verilator lint takes about 10 CPU minutes on one
+       core and 8.3 GB
+     - this Verilator runs every conversion pass for ``--lint-only``
+       (data-flow about 130 s, name linking about 85 s, emit 46 s in a
+       ``--stats`` run), and ``-fno-dfg`` adds an UNOPTFLAT warning in
+       ``cmb_bg_gen.sv`` that the normal lint does not give; ``make lint
+       -j 2`` runs it beside the other lints (566 s of wall time on two
+       cores), and ``.ci/run`` on more than two cores runs lint beside
+       ``make test``
 
 Fuse, chip build and sign-off
 -----------------------------
@@ -175,16 +206,11 @@ Fuse, chip build and sign-off
 
    * - item
      - reason
-   * - Burn time and the load of two images at chip size
-     - not measured; the chip test measured the power-up load of one image
-       (24,395 cycles) but its run had not reached the burn; the burn is
-       computed in doc/fuse.rst
-   * - ``make chip-sim``: the chip test has not run to its end, and not
-       under March C-
-     - one MATS+ run at budget 400 passed the load and the budgeted run
-       (1.138 of the bound) and had reached the repair run; the simulator
-       restarted the run after internal faults (tools/README.rst) and runs
-       the chip build at about 50 to 80 cycles per second
+   * - The chip build takes up to about 8 GB in the simulator and runs at
+       50 to 235 cycles per second
+     - peaks of 7.0 to 8.1 GB per part (``make chip-sim-*``), so the parts
+       run under ``HEAVY_LOCK`` on a shared machine and ``make chip-sim``
+       takes 15 to 50 minutes a part
    * - An array full of marker words makes a load or burn slow
      - each marker costs a header read, and during a burn an invalid image
        found in mid-payload costs a full chain rotation (about 23,000 cycles
@@ -192,27 +218,34 @@ Fuse, chip build and sign-off
    * - The whole chip build's synthesis (``make synth BUILD=chip``) has
        not finished a run
      - runs were stopped at 9 and 23 minutes (16 GB) and at 6 minutes
-       (7.4 GB, machine memory full); the chip figures come from ``make
-       synth-split BUILD=chip``, which synthesizes each group alone and the
-       top with the groups as black boxes
-   * - ``make synth-boxed BUILD=chip`` misses by 991.2 ps (TNS
-       -306,256 ps)
-     - ``chain.so`` to ``chain.si`` between neighbouring groups has no top
-       logic and both 30% budgets leave -40% of the period (a limit of the
-       method); ``launch.ctx_busy`` to the launcher's ``run_end`` takes
-       about 890 ps where 626 ps remain (-264.8 ps), and meets only if the
-       group drives ``ctx_busy`` before 59% of the period; no RTL change
-       made yet (syn/README.rst)
-   * - ``make synth-join BUILD=chip`` gives no usable slack
-     - its worst paths (-3,591.7 ps) are the system reset net, which
-       synthesis leaves unbuffered for layout; the flat link gives no
-       per-group border report; not yet run with the reset net excluded
+       (7.4 GB, machine memory full), and it was not tried again because
+       the shared machine had 6 to 16 GB free; the chip is timed in parts
+       (``make synth-split``, ``make synth-boxed``) and joined in two halves
+       (``make synth-join``), which all meet (syn/README.rst)
+   * - ``make synth-join BUILD=chip`` with all eight groups joined has not
+       run on the current tree
+     - it needs about 10 GB, which the shared machine did not have free; the
+       chip was joined in two halves (``SYN_JOIN_REAL=0,1,2,3`` and
+       ``4,5,6,7``, the other four groups as boxes from their measured port
+       times), which meet with 71.0 and 48.4 ps and group borders of
+       666.4 ps or more (``make synth-join``, syn/README.rst)
+   * - Joined timing is taken as written: on tb_mix it shows -77.9 ps inside
+       a sequencer context of group 1, where the group's own run finds
+       256.6 ps
+     - synthesis counts wide nets as buffered in the part's own run but not
+       in the joined netlist, so ``make synth-join`` judges border paths
+       only and paths inside a part are judged by that part's own run
+   * - A group without repairable collars passes ``chain.si`` to
+       ``chain.so`` with no flop; no shipped table has one
+     - a flop there would delay ``so`` by a cycle, which the fuse walk's
+       fixed three-cycle wait after a shift (``SHIFT_WAIT``) does not allow
+       for
    * - Fail queues take 137,408 flops on the chip table (676 to 770 per
        collar)
      - the depth follows from the hold loop and each entry keeps the
        session captured at the fail (doc/diag.rst); measured by ``make
        synth-split BUILD=chip``
-   * - The chip build has 584,172 flops against the review's raised
+   * - The chip build has 584,338 flops against the review's raised
        estimate of about 500,000 (R13)
      - the collars hold 89% of them: their own pipeline registers, the
        fail queues and the analyzers (syn/README.rst, ``make synth-split
@@ -221,15 +254,15 @@ Fuse, chip build and sign-off
        doc/diag.rst
      - taken before the round robin moved into ``cmb_rr_arbiter``; not
        taken again
-   * - ``make pnr`` fails at ``make pnr-check``: the router leaves three
-       spacing violations on M4 at pin ``rdata_out[42]`` of the
-       register-file macro (``fakeregfile_128x64``)
-     - three layouts were tried (the flow's macro placement: 437; macros
-       placed by hand: 6; with 6 um on the register file's pin side: 3);
-       every net is routed and setup and the 20 ps hold margin are met at
-       both corners (BC hold 24.1 ps)
-   * - ``make pnr`` has not run end to end in one call
-     - its steps ran one by one on the same tree (syn/README.rst)
+   * - Layout hold slack at the BC corner is 23.2 ps, 3.2 ps over the
+       20 ps sign-off margin
+     - the flow repairs hold to 30 ps on global routes, so a netlist change
+       can take it under the margin (``make pnr-check``)
+   * - The register file's pin violations were cleared by moving the macro
+       12 nm onto the M5 track grid, and the move was shown to matter on
+       the earlier tree's netlist only
+     - 27 of its pins still lie 24 nm below a supply strap; the netlist of
+       this tree routes clean at both positions (syn/README.rst)
    * - ``make pnr``: the gate-level test runs the synthesized netlist of
        the layout top, not the routed one
      - the top-level testbench does not run on a netlist because the

@@ -284,6 +284,14 @@ again in the next cycle. Returning power late is always safe, so the running
 batches' weights never exceed BUDGET. Every launch is expected to end with
 exactly one ``ctx_done`` on its context, aborted batches included.
 
+The launcher registers each group's ``ctx_busy`` before it picks a context,
+because the groups sit across the floorplan from it and the pick feeds the
+batch's bookkeeping in the same cycle. The register moves no launch. The
+launcher counts a context as its own from the cycle after the launch through
+the cycle of its ``ctx_done``, and a group raises ``ctx_busy`` only after it
+has taken the launch and drops it by ``ctx_done``. The registered copy is
+therefore high only in cycles in which the context is already taken.
+
 Proofs
 ------
 

@@ -15,7 +15,7 @@ small types). ``dv/tb/tb_deep.f`` holds one group with one spad (4,096 x 144)
 and one cache (8,192 x 64) collar, the two deepest chip types, and
 ``dv/tb/tb_chip.f`` the whole chip table (8 groups of 24 collars). Each list
 pulls in the build's RTL list, the bound checkers of ``dv/checkers``, the
-testbench and the model sources. The chip build takes about 3 GB in the
+testbench and the model sources. The chip build takes up to about 8 GB in the
 four-state simulator and runs only in ``make chip-sim``, outside CI.
 
 Structure
@@ -189,7 +189,9 @@ with ``cmb_top`` started from a random two-state state.
        back by JTAG) with descending order, fast-row walking, complement,
        checkerboard and both stripes, masked writes and reads with two mask
        patterns, hammer counts 0 and 3, a retention delay and either order;
-       then the same program with random faults
+       then the same program with random faults, by APB in both variants,
+       started again from the program and settings that stay in the
+       registers, so that only START and the read-back go over the bus
      - R10
    * - ``delay_gap``
      - one, mix
@@ -236,9 +238,11 @@ with ``cmb_top`` started from a random two-state state.
    * - ``reset_trst``
      - one
      - TRST with TCK stopped after a handed-over JTAG write, TRST right after
-       Update-DR, and Test-Logic-Reset by TMS, all during a retention delay;
-       the write lands once, the first access after TRST works, the test
-       stays in the delay and finishes with every op and result correct
+       Update-DR, and Test-Logic-Reset by TMS, all during a retention delay
+       of 16,000 cycles (the sequence takes about 7,500, and the test fails
+       if it ends before the sequence does); the write lands once, the first
+       access after TRST works, the test stays in the delay and finishes with
+       every op and result correct
      - R5
    * - ``start_after_reset``
      - one
@@ -258,9 +262,13 @@ with ``cmb_top`` started from a random two-state state.
      -
    * - ``jtag_slow``
      - one
-     - MATS+ set up, started and read back by JTAG at 5 MHz with gaps up to
-       1 us while APB reads run back to back, then March C- by JTAG at 50 MHz
-       with shorter gaps
+     - MATS+ set up by JTAG at 50 MHz, then started, polled to DONE and
+       memory 0's RESULT_STATUS selected and read by JTAG at 5 MHz with gaps
+       up to 1 us while APB reads run back to back, then the other result
+       windows read by JTAG at 50 MHz with gaps up to 300 ns. This replaced a
+       set-up and read-back at 5 MHz and a second run, of March C- at 50 MHz,
+       which took nine tenths of the simulated time and added no JTAG case of
+       their own
      - R5
    * - ``fuse_path``
      - one, mix
@@ -323,7 +331,7 @@ with ``cmb_top`` started from a random two-state state.
      - the word-oriented issue-efficiency figures (below). On ``tb_deep``
        selects 1 to 4 run as ``word_efficiency``, selects 5, 6, 7 and 9 as
        ``word_efficiency_cfst``, and select 8 (4.6 million cycles) in ``make
-       chip-sim``
+       chip-sim-deep``
      -
    * - ``schedule``
      - mix
@@ -344,7 +352,8 @@ with ``cmb_top`` started from a random two-state state.
        column on IO 9 repairs it in three passes; the same map with
        MAX_PASSES 2 and 0; a must-repair row with a column over three rows;
        three forced rows that exhaust the spares; ABORT, TRST and system
-       reset in the middle of the re-test
+       reset in the middle of the re-test, each failing if the re-test never
+       opens
      - R7
    * - ``repair_schedule``
      - mix
@@ -460,8 +469,9 @@ with ``cmb_top`` started from a random two-state state.
    * - ``log_path``
      - one, mix
      - March C- with random stuck cells in full-log mode through APB (the
-       log fills and is continued), in first-fail mode through JTAG and in
-       go/no-go mode, MATS+ with every read of the last group failing, and
+       log fills and is continued), in first-fail mode with the records
+       taken through JTAG (set-up and result windows by APB) and in go/no-go
+       mode, MATS+ with every read of the last group failing, and
        the March LR word test in full-log mode: every record of every memory
        against the model field by field, the session against the model's
        launch order, and SESSIONS
@@ -476,6 +486,76 @@ with ``cmb_top`` started from a random two-state state.
        must be a record the other host took, both hosts must take records
        and both must see a pop refused, and ERROR stays 0
      - R12
+   * - ``reset_handshake``
+     - one
+     - a JTAG START whose request is still crossing when system reset
+       falls (1 ns after the TCK edge that hands it over), and a START
+       answered with TCK stopped, then system reset in the running test:
+       not done, no op, no session and no error after the load, so it never
+       runs again. Then a JTAG write crossing, and one answered with TCK
+       stopped, each before TRST and before Test-Logic-Reset by TMS: the
+       write lands once, an APB write after it is never overwritten by a
+       second run, and the first access after the reset works. A full March
+       C- at the end
+     - R5, S2
+   * - ``descending_cfid``
+     - mix
+     - a complement March C- on every memory with four idempotent couplings
+       (rising and falling aggressor, victim forced to 0 and to 1) on bits 0
+       to 3 between the addresses of walk steps 1 and 2, then with the roles
+       swapped: the model's column-fail vector must show exactly bits 0 to
+       3 and the RTL must match it. Beforehand the model's ascending walk is
+       checked against the walk index of the specification and both
+       descending elements against its exact reverse
+     - R6
+   * - ``loop_widths``
+     - mix
+     - a RAM program of ⇕(wD), a loop counted by ceil(log2 B) of ⇑(rP, wD)
+       over the uCFdst levels, and ⇓(rD) on each memory's last level, on
+       every memory at once with budget for all: op by op against the model,
+       N(2 ceil(log2 B) + 2) ops per memory, no idle cycle between the first
+       and last op of a memory of 256 words or more, and CYCLES within 15%
+       of the model's bound (``FIGURE levels``)
+     - R2, R10
+   * - ``word_levels``
+     - deep
+     - the program of ``loop_widths`` on spad (8 levels) and cache (6
+       levels) at once, with the same checks. With ``+SELECTS=`` it runs
+       those ROM programs instead and checks the ops per word against the
+       specification's table. Select 4, the March LR word test itself, took
+       475,192 cycles for the cache's 475,136 ops and passed, but at 33 to
+       44 CPU seconds in the runs here it is run by hand (``tools/sim -F dv/tb/tb_deep.f
+       --top tb_top --seed 1 +TEST=word_levels +SELECTS=4``) and not in CI
+     - R10
+   * - ``closure_fuse``
+     - one
+     - a power-up load past four invalid images (LENGTH 0, LENGTH ending
+       before an action bit, a reserved action, a wrong check word) and one
+       valid image: repair ports, FUSE_STATUS and ERROR.IMAGE_ERR. Then a
+       BURN with FUSE_PULSE 0 whose payload is exactly 32 bits, during
+       which a FUSE_PULSE write is refused: every word of the array, pulses
+       of one cycle long enough, GOOD, and both images after the next load.
+       Then a BURN whose marker lands on the check word of an invalid image
+       just before it (a payload searched for in the test), which makes
+       that image valid: NOT_FOUND, ERROR.BURN_ERR, and one image at the
+       next load. Last, an array with the marker in every word: BAD_IMAGES
+       saturates at 255 and NEXT_WORD is 256
+     -
+   * - ``closure_program``
+     - one
+     - RAM programs against the model: a loop of two on element 0 with END
+       carrying loop begin, 31 march elements with END in element 31, then
+       three retention delays of the largest
+       length (longer than the cycle counter) aborted in the first delay,
+       then 24 one-cycle delays aborted at twelve successive cycles
+     -
+   * - ``closure_delay_mark``
+     - one
+     - a delay element with loop begin and count 3 ahead of a march loop of
+       two: the delay's mark must be ignored, so the march element runs
+       twice, op by op against the model. It fails today (see
+       ``doc/known_issues.rst``)
+     -
 
 Figures
 ~~~~~~~
@@ -507,7 +587,7 @@ read latency, with no idle cycle between passes. The longest runs are select
 8 (2,400,256 ops on spad and 2,179,072 on cache) and select 4 (294,912 and
 475,136), each within 56 cycles of its op count. Selects 1 to 4 come from
 ``top_deep_word_efficiency``, 5, 6, 7 and 9 from
-``top_deep_word_efficiency_cfst`` and 8 from ``make chip-sim``.
+``top_deep_word_efficiency_cfst`` and 8 from ``make chip-sim-deep``.
 
 ``schedule`` runs March C- on every memory at each budget and compares CYCLES
 with the model's bound, max(longest memory, sum of weight times cycles divided
@@ -533,41 +613,63 @@ GROUP_FAIL at the end.
 Chip test
 ~~~~~~~~~
 
-``chip`` runs on the chip build in ``make chip-sim`` and goes through a test
-insertion end to end:
+The chip test runs on the chip build in three parts, each a simulation of its
+own, so that two of them can run side by side and a stopped run costs one part
+only. ``make chip-sim`` runs the three parts and the deep cCFst run, and each
+part has a make target of its own. The program is March C- unless
+``CHIP_ARGS`` gives ``+PROG=1`` (MATS+), and the budget is 400 against a total
+weight of 992 unless it gives ``+BUDGET=``.
 
-1. The eFuse array holds one image from the model's encoder with spares of a
-   spad in group 1, a buf in group 3 and a cache in group 6. After power-up
-   the test compares FUSE_STATUS, ERROR, the repair ports of all 192 memories
-   and the result window with the model's decode, and prints the load time.
-2. The ROM program (``+PROG=``, March C- by default, MATS+ with 1) runs on all
-   192 memories at a budget that forces several sessions (``+BUDGET=``, 400
-   by default, against a total weight of 992), in full-log mode, with faults
-   in a spad of group 0 (three stuck cells in one word), a fifo of group 2
-   (transition faults), a cache of group 5 (stuck cells on one IO over three
-   rows) and an rf of group 7 (stuck-at faults). The log is drained by APB
-   while the test runs. Every op stream, result and record is checked against
-   the model as in the diagnosis tests, and CYCLES against the scheduling
-   bound.
-3. The same program runs in repair mode with MAX_PASSES 3 on all 192
-   memories, with a spad of group 4 that a spare row repairs in a second pass,
-   a buf of group 1 with three rows of three failing bits (two spare rows),
-   which must end UNREPAIRABLE, a fifo of group 6 that needs its spare
-   column, and an rf of group 3 without spares. The monitors start from the
-   fused spares.
-4. BURN writes the repairs, the array is compared with the model's burn, and
-   after a system reset the load of both images must give the repair
-   registers that the repair run left.
+.. list-table::
+   :header-rows: 1
 
-It prints one line starting ``FIGURE chip`` for each load, the burn and the
-scheduling figure.
+   * - target (test)
+     - what it does
+   * - ``chip-sim-load`` (``chip_load``)
+     - The eFuse array holds one image from the model's encoder with spares
+       of a spad in group 1, a buf in group 3 and a cache in group 6. After
+       power-up the test compares FUSE_STATUS, ERROR, the repair ports of all
+       192 memories and the result window with the model's decode. The
+       program then runs on all 192 memories under the budget in full-log
+       mode, with faults in a spad of group 0 (three stuck cells in one
+       word), a fifo of group 2 (transition faults), a cache of group 5
+       (stuck cells on one IO over three rows) and an rf of group 7 (stuck-at
+       faults). The log is drained by APB while the test runs. Every op
+       stream, result and record is checked against the model as in the
+       diagnosis tests, and CYCLES against the scheduling bound.
+   * - ``chip-sim-repair`` (``chip_repair``)
+     - After the load of a blank array, the program runs in repair mode with
+       MAX_PASSES 3 and the full log on all 192 memories under the budget. A
+       spad of group 4 is repaired by a spare row in its second pass, a buf
+       of group 1 with three rows of three failing bits (two spare rows) must
+       end UNREPAIRABLE, a fifo of group 6 needs its spare column, and an rf
+       of group 3 has no spares. Results, repair registers, STATUS and
+       GROUP_FAIL are checked against the monitors' RA, and the log is drained
+       by APB during the run. The first failing pass of a memory must give
+       the model's records under that pass's session. A later failing pass
+       must give a subsequence of them, because spares take reads away and
+       add none. Each memory must export one record for every failing read
+       its monitor saw at the pins.
+   * - ``chip-sim-burn`` (``chip_burn``)
+     - After the power-up load of the same image as ``chip_load``, three bufs
+       are repaired in a repair run of their own: one in group 0 by a spare
+       row, one in group 3 by the spare row beside its fused one, and one in
+       group 2 by its spare column. BURN then writes the second image, which
+       is compared word by word with the model's burn, and after a system
+       reset the load of both images must give the repair registers that the
+       repair run left.
 
-The chip build runs at roughly 50 to 80 cycles per second in the four-state
-simulator with 4 threads on the shared machine, in about 3 GB, after a build
-of about 40 s, so a March C- run of the whole test would take several hours.
-The figures below come from one run with ``+PROG=1`` (MATS+) and the default
-budget of 400, which had reached the repair run when this document was
-written. Its load, budgeted run, records and results passed every check.
+Each part prints lines starting ``FIGURE chip``: every load, the budgeted and
+repair runs, the burn, and the clock cycles simulated. The burn is given as
+the span from the first to the last eFuse strobe, and also from the BURN write
+to FUSE_BUSY low as the register poll saw it (every 200 cycles, APB accesses
+included). The figures below come from runs with the default program and
+budget, seed 1, on the released tree, where every check of the four parts
+passed (``chip-sim-load`` 900 s of wall time and 8.4 GB, ``chip-sim-burn``
+809 s and 6.5 GB, ``chip-sim-repair`` 623 s and 7.1 GB, ``chip-sim-deep``
+134 s and 0.6 GB). The burn's poll saw FUSE_BUSY low after 91,929 cycles in
+an earlier run and 91,971 in this one, since the poll's phase moves with the
+register accesses before it.
 
 .. list-table::
    :header-rows: 1
@@ -575,23 +677,96 @@ written. Its load, budgeted run, records and results passed every check.
    * - figure
      - measured
      - target
+     - make target
    * - power-up load of one image (10 words, spares of 3 memories in 3
        groups), reset release to ``repair_ready``
      - 24,395 cycles
      -
-   * - MATS+ on all 192 memories at budget 400, CYCLES
-     - 51,291 cycles in 33 sessions, peak weight 400
+     - ``chip-sim-load``
+   * - load of a blank array
+     - 1,285 cycles
      -
+     - ``chip-sim-repair``
+   * - March C- on all 192 memories at budget 400, CYCLES
+     - 102,495 cycles in 33 sessions, peak weight 400
+     -
+     - ``chip-sim-load``
    * - the same against the bound max(longest memory, sum of weight times
        cycles divided by the budget)
-     - 1.138 of 45,056
+     - 1.137 of 90,112
      - within 15%
+     - ``chip-sim-load``
    * - log records of the budgeted run (full log, drained by APB)
-     - 7 exported, 7 predicted, no log fill
+     - 20 exported, 20 predicted, no log fill
      -
+     - ``chip-sim-load``
+   * - repair run, March C- on all 192 memories at budget 400, two memories
+       re-tested, CYCLES
+     - 123,043 cycles in 36 sessions, 25 records (25 predicted), no log fill
+     -
+     - ``chip-sim-repair``
+   * - the repair run against the bound with the two re-tests' ops added
+       (91,136 cycles)
+     - 1.350
+     -
+     - ``chip-sim-repair``
+   * - repair run of three bufs alone (one re-test each), CYCLES
+     - 30,821 cycles in 6 sessions
+     -
+     - ``chip-sim-burn``
+   * - burn of the second image (3 memories in 3 groups, 60 pulses, 9
+       words), BURN write to FUSE_BUSY low
+     - 91,971 cycles
+     -
+     - ``chip-sim-burn``
+   * - the same burn, first to last eFuse strobe
+     - 68,682 cycles
+     -
+     - ``chip-sim-burn``
+   * - load of both images (19 words) after the burn, reset release to
+       ``repair_ready``
+     - 47,505 cycles
+     -
+     - ``chip-sim-burn``
 
-The repair run, the burn and the reload after it have not been measured at
-chip size, and the March C- run of this test has not been made.
+The scheduling target is met by the budgeted run. The repair run is not held
+to it, because a memory's re-test can only launch once its first pass has
+failed, so the scheduler cannot plan for it. The spad's re-test alone is
+40,960 cycles long.
+
+The burn and the loads agree with the figures computed in doc/fuse.rst. The
+burn walks the chain four times (init, the one existing image, size and
+encode) at about 23,000 cycles a walk, and each image adds one walk to the
+load.
+
+The chip build ran at about 50 to 55 cycles per second in the four-state
+simulator with 4 threads while the shared machine's load average was 20 to
+27 (the first ``chip-sim-load`` and ``chip-sim-repair`` side by side), at
+about 160 with a load average of 6 to 16 (the second ``chip-sim-load``), and
+at about 235 with a load average near 8 (``chip-sim-burn``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - cycles simulated
+     - wall time
+     - peak memory
+   * - ``chip-sim-load``
+     - 159,750
+     - 2,915 s and 981 s
+     - 8.1 GB and 7.4 GB
+   * - ``chip-sim-repair``
+     - 136,552
+     - 2,660 s
+     - 7.6 GB
+   * - ``chip-sim-burn``
+     - 210,766
+     - 898 s
+     - 7.0 GB
+
+Two parts side by side can take about 16 GB, so on a shared machine
+``HEAVY_LOCK`` puts a lock command in front of each part.
 
 Redundancy analysis testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -672,6 +847,70 @@ With the whole stream the seven tests ran in 13 minutes with two in parallel,
 minutes one at a time, 2.5 of them in the build, and ``ra_random_cache``
 drove 834,320 fails in 68 s. The run times were taken on a shared, heavily
 loaded machine.
+
+Scheduler testbench
+~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/sched`` drives ``cmb_scheduler`` with a model of the groups and of
+the program store, and checks every launch, the budget and the scheduling
+bound (doc/scheduler.rst). Besides the budget sweeps, a test can run the
+control scenarios (``+test=control``): START in the first cycle after reset
+and a reset in mid-test, every program and budget error, ABORT at a random
+point (alone and after PAUSE) followed by a clean run, PAUSE and RESUME
+rounds, and the group fail flags. ``+test=all`` adds ten random RAM programs
+with random enables and budgets.
+
+Most of these runs use the smallest budget that fits (BUDGET equal to the
+heaviest weight), so on the chip and random tables each one used to be a
+schedule of 0.4 to 5.2 million cycles under MATS+ or March C-. Only the
+first few hundred cycles matter for the event, and the rest is the clean
+schedule that the sweeps already measure. With ``+control_prog=3`` these runs
+take a program that only the testbench's store holds: one write element, one
+op per word. Every type's test cycles shrink by the same factor, so the
+schedule keeps its shape. The launch counts of every run were the same as
+under the ROM programs on the chip table and rand_a, and within two on
+rand_d, where the random end delay (``+extra``) weighs more against the
+shorter batches. ABORT (within 400 cycles of START) and the PAUSE rounds
+(within about 1,000) still fall among the first batches. ``+max_cycles=N``
+draws a random program, its enables and its budget again while their
+scheduling bound is over N cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 50
+
+   * - test
+     - table
+     - stimulus
+   * - ``sched_one_all``, ``sched_one_all_vl``
+     - tb_one
+     - every scenario and ten random programs, with the ROM programs;
+       ``sched_one_all`` stops any run at 200,000 cycles (``+watchdog``,
+       50 million by default), where its longest run takes about 10,000
+   * - ``sched_mix_all``
+     - tb_mix
+     - every scenario and ten random programs, with the ROM programs
+   * - ``sched_mix_all_vl``, ``sched_mix_repair_vl``
+     - tb_mix
+     - the same (the second in repair mode) with ``+max_cycles=200000``,
+       where the bound counts every memory at MAX_PASSES passes: about 0.75
+       and 1.05 million cycles instead of 2.9 and 3.1 million. Compared
+       point by point on their coverage files, the four scheduler ``_vl``
+       tests together still reach every RTL line and branch point that they
+       reached with the long programs. The four-state twins keep the long
+       programs
+   * - ``sched_chip_control``
+     - chip
+     - the control scenarios with ``+control_prog=3``: about 5 million
+       cycles instead of 40 million
+   * - ``sched_rand_a_control``
+     - rand_a
+     - the same: about 3.4 million cycles instead of 27 million
+   * - ``sched_rand_d_all``
+     - rand_d
+     - every scenario with ``+control_prog=3``, and random programs whose
+       bound is at most 2,000,000 cycles (one draw of 15.7 million cycles
+       was taken out): about 12 million cycles instead of 35 million
 
 Fuse tests
 ~~~~~~~~~~
@@ -1008,13 +1247,21 @@ they can hold, and the others are reset to a named state and only ever move
 to one, so their defaults are reached at most from the random start state of
 a Verilator run before its first reset.
 
+Two more kinds are excluded. Some arms guard a limit that the specification's
+sizes keep out of reach, for example the saturation of IMAGES (a valid image
+takes four words at least, so the array holds 64 of them) or a read of the
+program RAM past element 31. Others test a parameter that is constant in both
+Verilator builds and changes only in the chip build, such as a group without
+spares or a scheduler of more than four groups. The reason for each is on its
+line.
+
 Figures
 ~~~~~~~
 
-These are the figures of ``make coverage`` in a run of ``.ci/run`` on a
-clean clone of this tree, over the 72 Verilator tests, with 112 line and 12
-branch points excluded. All 214 cover points of the plan were hit and none
-is excluded.
+These are the figures of ``make coverage`` on this tree, over the 75
+Verilator tests, with 113 line and 24 branch points excluded. All 214 cover
+points of the plan were hit and none is excluded. The two missed line points
+are in the group sequencer (doc/known_issues.rst).
 
 .. list-table::
    :header-rows: 1
@@ -1023,38 +1270,37 @@ is excluded.
      - line points
      - branch points
    * - access
-     - 162 of 163 (99.4%)
+     - 163 of 163 (100%)
      - 158 of 158 (100%)
    * - collar
      - 55 of 55 (100%)
-     - 119 of 120 (99.2%)
+     - 118 of 118 (100%)
    * - diag
      - 26 of 26 (100%)
      - 52 of 52 (100%)
    * - fuse
-     - 82 of 84 (97.6%)
-     - 102 of 114 (89.5%)
+     - 84 of 84 (100%)
+     - 110 of 110 (100%)
    * - group
      - 96 of 98 (98.0%)
-     - 99 of 102 (97.1%)
+     - 98 of 98 (100%)
    * - prog
      - 23 of 23 (100%)
-     - 26 of 26 (100%)
+     - 24 of 24 (100%)
    * - ra
      - 80 of 80 (100%)
      - 104 of 104 (100%)
    * - sched
-     - 128 of 129 (99.2%)
-     - 141 of 142 (99.3%)
+     - 129 of 129 (100%)
+     - 144 of 144 (100%)
    * - cfg, lib, pkg
      - 15 of 15 (100%)
      - 4 of 4 (100%)
    * - total
-     - 667 of 673 (99.1%)
-     - 805 of 822 (97.9%)
+     - 671 of 673 (99.7%)
+     - 812 of 812 (100%)
 
-The fuse controller's branch points are the lowest, at 89.5%. The missed
-points are listed in ``build/coverage/misses.txt`` after a run.
+The missed points are listed in ``build/coverage/misses.txt`` after a run.
 
 Formal proofs
 -------------
@@ -1199,23 +1445,41 @@ top_one_march`` one group of them. Logs are in ``build/tests/<name>/run.log``.
 A test can be run by hand with the simulator wrapper, for example
 ``tools/sim -F dv/tb/tb_one.f --top tb_top --seed 1 +TEST=march``.
 
-``make chip-sim`` runs the chip test and the deep cCFst efficiency run,
-outside CI, with logs in ``build/chip-sim/<name>/run.log``; ``CHIP_ARGS``
-passes ``+PROG=`` and ``+BUDGET=`` to the chip test.
+``make chip-sim`` runs the three parts of the chip test and the deep cCFst
+efficiency run, outside CI, with logs in ``build/chip-sim/<name>/run.log``.
+``make -j 2 chip-sim`` runs two of them at a time, and ``chip-sim-load``,
+``chip-sim-repair``, ``chip-sim-burn`` and ``chip-sim-deep`` run one each.
+``CHIP_ARGS`` passes ``+PROG=`` and ``+BUDGET=`` to the chip test.
 
 Continuous integration
 ----------------------
 
 ``.ci/run`` runs on a clean clone with an empty ``HOME``: ``make lint``,
-``make elab``, ``make test``, ``make formal`` and ``make mutants``, in that
-order, and prints the wall, user and system seconds of each target (lines
+``make elab``, ``make test``, ``make coverage``, ``make formal`` and ``make
+mutants``, and prints the wall, user and system seconds of each target (lines
 starting ``ci time``). It calls ``make test`` with ``TEST_PROOFS`` empty,
 because every quick proof that ``make test`` runs for a developer is also a
-task of ``make formal``. The chip build's Verilator lint takes about 8 GB,
-so on a shared machine ``HEAVY_LOCK`` can put a lock command in front of it.
-CI must end within 120 minutes on an 8-core machine and within 100 minutes
-on a 2-core machine with 24 GiB (``taskset -c 0,1``), and aims at 30 minutes
-on 8 cores.
+task of ``make formal``. On two cores the targets run one after the other
+and the run stops at the first failure. On more cores ``make lint`` and
+``make formal`` start first and run beside the others, each with its own log
+in ``build/ci``. The other targets still stop at the first failure, the two
+logs are printed once they are done, and a failure in any target fails the
+run. CI must end within 120 minutes on an 8-core machine and within 100
+minutes on a 2-core machine with 24 GiB (``taskset -c 0,1``), and aims at 30
+minutes on 8 cores.
+
+``make lint`` has one target for each build's Verilator lint and for each
+slang run, and CI calls it with ``-j 2``. The chip build's Verilator lint is
+the long one: it runs on one core and takes about 8.3 GB, so it overlaps all
+the others, and on a shared machine ``HEAVY_LOCK`` can put a lock command in
+front of it. Each of the other lints takes under 0.4 GB (0.2 GB for the
+Verilator lint of ``tb_mix``, 0.3 GB for slang on the chip build), so two at
+a time stay well inside 24 GiB. Nearly all of the chip lint's time goes into
+Verilator's conversion passes, which this Verilator runs in full even for
+``--lint-only``. In a run with ``--stats`` on a loaded machine (558 CPU
+seconds, 636 s wall), the data-flow graph passes took about 130 s, emit
+46 s, the four name-linking passes about 85 s, and unroll, scope and gate
+about 30 s each.
 
 How the test runner spends its time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1236,18 +1500,67 @@ mutant that floods the log with assertion errors (M60) now ends in seconds
 instead of reaching the time limit.
 
 A Verilator model is converted once per run and shared by all its tests.
-Conversion of a top-level testbench takes about 4.4 GB and runs apart from
-the C++ compile, so it releases that memory before the compile starts. One
-model converts at a time, and two models can be in flight, one converting
-while the other compiles. The per-cycle code is compiled at ``-O1`` and the start-up code at ``-O0``.
-The testbench's initial blocks also stay at ``-O0``. Verilator inlines every
-test task into a few coroutines of tens of thousands of lines, which make
-67.5 MB of the 95.6 MB of per-cycle C++ of ``tb_one``, and GCC takes three to
-five times as long on them at ``-O1``. The runner finds the files that hold
-them and writes ``opt.mk`` beside the model's makefile, which compiles them
-with the start-up flags and precompiled header. Files are split at 20,000
-statements, because each one reads the model's precompiled header (113 MB
-for ``tb_one``).
+One model converts at a time, and two models can be in flight, one
+converting while the other compiles. The per-cycle code is compiled at
+``-O1`` and the start-up code at ``-O0``. The testbench's initial blocks,
+which hold the test bodies, run once and also stay at ``-O0``: the runner
+finds the files that hold them and writes ``opt.mk`` beside the model's
+makefile, which compiles them with the start-up flags and precompiled
+header. Files are split at 20,000 statements, because each one reads the
+model's precompiled header (about 100 MB for ``tb_one``).
+
+Verilator inlines a module task at every call site, and the top-level tests
+call the host helpers and the JTAG driver thousands of times. We therefore
+keep those task bodies in classes, ``host_tasks`` in
+``dv/tb/tests/cmb_tb_host.svh`` and ``jtag_tasks`` in
+``dv/tb/cmb_tb_jtag.sv``, which Verilator builds once, and the module tasks
+of the same names only call them. Note that a module holding a class is not
+inlined into its parent, so the random start state of a top-level model is
+drawn in another order than before this change. The tests print the same
+results, but three RTL points that only the old start state hit, once each
+before reset, are no longer hit (``cmb_seq_walker.sv`` lines 276 and 331 and
+the else branch at ``cmb_prog_store.sv`` line 192).
+
+Each model also compiles the same Verilator run-time files
+(``verilated*.cpp``), about 25 CPU seconds. The runner keeps these objects
+in ``build/vl/runtime`` under the hash of their compile command and copies
+them into every later model whose command is the same. The unit testbench
+``tb_addr_gen``, for example, took 80 CPU seconds to build before and 52
+with the kept objects (``build`` rows of ``dv/bin/run_tests
+addr_gen_small_vl --exact -j 2`` on the earlier tree, and of ``make coverage
+COVERAGE_JOBS=2`` on this one).
+
+.. list-table:: Top-level model builds, CPU seconds
+   :header-rows: 1
+
+   * - Model
+     - Before
+     - After
+   * - ``tb_top``, ``dv/tb/tb_one.f``
+     - 983 (121 MB of C++, conversion 204 s and 5.4 GB)
+     - 321 (44 MB, conversion 21 s and 0.3 GB)
+   * - ``tb_top``, ``dv/tb/tb_mix.f``
+     - about 1,290 (141 MB, conversion 264 s and 5.4 GB)
+     - 439 (64 MB, conversion 50 s and 0.5 GB)
+
+All were measured on a loaded shared machine. The figures after the
+change are the ``build`` rows of ``build/tests/times.tsv`` from
+``dv/bin/run_tests top_one_ --simulator verilator -j 2`` and
+``dv/bin/run_tests top_mix_ --simulator verilator -j 2``. Before it,
+``tb_one`` was measured the same way by ``dv/bin/run_tests top_one_mats_vl
+--exact -j 2``.
+For ``tb_mix`` the conversion figure comes from the model build log of the
+last clean-clone CI run, and the C++ of that run's model, compiled again
+with its own makefile and ``opt.mk``, took 1,024 CPU seconds. That compile
+was restarted once and one file compiled twice, so the figure is slightly
+high.
+
+The smaller models also run faster. In ``tb_one`` the resume calls that
+Verilator's scheduler makes for waiting processes went from 3,883 call sites
+to 14. The 47 top-level Verilator tests took 394 CPU seconds in the two runs
+above (256 for ``tb_one`` and 138 for ``tb_mix``), against 2,356 in the last
+clean-clone CI run. The longest, ``top_one_jtag_slow_vl``, went from 734 to
+103 CPU seconds.
 
 The time limit of a test (``--timeout``, 1,200 s by default) counts CPU
 seconds, and three times as many wall-clock seconds stop a run that waits on
@@ -1362,15 +1675,186 @@ sample's rate (computed). ``make formal`` no longer follows a second run of
 the quick proofs, which saves about 4 CPU minutes (computed from the proof
 table above).
 
-Not measured here: the chip build's lint (about 460 s and 8.3 GB in an
-earlier run), ``make elab``, the builds of the two top-level testbench models
-with the new flags, and the Verilator tests, including whether
-``top_one_user_program_jtag_vl`` and ``top_one_jtag_slow_vl`` now end within
-the limit. They stay in ``dv/known_failing.list`` until a run shows that.
-Whole CI runs on 8 cores and on 2 cores have not been measured since these
-changes. The last whole run before them took 41 minutes on an idle 8-core
-machine with 171 CPU minutes, the mutant table not included. Taking off the
-batched compiles and the repeated proofs and adding the mutants gives about
-175 CPU minutes, or about 88 minutes on two cores if both stay busy, against
-the 100-minute limit (computed). That sum still holds the Verilator builds
-and tests at their earlier cost.
+A whole ``.ci/run`` on a clean clone, limited to two cores (``taskset -c
+0,1``, so ``make`` and the runner take two jobs) with the chip lint under
+``HEAVY_LOCK``, took 73.2 minutes of wall time and 135.8 CPU minutes (124.7
+user, 11.1 system). Other jobs ran on the remaining six cores, and in its
+first 25 minutes also on these two. The targets took:
+
+.. list-table:: ``.ci/run`` on two cores
+   :header-rows: 1
+
+   * - target
+     - wall (s)
+     - user + system (s)
+   * - ``make lint``
+     - 566
+     - 634
+   * - ``make elab``
+     - 19
+     - 19
+   * - ``make test``
+     - 3,258
+     - 6,450
+   * - ``make coverage``
+     - 10
+     - 9
+   * - ``make formal``
+     - 210
+     - 389
+   * - ``make mutants``
+     - 324
+     - 643
+
+On all eight cores of the same machine, otherwise idle, ``.ci/run`` took
+15.1 minutes of wall time and 106 CPU minutes: ``make test`` 732 s, with
+``make lint`` (908 s) and ``make formal`` (619 s) beside it, ``make elab``
+17 s, ``make coverage`` 7 s and ``make mutants`` 107 s. The two-core run
+was on the tree before the coverage-closure tests, the launcher's registered
+``ctx_busy`` and the sequencer's loop-mark change joined; the closure tests
+add about 40 CPU seconds.
+
+Scheduler tests and mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shorter scheduler stimulus (see the scheduler testbench above) and the
+new tests of mutants M10 to M12 change the CPU time of these runs. The
+earlier figures come from ``make test`` and ``make mutants`` in the last run
+of ``.ci/run`` on an idle 8-core machine. The new ones come from
+``dv/bin/run_tests sched_ -j 2`` and ``dv/mutants/run sched -j 2`` on the
+shared machine at a load average of about 20, where the runs whose stimulus
+did not change took up to 15% more CPU time than in CI
+(``sched_chip_marchc_target`` 139 to 152 s against 142 s).
+
+.. list-table:: CPU seconds
+   :header-rows: 1
+
+   * - run
+     - before
+     - after
+   * - ``sched_chip_control``
+     - 398
+     - 73
+   * - ``sched_rand_a_control``
+     - 188
+     - 39
+   * - ``sched_rand_d_all``
+     - 154
+     - 71
+   * - ``sched_mix_all_vl``
+     - 121
+     - 29
+   * - ``sched_mix_repair_vl``
+     - 126
+     - 40
+   * - mutants M10, M11 and M12 (watchdog of the test)
+     - 394
+     - 6
+   * - mutant M14 (waived, survives ``sched_rand_d_all``)
+     - 156
+     - 72
+   * - sum
+     - 1,537
+     - 330
+
+The saving is about 20 CPU minutes, 12 of them in ``make test``. M10 to M12
+stop the scheduler (a held launcher or a plan held in reset), so a test ends
+only at its run watchdog. They were caught by the 50-million-cycle default
+of ``sched_rand_d_all`` and are now caught by ``sched_one_all``, which sets
+200,000.
+
+Top-level test time
+~~~~~~~~~~~~~~~~~~~
+
+In Verilator the top-level testbench simulates about 1,000 cycles of ``clk``
+per CPU second whatever the test does, so a test costs what it simulates. A
+JTAG access at 5 MHz takes about 15,000 cycles and one at 50 MHz about 1,500,
+against a few cycles by APB. The longest tests spent most of their time on
+JTAG read-back and on waits, and were cut where their point is reached
+sooner, as their rows above say. ``repair_cases`` also waited 200,000 cycles
+for a re-test that never came, because the soft repairs left by its TRST case
+made the first pass clean and its system reset then fell after the run. It
+now powers up before that case, so the reset lands in the re-test, and each
+of its three waits fails when no re-test opens.
+
+The Verilator figures below are CPU seconds of the last CI run on a clean
+clone (``make test``) before the change, and of ``dv/bin/run_tests top_
+--simulator verilator -j 2`` after it, at a load average of about 20. That
+run took 1,389 CPU seconds for the 47 top-level Verilator tests, against
+2,356 in the CI run. ``top_one_jtag_slow_vl`` and
+``top_one_user_program_jtag_vl`` were cut further afterwards and took 130
+and 163 CPU seconds alone (``dv/bin/run_tests --exact``) against 201 and 197
+in that run. That run also held shorter fault tests (``march_faults`` with
+four kinds a round and ``diag_faults`` with two rounds to a run), which
+were taken back because they left three branch points of the redundancy
+analysis unhit, and which took 83 CPU seconds less than the full ones. With
+both corrections the 47 tests take about 1,367 CPU seconds (computed). The
+two model builds took 1,119 and 1,205 CPU seconds in that run, before the
+testbench's task classes made them smaller (see the model-build table
+under How the test runner spends its time).
+
+.. list-table:: CPU seconds of the shortened Verilator tests
+   :header-rows: 1
+
+   * - test
+     - before
+     - after
+   * - ``top_one_jtag_slow_vl``
+     - 734
+     - 130
+   * - ``top_one_user_program_jtag_vl``
+     - 273
+     - 163
+   * - ``top_one_repair_cases_vl``
+     - 183
+     - 26
+   * - ``top_one_log_path_vl``
+     - 156
+     - 56
+   * - ``top_one_reset_trst_vl``
+     - 62
+     - 18
+
+The four-state tests were run alone with ``tools/sim`` on the seeds of
+``tests.list``, the tree before the change and the tree after it side by
+side, one test at a time on the loaded machine. Each figure holds the test's
+own compile, which a batch shares, and carries up to about 20% of noise, so
+``top_one_user_program`` and ``top_mix_user_program``, whose changed part
+is a few APB writes, came out slower.
+
+.. list-table:: CPU seconds of the shortened four-state tests
+   :header-rows: 1
+
+   * - test
+     - before
+     - after
+   * - ``top_one_jtag_slow``
+     - 38
+     - 20
+   * - ``top_one_user_program_jtag``
+     - 23
+     - 18
+   * - ``top_one_user_program``
+     - 9
+     - 12
+   * - ``top_one_log_path``
+     - 22
+     - 18
+   * - ``top_one_reset_trst``
+     - 12
+     - 9
+   * - ``top_one_repair_cases``
+     - 26
+     - 16
+   * - ``top_mix_user_program``
+     - 55
+     - 58
+   * - ``top_mix_log_path``
+     - 108
+     - 94
+   * - ``top_mix_repair_cases``
+     - 57
+     - 34
+   * - all of the above
+     - 351
+     - 278
