@@ -18,7 +18,8 @@ TABLES = {
 }
 
 # File lists name their sources relative to their own folder, dv/unit/sched
-SOURCES = """../../../rtl/pkg/cmb_pkg.sv
+SOURCES = """+incdir+.
+../../../rtl/pkg/cmb_pkg.sv
 ../../../{table}
 ../../../rtl/if/cmb_ctrl_if.sv
 ../../../rtl/if/cmb_prog_if.sv

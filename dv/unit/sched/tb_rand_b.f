@@ -1,3 +1,4 @@
++incdir+.
 ../../../rtl/pkg/cmb_pkg.sv
 ../../../dv/tests/cases/sched_tables/rand_b/cmb_cfg_pkg.sv
 ../../../rtl/if/cmb_ctrl_if.sv

@@ -1,3 +1,4 @@
++incdir+.
 ../../../rtl/pkg/cmb_pkg.sv
 ../../../rtl/cfg/tb_mix/cmb_cfg_pkg.sv
 ../../../rtl/if/cmb_ctrl_if.sv

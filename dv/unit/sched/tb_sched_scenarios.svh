@@ -1,0 +1,403 @@
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    ctrl.start = 0;
+    ctrl.abort = 0;
+    ctrl.pause = 0;
+    ctrl.resume = 0;
+    ctrl.cont = 0;
+    idle_cycles(3);
+    rst_n = 1'b1;
+    idle_cycles(0);
+  endtask
+
+  task automatic scenario_sweep();
+    int unsigned outcome;
+    int unsigned budget;
+    string       rest;
+    int          comma;
+    rest = budget_list;
+    while (rest.len() > 0) begin
+      comma = -1;
+      for (int i = 0; i < rest.len(); i++) begin
+        if (rest[i] == ",") begin
+          comma = i;
+          break;
+        end
+      end
+      if (comma < 0) begin
+        budget = rest.atoi();
+        rest = "";
+      end else begin
+        budget = rest.substr(0, comma - 1).atoi();
+        rest = rest.substr(comma + 1, rest.len() - 1);
+      end
+      run_test(budget, all_present(), outcome);
+      expect_outcome(outcome, 0, "sweep");
+      check_done($sformatf("prog%0d", prog_select));
+      idle_cycles($urandom_range(0, 3));
+    end
+  endtask
+
+  // A random valid RAM program
+  task automatic random_program(int unsigned max_elems);
+    int unsigned count;
+    int unsigned loop_first;
+    int unsigned loop_last;
+    bit          with_loop;
+    count = $urandom_range(1, max_elems);
+    with_loop = $urandom_range(0, 1);
+    loop_first = $urandom_range(0, count - 1);
+    loop_last = $urandom_range(loop_first, count - 1);
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = elem_t'({$urandom, $urandom, $urandom, $urandom});
+    for (int i = 0; i < count; i++) begin
+      elem_t e;
+      e = elem_t'({$urandom, $urandom, $urandom, $urandom});
+      if ($urandom_range(0, 9) == 0 && !(with_loop && (i == loop_first || i == loop_last))) begin
+        e.kind = KIND_DELAY;
+        e.delay_count = 24'($urandom_range(0, 40));
+        e.delay_shift = 4'($urandom_range(0, 2));
+      end else begin
+        e.kind = KIND_MARCH;
+        e.order = order_e'($urandom_range(0, 2));
+        e.bg_mode = bg_mode_e'($urandom_range(0, 2));
+        e.intra = intra_e'($urandom_range(0, 2));
+        e.loop_mode = loop_mode_e'($urandom_range(0, 2));
+        e.bg_set = bg_set_e'($urandom_range(0, 9));
+        e.op_count = 4'($urandom_range(1, 8));
+        e.hammer_count = 8'($urandom_range(0, 3));
+        e.loop_count = 8'($urandom_range(0, 2));
+        for (int k = 0; k < MAX_OPS; k++) begin
+          e.ops[k].hammer = ($urandom_range(0, 4) == 0);
+          e.ops[k].mask = ($urandom_range(0, 5) == 0);
+        end
+        e.loop_begin = with_loop && (i == loop_first);
+        e.loop_end = with_loop && (i == loop_last);
+        if (e.loop_begin && e.loop_mode == LOOP_FIXED) e.loop_count = 8'($urandom_range(1, 3));
+      end
+      ram_prog[i] = e;
+    end
+    ram_prog[count] = mk_end();
+    for (int i = count + 1; i < RAM_LEN; i++) begin
+      if ($urandom_range(0, 1) == 0) ram_prog[i].kind = KIND_RSVD;
+    end
+  endtask
+
+  task automatic scenario_random_programs(int unsigned runs);
+    int unsigned outcome;
+    logic [NUM_MEMS-1:0] enable;
+    int unsigned budget;
+    int unsigned draws;
+    prog_select = 0;
+    for (int r = 0; r < runs; r++) begin
+      draws = 0;
+      do begin
+        random_program(10);
+        for (int m = 0; m < mem_limit; m++) enable[m] = ($urandom_range(0, 3) != 0);
+        budget = max_weight(enable) + $urandom_range(0, 12);
+        if (budget == 0) budget = 1;
+        draws++;
+      end while (max_cycles != 0 && schedule_bound(budget, enable) > max_cycles && draws < 1000);
+      if (max_cycles != 0 && schedule_bound(budget, enable) > max_cycles) begin
+        fail($sformatf("random program %0d: no draw under %0d cycles", r, max_cycles));
+      end
+      run_test(budget, enable, outcome);
+      expect_outcome(outcome, 0, $sformatf("random program %0d", r));
+      check_done($sformatf("ram%0d", r));
+    end
+  endtask
+
+  // Each malformed program of the program check, then the budget error
+  task automatic scenario_errors();
+    int unsigned outcome;
+    op_t         w0;
+    elem_t       good;
+    int unsigned budget;
+    w0 = mk_op(1, SRC_D);
+    good = mk_march(ORDER_UP, 1, w0);
+    prog_select = 0;
+    for (int k = 0; k < 15; k++) begin
+      for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
+      ram_prog[5] = mk_end();
+      case (k)
+        0: for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
+        1: ram_prog[2].kind = KIND_RSVD;
+        2: ram_prog[2].order = ORDER_RSVD;
+        3: ram_prog[2].bg_mode = BGM_RSVD;
+        4: ram_prog[2].intra = INTRA_RSVD;
+        5: ram_prog[2].loop_mode = LOOP_RSVD;
+        6: ram_prog[2].bg_set = bg_set_e'(4'd10);
+        7: ram_prog[2].bg_set = bg_set_e'(4'd15);
+        8: ram_prog[2].op_count = 4'd0;
+        9: ram_prog[2].op_count = 4'd9;
+        10: ram_prog[2].loop_end = 1'b1;
+        11: begin
+          ram_prog[1].loop_begin = 1'b1;
+          ram_prog[1].loop_count = 8'd2;
+          ram_prog[3].loop_begin = 1'b1;
+          ram_prog[3].loop_count = 8'd2;
+          ram_prog[4].loop_end = 1'b1;
+        end
+        12: begin
+          ram_prog[3].loop_begin = 1'b1;
+          ram_prog[3].loop_count = 8'd2;
+        end
+        13: begin
+          ram_prog[3].loop_begin = 1'b1;
+          ram_prog[3].loop_end = 1'b1;
+          ram_prog[3].loop_count = 8'd0;
+        end
+        default: begin
+          ram_prog[31] = mk_end();
+          ram_prog[5] = good;
+          ram_prog[30].kind = KIND_RSVD;
+        end
+      endcase
+      run_test(max_weight(all_present()), all_present(), outcome);
+      expect_outcome(outcome, 1, $sformatf("program error case %0d", k));
+      idle_cycles($urandom_range(0, 2));
+    end
+
+    // Elements after END are not part of the program
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
+    ram_prog[3] = mk_end();
+    ram_prog[4].kind = KIND_RSVD;
+    ram_prog[5].op_count = 4'd0;
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "garbage after END");
+    check_done("after-end");
+
+    // END in the last RAM element
+    for (int i = 0; i < RAM_LEN - 1; i++) ram_prog[i] = good;
+    ram_prog[RAM_LEN-1] = mk_end();
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "END in the last element");
+    check_done("last-end");
+
+    // Budget one below the heaviest enabled memory, then that memory disabled
+    prog_select = control_select(2);
+    budget = max_weight(all_present()) - 1;
+    run_test(budget, all_present(), outcome);
+    expect_outcome(outcome, 2, "budget error");
+    begin
+      logic [NUM_MEMS-1:0] light;
+      for (int m = 0; m < mem_limit; m++) begin
+        light[m] = (MEM_TYPES[mem_type(m / NC, m % NC)].weight <= budget);
+      end
+      if (light != '0) begin
+        run_test(budget, light, outcome);
+        expect_outcome(outcome, 0, "heavy memories disabled");
+        check_done("light");
+      end
+    end
+
+    // Both errors at once, and no memory enabled
+    ram_prog[2].kind = KIND_RSVD;
+    prog_select = 0;
+    run_test(0, all_present(), outcome);
+    expect_outcome(outcome, 3, "program and budget error");
+    prog_select = 2;
+    run_test(0, '0, outcome);
+    expect_outcome(outcome, 0, "nothing enabled");
+    if (!ctrl.done || sb_launches != 0) fail("nothing enabled: expected DONE and no launch");
+  endtask
+
+  // ABORT at a random point of a running test, then a clean test
+  task automatic scenario_abort(int unsigned runs);
+    int unsigned outcome;
+    int unsigned when;
+    int unsigned launches_at_abort;
+    longint unsigned waited;
+    prog_select = control_select(2);
+    for (int r = 0; r < runs; r++) begin
+      begin_test(max_weight(all_present()) * 2, all_present());
+      when = $urandom_range(1, (r == 0) ? 5 : 400);
+      command(CMD_START);
+      idle_cycles(when);
+      if (!ctrl.busy) begin
+        sb_in_test = 0;
+        continue;
+      end
+      if (r % 2 == 1) begin
+        command(CMD_PAUSE);
+        idle_cycles($urandom_range(0, 10));
+      end
+      launches_at_abort = sb_launches;
+      command(CMD_ABORT);
+      waited = 0;
+      while (ctrl.busy) begin
+        idle_cycles(1);
+        waited++;
+        if (waited > 100000) begin
+          fail("abort: still busy");
+          break;
+        end
+      end
+      sb_in_test = 0;
+      if (sb_launches > launches_at_abort + 1) fail("abort: launches after ABORT");
+      if (!ctrl.done || !ctrl.aborted) fail("abort: DONE and ABORTED expected");
+      if (mon_busy != '0) fail("abort: DONE while a context is busy");
+      $display("abort run %0d after %0d cycles: %0d launches, %0d cycles", r, when, sb_launches, ctrl.cycles);
+      run_test(max_weight(all_present()), all_present(), outcome);
+      expect_outcome(outcome, 0, "test after abort");
+      check_done("after-abort");
+    end
+  endtask
+
+  // PAUSE and RESUME at random points; no launch while paused
+  task automatic scenario_pause(int unsigned runs);
+    int unsigned launches_at_pause;
+    longint unsigned waited;
+    prog_select = control_select(2);
+    for (int r = 0; r < runs; r++) begin
+      ctrl.budget = BUDGET_W'(max_weight(all_present()) + r);
+      ctrl.mem_enable = all_present();
+      ctrl.prog_sel = PROG_SEL_W'(prog_select);
+        compute_expect();
+      sb_budget = max_weight(all_present()) + r;
+      sb_enable = all_present();
+      clear_scoreboard();
+      command(CMD_START);
+      for (int p = 0; p < 3; p++) begin
+        idle_cycles($urandom_range(1, 300));
+        if (!ctrl.busy) break;
+        command(CMD_PAUSE);
+        launches_at_pause = sb_launches;
+        waited = 0;
+        while (!ctrl.paused && ctrl.busy) begin
+          idle_cycles(1);
+          waited++;
+          if (waited > 1000) begin
+            fail("pause: PAUSED not set");
+            break;
+          end
+        end
+        idle_cycles($urandom_range(0, 50));
+        if (sb_launches > launches_at_pause + 1) fail("pause: launch while paused");
+        if (ctrl.busy && !ctrl.paused) fail("pause: PAUSED dropped while holding");
+        if (p == 1) command(CMD_PAUSE);
+        command(CMD_RESUME);
+        idle_cycles(1);
+        if (ctrl.paused) fail("pause: PAUSED still set after RESUME");
+      end
+      waited = 0;
+      while (ctrl.busy) begin
+        idle_cycles(1);
+        waited++;
+        if (waited > run_limit) begin
+          fail("pause: never finished");
+          break;
+        end
+      end
+      sb_in_test = 0;
+      check_done("pause");
+    end
+  endtask
+
+  // START in the first cycle after reset, and a reset in the middle of a test
+  task automatic scenario_reset();
+    int unsigned outcome;
+    prog_select = control_select(1);
+    run_test(max_weight(all_present()), all_present(), outcome);
+    expect_outcome(outcome, 0, "start after reset");
+    check_done("first-cycle");
+    begin_test(max_weight(all_present()), all_present());
+    command(CMD_START);
+    idle_cycles($urandom_range(5, 200));
+    sb_in_test = 0;
+    do_reset();
+    if (ctrl.busy || ctrl.done || ctrl.sessions != 0 || ctrl.cycles != 0) fail("reset: status not cleared");
+    if (mon_outputs != '0) fail("reset: group outputs not idle");
+    run_test(max_weight(all_present()), all_present(), outcome);
+    expect_outcome(outcome, 0, "start after mid-test reset");
+    check_done("after-reset");
+  endtask
+
+  // Group fail flags follow the groups from the first launch and clear at START
+  task automatic scenario_fail_flags();
+    int unsigned outcome;
+    prog_select = 1;
+    fail_percent = 100;
+    run_test(65535, all_present(), outcome);
+    check_done("fail-flags");
+    if (!ctrl.any_fail || ctrl.group_fail != '1) fail("fail flags: every group should show a fail");
+    fail_percent = 0;
+    begin_test(65535, all_present());
+    command(CMD_START);
+    if (ctrl.any_fail || ctrl.group_fail != '0) fail("fail flags: not cleared by START");
+    while (ctrl.busy) idle_cycles(1);
+    sb_in_test = 0;
+    check_done("no-fail");
+    if (ctrl.any_fail) fail("fail flags: fail without a failing group");
+  endtask
+
+  initial begin
+    string steps[$];
+    int unsigned max_passes_arg;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sweep";
+    if (!$value$plusargs("budgets=%s", budget_list)) budget_list = "65535";
+    if (!$value$plusargs("prog=%d", prog_select)) prog_select = 2;
+    if (!$value$plusargs("store_latency=%d", store_latency)) store_latency = 1;
+    if (!$value$plusargs("extra=%d", max_extra)) max_extra = 0;
+    if (!$value$plusargs("fail_percent=%d", fail_percent)) fail_percent = 10;
+    if (!$value$plusargs("retest=%d", retest_percent)) retest_percent = 0;
+    if (!$value$plusargs("retest_mem=%d", retest_mem)) retest_mem = -1;
+    if (!$value$plusargs("control_prog=%d", control_prog)) control_prog = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+    if (!$value$plusargs("watchdog=%d", run_limit)) run_limit = 50_000_000;
+    if (control_prog >= PROGS) fail($sformatf("no program %0d", control_prog));
+    enforce_target = $test$plusargs("enforce_target");
+    errors = 0;
+    target_misses = 0;
+    target_runs = 0;
+    sb_in_test = 0;
+    build_roms();
+    for (int m = 0; m < mem_limit; m++) type_present[mem_type(m / NC, m % NC)] = 1;
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
+    ctrl.budget = '0;
+    ctrl.mem_enable = '0;
+    ctrl.prog_sel = '0;
+    ctrl.diag_mode = DIAG_GONOGO;
+    ctrl.repair_mode = (retest_percent != 0) || (retest_mem >= 0);
+    if (!$value$plusargs("max_passes=%d", max_passes_arg)) max_passes_arg = 3;
+    ctrl.max_passes = PASS_W'(max_passes_arg);
+    do_reset();
+
+    // Each scenario has one call site, which keeps the Verilator model small
+    case (test_name)
+      "control": steps = '{"reset", "errors", "abort", "pause", "flags"};
+      "all": steps = '{"reset", "errors", "random", "abort", "pause", "flags"};
+      default: steps = '{test_name};
+    endcase
+    foreach (steps[i]) begin
+      case (steps[i])
+        "sweep": scenario_sweep();
+        "errors": scenario_errors();
+        "random": scenario_random_programs((test_name == "all") ? 10 : 20);
+        "abort": scenario_abort((test_name == "all") ? 6 : ((test_name == "control") ? 4 : 8));
+        "pause": scenario_pause((test_name == "all") ? 3 : ((test_name == "control") ? 2 : 4));
+        "reset": scenario_reset();
+        "flags": scenario_fail_flags();
+        default: fail($sformatf("unknown test %s", test_name));
+      endcase
+    end
+
+    idle_cycles(5);
+    if (target_runs != 0) begin
+      $display("SCHED summary: %0d runs, %0d within 15%% of the bound, %0d missed", target_runs,
+               target_runs - target_misses, target_misses);
+    end
+    if (enforce_target && target_misses != 0) begin
+      fail($sformatf("%0d runs missed the 15%% scheduling target", target_misses));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
