@@ -423,6 +423,65 @@ in the last 16 cycles as both there and not there, and allows 16 cycles of
 slack, so it catches a share that is too large but not one that is too
 small.
 
+The testbench also checks that the scheduler keeps going. After every event
+that can change what the launcher sees (a launch, a ``ctx_done`` with its
+re-tests, a command, or the latest end of the program check), it works out
+from its own state what the rule owes, and it stops the test with an error
+when that does not come within the bound below. A launch is owed when a
+pending memory has a context in its group that is not running, its type
+weight fits the free budget, no PAUSE or ABORT is in force, and it is either
+the top, or nothing runs, or its batch would still end 16 cycles inside the
+backfill limit when the bound runs out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - owed
+     - bound after the event
+     - longest seen
+   * - a launch of the top, or with nothing running
+     - 15 cycles
+     - 11
+   * - a backfill launch
+     - 15 cycles
+     - 15
+   * - the first launch, or BUSY clear with an error or DONE
+     - 15 cycles after the check's latest end
+     - 7
+   * - DONE, once nothing is pending or running
+     - 5 cycles
+     - 5
+   * - DONE and ABORTED after ABORT, once every context is free
+     - 5 cycles
+     - 5
+
+The specification gives none of these bounds, so we take them from the
+pipeline above. The slowest launch is a backfill just after a ``ctx_done``.
+Backfill is not used in the eight cycles after it, the flags are registered
+from the ninth cycle and seen in the tenth, ``LS_WAIT`` moves to
+``LS_CHOOSE`` in the eleventh, and ``LS_LAUNCH`` comes four states later, in
+cycle 15. The top is not held by that wait, but the text does not give every
+stage from the returned power to the fit flags, so the top is held to the
+same bound. DONE, after the last batch or after ABORT, needs every batch
+back, which is when its power is back
+(three cycles after its ``ctx_done``), and we count one register stage for
+the end and one for the status, as for BUSY after START. The check's latest
+end is counted for the testbench's store, which grants a read at most every
+four cycles (two by the store's protocol and up to two of random wait). It
+is two cycles after START, plus four cycles for every element up to END and
+for the three reads that may be in flight behind it, the answer's latency,
+six cycles per loop end for the multiply and its closing cycle, and four
+cycles for the last sum, the wait and the ranking.
+
+Each run must also end within a bound that the testbench works out from the
+table at START, as if every pass ran alone: the check and one launch bound,
+and, for every pass that may run (MAX_PASSES per memory in repair mode), its
+type's test cycles, the model's largest end delay and one launch bound.
+Cycles under PAUSE are not counted. ``+watchdog=N`` can still set a smaller
+limit. Every test prints the longest waits it saw in a ``SCHED progress``
+line, and the figures in the table are the largest over
+``dv/bin/run_tests sched_``.
+
 The figures below are from ``dv/bin/run_tests sched_chip_marchc`` (chip
 table, March C-, no extra delay, the seeds of ``dv/unit/sched/tests.list``).
 The random grant delay of the program store model moves them by a few cycles

@@ -68,6 +68,8 @@ module tb_sched;
   // Group model state
   logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mon_busy;
   logic [NUM_GROUPS-1:0]                   mon_outputs;
+  logic [NUM_GROUPS-1:0]                   mon_launch;
+  logic [NUM_GROUPS-1:0]                   mon_event;
   logic [NUM_GROUPS-1:0][NC-1:0]           mon_retest;
   bit          ctx_run      [NUM_GROUPS][NUM_CONTEXTS];
   longint      ctx_left     [NUM_GROUPS][NUM_CONTEXTS];
@@ -293,6 +295,8 @@ module tb_sched;
     assign lif[g].any_fail = any_fail;
     assign mon_busy[g] = busy;
     assign mon_outputs[g] = lif[g].launch || lif[g].hold || lif[g].abort;
+    assign mon_launch[g] = lif[g].launch;
+    assign mon_event[g] = lif[g].launch || (done != '0);
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -472,18 +476,7 @@ module tb_sched;
     int unsigned     batch;
 
     // Types by test cycles, most first, then by type number
-    for (int t = 0; t < type_limit; t++) order[t] = t;
-    for (int i = 1; i < type_limit; i++) begin
-      for (int j = i; j > 0; j--) begin
-        if (expect_cycles[order[j]] > expect_cycles[order[j-1]] ||
-            (expect_cycles[order[j]] == expect_cycles[order[j-1]] && order[j] < order[j-1])) begin
-          int unsigned swap;
-          swap = order[j];
-          order[j] = order[j-1];
-          order[j-1] = swap;
-        end
-      end
-    end
+    rank_order(order);
 
     // Top candidate: a pending memory and a context not running in its group
     batch = batch_type(group, collars);
@@ -563,6 +556,7 @@ module tb_sched;
 
   // Commands change at the falling edge and last one cycle
   task automatic command(command_e which);
+    note_command(which);
     case (which)
       CMD_START: ctrl.start = 1'b1;
       CMD_ABORT: ctrl.abort = 1'b1;
@@ -629,7 +623,7 @@ module tb_sched;
       got_prog_err |= ctrl.prog_err;
       got_budget_err |= ctrl.budget_err;
       cycles_waited++;
-      if (cycles_waited > limit) begin
+      if (limit != 0 && cycles_waited > limit) begin
         fail($sformatf("watchdog: test still busy after %0d cycles", cycles_waited));
         $display("TEST FAILED");
         $finish;
@@ -738,6 +732,8 @@ module tb_sched;
       if (sb_launches != 0) fail($sformatf("%s: %0d launches after an error", label, sb_launches));
     end
   endtask
+
+  `include "tb_sched_progress.svh"
 
   `include "tb_sched_scenarios.svh"
 

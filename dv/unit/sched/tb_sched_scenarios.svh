@@ -286,7 +286,7 @@
       while (ctrl.busy) begin
         idle_cycles(1);
         waited++;
-        if (waited > run_limit) begin
+        if (run_limit != 0 && waited > run_limit) begin
           fail("pause: never finished");
           break;
         end
@@ -348,13 +348,15 @@
     if (!$value$plusargs("retest_mem=%d", retest_mem)) retest_mem = -1;
     if (!$value$plusargs("control_prog=%d", control_prog)) control_prog = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
-    if (!$value$plusargs("watchdog=%d", run_limit)) run_limit = 50_000_000;
+    if (!$value$plusargs("watchdog=%d", run_limit)) run_limit = 0;
     if (control_prog >= PROGS) fail($sformatf("no program %0d", control_prog));
     enforce_target = $test$plusargs("enforce_target");
     errors = 0;
     target_misses = 0;
     target_runs = 0;
     sb_in_test = 0;
+    owed = OWE_NONE;
+    first_margin = 64'h7fff_ffff_ffff_ffff;
     build_roms();
     for (int m = 0; m < mem_limit; m++) type_present[mem_type(m / NC, m % NC)] = 1;
     for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
@@ -387,6 +389,7 @@
     end
 
     idle_cycles(5);
+    report_progress();
     if (target_runs != 0) begin
       $display("SCHED summary: %0d runs, %0d within 15%% of the bound, %0d missed", target_runs,
                target_runs - target_misses, target_misses);
