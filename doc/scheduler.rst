@@ -463,15 +463,15 @@ from the ninth cycle and seen in the tenth, ``LS_WAIT`` moves to
 cycle 15. The top is not held by that wait, but the text does not give every
 stage from the returned power to the fit flags, so the top is held to the
 same bound. DONE, after the last batch or after ABORT, needs every batch
-back, which is when its power is back
-(three cycles after its ``ctx_done``), and we count one register stage for
-the end and one for the status, as for BUSY after START. The check's latest
-end is counted for the testbench's store, which grants a read at most every
-four cycles (two by the store's protocol and up to two of random wait). It
-is two cycles after START, plus four cycles for every element up to END and
-for the three reads that may be in flight behind it, the answer's latency,
-six cycles per loop end for the multiply and its closing cycle, and four
-cycles for the last sum, the wait and the ranking.
+back, which is when its power is back (three cycles after its
+``ctx_done``), and we count one register stage for the end and one for the
+status, as for BUSY after START. The check's latest end is counted for the
+testbench's store, which grants a read at most every four cycles (two by the
+store's protocol and up to two of random wait). It is two cycles after
+START, plus four cycles for every element up to END and for the three reads
+that may be in flight behind it, the last answer (one cycle after its grant
+plus the store's latency), six cycles per loop end for the multiply and its
+closing cycle, and four cycles for the last sum, the wait and the ranking.
 
 Each run must also end within a bound that the testbench works out from the
 table at START, as if every pass ran alone: the check and one launch bound,
