@@ -137,10 +137,14 @@ Tests and coverage
      - ``top_deep_word_levels +SELECTS=4`` passed (475,192 cycles) but takes
        33 to 44 CPU seconds; CI runs its level loop thinned to two ops per
        level
-   * - The scheduler testbench has no progress check of its own
-     - a scheduler that stops launching (mutants M10 to M12) is caught only
-       by the run watchdog, after 200,000 cycles in ``sched_one_all`` and
-       50 million cycles in the other scheduler tests
+   * - The scheduler testbench's progress check holds a top launch to the
+       15 cycles of a backfill after a ``ctx_done`` (11 seen), owes a
+       backfill only while it would end 16 cycles inside the limit, and
+       restarts its count at every launch, ``ctx_done`` and command
+     - the specification gives no launch latency, so the bound is the
+       slowest documented path (doc/scheduler.rst); a launcher up to four
+       cycles slower on the top, or one that waits for the next event, is
+       not caught
    * - No test would catch the loss of ``ctx_busy`` from the launcher's
        free-context check
      - the launcher's own record of launched contexts (``mine``) already

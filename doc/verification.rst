@@ -885,8 +885,10 @@ scheduling bound is over N cycles.
    * - ``sched_one_all``, ``sched_one_all_vl``
      - tb_one
      - every scenario and ten random programs, with the ROM programs;
-       ``sched_one_all`` stops any run at 200,000 cycles (``+watchdog``,
-       50 million by default), where its longest run takes about 10,000
+       ``sched_one_all`` also stops any run at 200,000 cycles
+       (``+watchdog``), where its longest run takes about 10,000; every
+       scheduler test stops a run that overruns a bound worked out from its
+       table (doc/scheduler.rst)
    * - ``sched_mix_all``
      - tb_mix
      - every scenario and ten random programs, with the ROM programs
@@ -1760,8 +1762,10 @@ did not change took up to 15% more CPU time than in CI
 The saving is about 20 CPU minutes, 12 of them in ``make test``. M10 to M12
 stop the scheduler (a held launcher or a plan held in reset), so a test ends
 only at its run watchdog. They were caught by the 50-million-cycle default
-of ``sched_rand_d_all`` and are now caught by ``sched_one_all``, which sets
-200,000.
+of ``sched_rand_d_all``, then by ``sched_one_all``, which sets 200,000, and
+are now caught by the testbench's progress check at cycle 51 of the first
+run of ``sched_one_all``, in about 0.3 CPU seconds each (``dv/mutants/run
+sched``).
 
 Top-level test time
 ~~~~~~~~~~~~~~~~~~~
