@@ -23,6 +23,9 @@
 `include "tests/cmb_tb_tests_repair_model.svh"
 `include "tests/cmb_tb_tests_review.svh"
 `include "tests/cmb_tb_tests_closure.svh"
+`include "tests/cmb_tb_tests_collide.svh"
+`include "tests/cmb_tb_tests_collide_commands.svh"
+`include "tests/cmb_tb_tests_collide_reset.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -107,6 +110,18 @@
 `CMB_TEST("closure_fuse",          test_closure_fuse(test_seed))
 `CMB_TEST("closure_program",       test_closure_program(test_seed))
 `CMB_TEST("closure_delay_mark",    test_closure_delay_mark(test_seed))
+`CMB_TEST("collide_hosts",         test_collide_hosts(test_seed))
+`CMB_TEST("collide_w1c",           test_collide_w1c(test_seed))
+`CMB_TEST("collide_end",           test_collide_end(test_seed))
+`CMB_TEST("collide_commands",      test_collide_commands(test_seed))
+`CMB_TEST("collide_restart",       test_collide_restart(test_seed))
+`CMB_TEST("collide_ready",         test_collide_ready(test_seed))
+`CMB_TEST("collide_log",           test_collide_log(test_seed))
+`CMB_TEST("collide_program",       test_collide_program(test_seed))
+`CMB_TEST("collide_trst",          test_collide_trst(test_seed))
+`CMB_TEST("collide_reset",         test_collide_reset(test_seed))
+`CMB_TEST("collide_fuse",          test_collide_fuse(test_seed))
+`CMB_TEST("collide_repair",        test_collide_repair(test_seed))
 
 `undef CMB_TEST
 
