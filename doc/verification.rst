@@ -556,6 +556,128 @@ with ``cmb_top`` started from a random two-state state.
        twice, op by op against the model. It fails today (see
        ``doc/known_issues.rst``)
      -
+   * - ``collide_hosts``
+     - one
+     - an APB and a JTAG write to IRQ_EN, the APB call swept over nine edges
+       around the cycle in which both reach the register block (found from
+       each master's lone write latency, seen at ``irq``): the later write
+       stays and in one cycle the APB write goes first. Then two APB writes
+       back to back with the JTAG write arriving from the cycle of the second
+       to the cycle of the first: the JTAG write lands between them
+     -
+   * - ``collide_w1c``
+     - one
+     - clearing writes to IRQ_STATUS.DONE, IRQ_STATUS.ERROR, ERROR.PROG_ERR
+       and IRQ_STATUS.LOG_FULL landing from three cycles before to three
+       after the event that sets the bit: the event wins in its own cycle.
+       Reads of IRQ_STATUS, STATUS and ERROR over the same cycles: each
+       shows the event from its own cycle on, and STATUS shows BUSY or DONE,
+       never both
+     -
+   * - ``collide_end``
+     - one
+     - ABORT and PAUSE landing from 40 cycles before DONE of a 128-op run to
+       3 after it: ABORT while busy aborts, after DONE does nothing, PASS is
+       never set with ABORTED, a PAUSE landing more than six cycles before
+       the last op reaches the pins pauses, DONE rises once; then ABORT
+       landing 7 to 19 edges behind PAUSE aborts. It fails today
+       (see ``doc/known_issues.rst``)
+     -
+   * - ``collide_commands``
+     - one
+     - in one long run: RESULT_SEL of a running memory (TESTED, one pass, no
+       fail); PAUSE by JTAG against RESUME by APB and the reverse, over seven
+       edges around the tie, where the later command decides and APB goes
+       first in one cycle; RESUME 0 to 20 edges behind the earliest APB
+       access after PAUSE always resumes; the whole op stream against the
+       model
+     -
+   * - ``collide_restart``
+     - one
+     - START landing from five cycles before to three after DONE of an ABORT
+       drain: refused with no ERROR bit while busy, afterwards accepted and
+       run to the end against the model
+     -
+   * - ``collide_program``
+     - one
+     - a JTAG write that turns program RAM element 1 into END against an APB
+       START over seven edges around the tie: the write is refused when START
+       goes first, one cycle included, and the run has one element or two
+       to match; a write and START back to back by APB; PROG_RAM writes
+       landing around DONE, refused while busy
+     -
+   * - ``collide_repair``
+     - one
+     - repair mode on ta with one stuck word: ABORT landing from 40 cycles
+       before the last op of pass 1 to past the re-test's first op. The pass
+       is dropped or its soft repair kept, never REPAIRED or UNREPAIRABLE, a
+       re-test is launched only with the soft repair, an ABORT 20 cycles
+       before the last op drops the pass, and one after the re-test began
+       counts two passes
+     -
+   * - ``collide_log``
+     - one
+     - a LOG_DATA0 read landing in each cycle around the first record's
+       arrival: a valid word comes with a live snapshot of the model's
+       record, an empty one with none. Pops of both masters holding live
+       snapshots, over seven edges around the tie: exactly one accepted, APB
+       in one cycle. A JTAG pop against an APB START: refused when START goes
+       first. The last record popped by JTAG against CONTINUE by APB at seven
+       fills: CONTINUE takes effect only behind the pop. Every record against
+       the model
+     -
+   * - ``collide_ready``
+     - one
+     - START, BURN and a STATUS read landing from three cycles before to three
+       after the rise of ``repair_ready``: refused with NOT_READY before,
+       accepted after, and STATUS.REPAIR_READY and FUSE_BUSY to match. It
+       fails today (see ``doc/known_issues.rst``)
+     -
+   * - ``collide_fuse``
+     - one
+     - during a burn, START and BURN by APB and JTAG refused with no ERROR
+       bit, ABORT, PAUSE, RESUME and CONTINUE without effect, IRQ_EN written
+       and read, the burn ends GOOD. START and BURN landing around the end of
+       a burn found by STATUS reads. A system reset 1, 100 and 700 cycles
+       into the power-up load and in the five cycles around its end: a whole
+       new load follows, with FUSE_STATUS, ERROR and every spare against the
+       model
+     -
+   * - ``collide_trst``
+     - one
+     - TRST 2 to 19.5 ns after Update-DR of a JTAG write (before the TCK edge
+       that hands it over) drops the write, and 20.5 to 36 ns after it lands
+       once; the first capture after TRST is not done, and APB writes and
+       reads of BUDGET run on unharmed throughout
+     -
+   * - ``collide_reset``
+     - one
+     - system reset released from 200 ns before to 29 ns after Update-DR of a
+       JTAG write: released after Update-DR, not done and never run; 100 ns
+       or more before it, done and run once; between, not done exactly when
+       not run. APB and JTAG accesses right after each release. APB writes
+       called from three edges before to three after the release and one
+       whose setup phase meets the fall of reset: each completes after the
+       release and takes effect
+     -
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The ``collide_*`` tests put two requests into a chosen cycle relation from
+outside the block. Each test first measures how many edges after its call a
+lone IRQ_EN write of each master shows at ``irq`` (on ``tb_one``, 7 for APB
+and 470 for a REGACC scan at 50 MHz). We take every access of a master to be
+decided in the same cycle of its transfer, whatever its register and
+direction, so a command, a pop or a read lands in the cycle in which an
+IRQ_EN write called at the same edge would. An engine event such as DONE,
+LOG_FULL or a program error is placed by the edge at which ``irq`` shows it,
+and the end of the power-up load by the rise of ``repair_ready``. The two
+masters meet in one cycle when the APB call follows the start of the scan by
+the difference of the two latencies. Every case is swept over a few cycles
+on both sides of the meeting point. Where the specification gives no outcome
+for the meeting cycle itself, the test checks that cycle only for a
+consistent outcome.
 
 Figures
 ~~~~~~~
