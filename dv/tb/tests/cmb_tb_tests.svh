@@ -122,6 +122,7 @@
 `CMB_TEST("collide_reset",         test_collide_reset(test_seed))
 `CMB_TEST("collide_fuse",          test_collide_fuse(test_seed))
 `CMB_TEST("collide_repair",        test_collide_repair(test_seed))
+`CMB_TEST("collide_fill",          test_collide_fill(test_seed))
 
 `undef CMB_TEST
 

@@ -312,6 +312,70 @@ task automatic test_collide_log(input int seed);
   diag_compare(enables, DIAG_FULL_LOG, "pop against CONTINUE");
 endtask
 
+// A pop landing around the cycle in which the 32nd record arrives, so that the
+// count reaches 32 or stops at 31 and LOG_FULL follows a record later. The log
+// may remove the head some cycles after the pop's access, so the sweep is wide
+// and only checks that no record is lost or taken twice and that LOG_FULL
+// never comes earlier than without the pop.
+task automatic collide_fill_run(input logic [NUM_MEMS-1:0] enables, input int pop_at,
+                                output longint start, input string what);
+  logic [31:0] words [3];
+  logic        error;
+  predict_and_arm(enables, 1'b1);
+  diag_forget();
+  reg_write(REG_IRQ_STATUS, 32'h7);
+  @(posedge clk);
+  start = cycle;
+  apb.write(REG_CTRL, CMD_START, error);
+
+  // Snapshot of the first record as soon as it is in
+  do apb.read(REG_LOG_DATA0, words[0], error); while (words[0][31] !== 1'b1 && cycle - start < 5000);
+  apb.read(REG_LOG_DATA1, words[1], error);
+  apb.read(REG_LOG_DATA2, words[2], error);
+  if (pop_at > 0) begin
+    if (cycle >= start + pop_at - apb_effect) fail($sformatf("%s: the first record came too late", what));
+    while (cycle < start + pop_at - apb_effect) @(posedge clk);
+    apb.write(REG_LOG_POP, 32'h1, error);
+    if (error !== 1'b0) fail($sformatf("%s: pop of a live snapshot refused", what));
+    else diag_take({words[2], words[1], words[0]});
+  end
+  collide_drain_to_done(what);
+  check_results(enables, 1'b0, what);
+  diag_compare(enables, DIAG_FULL_LOG, what);
+endtask
+
+task automatic test_collide_fill(input int seed);
+  logic [NUM_MEMS-1:0] enables;
+  longint              start;
+  longint              at_edge;
+  int                  full_at;
+
+  power_up();
+  collide_calibrate();
+  enables = NUM_MEMS'(1);
+  collide_program(1'b1);
+  model_setup(0);
+  host_setup(0, enables);
+  set_diag_mode(DIAG_FULL_LOG);
+  reg_write(REG_IRQ_EN, 32'h2);
+
+  // LOG_FULL shows at irq at full_at, so the 32nd record arrived in the cycle
+  // that a pop landing at full_at - 1 is decided in
+  collide_fill_run(enables, 0, start, "fill calibration");
+  full_at = int'(change_after(0, start) - start);
+  $display("collide: LOG_FULL shows at irq %0d edges after the START call", full_at);
+  for (int offset = -8; offset <= 2; offset++) begin
+    string what;
+    what = $sformatf("pop landing %0d from the 32nd record", offset);
+    collide_fill_run(enables, full_at - 1 + offset, start, what);
+    at_edge = change_after(0, start);
+    $display("%s: LOG_FULL at irq %0d", what, at_edge - start);
+    if (at_edge < start + full_at) begin
+      fail($sformatf("%s: LOG_FULL at %0d, %0d without the pop", what, at_edge - start, full_at));
+    end
+  end
+endtask
+
 // TRST on each side of the TCK edge that hands a JTAG write over, while APB
 // keeps writing and reading another register
 bit collide_traffic = 1'b0;
