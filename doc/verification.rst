@@ -626,6 +626,15 @@ with ``cmb_top`` started from a random two-state state.
        fills: CONTINUE takes effect only behind the pop. Every record against
        the model
      -
+   * - ``collide_fill``
+     - one
+     - memory 0 fails 64 reads in full-log mode, and an APB pop of the first
+       record lands at each of eleven cycles around the arrival of the 32nd
+       record: every record against the model, none lost or taken twice,
+       and LOG_FULL never earlier than without the pop. The log may remove
+       the head a few cycles after the pop's access, so the outcome of the
+       meeting cycle is not checked
+     -
    * - ``collide_ready``
      - one
      - START, BURN and a STATUS read landing from three cycles before to three
