@@ -412,13 +412,20 @@ task automatic test_collide_repair(input int seed);
   longint      start;
   longint      pass_end;
   longint      retest;
+  logic [31:0] fetched;
+  logic [31:0] first_live;
+  logic [31:0] live;
   bit   [67:0] solution;
   int          ta;
 
   ta = 0;
   for (int m = 0; m < NUM_MEMS; m++) if (type_of(m) == TYPE_TA) ta = m;
 
-  // Whole run: edges of pass 1's last op and the re-test's first op
+  // Whole run: edges of pass 1's last op and the re-test's first op. Beside it
+  // the host fetches ta's results in pass 1 and reads its repair row word on
+  // and on. Whether that word follows the register or keeps the value of the
+  // fetch is not given, so either is taken, and the window's RESULT_STATUS
+  // must keep the fetch.
   power_up();
   collide_calibrate();
   model_setup(2);
@@ -426,15 +433,36 @@ task automatic test_collide_repair(input int seed);
   stuck_word(ta, 3, 1, 4);
   repair_start(NUM_MEMS'(1) << ta, 3);
   start = cycle;
-  while (!(ra_passes[ta] == 1 && op_seen[ta] == op_expected[ta]) && cycle - start < 100000) @(posedge clk);
-  pass_end = last_op_cycle[ta] - start;
-  while (ra_passes[ta] < 2 && cycle - start < 100000) @(posedge clk);
-  retest = cycle - start;
+  fork
+    begin
+      while (!(ra_passes[ta] == 1 && op_seen[ta] == op_expected[ta]) && cycle - start < 100000) begin
+        @(posedge clk);
+      end
+      pass_end = last_op_cycle[ta] - start;
+      while (ra_passes[ta] < 2 && cycle - start < 100000) @(posedge clk);
+      retest = cycle - start;
+    end
+    begin
+      reg_write(REG_RESULT_SEL, 32'(ta));
+      reg_read(REG_RESULT_STATUS, fetched);
+      reg_read(REG_RESULT_SEL + 12'h8, first_live);
+      live = first_live;
+      while (ra_passes[ta] < 2 && cycle - start < 100000) reg_read(REG_RESULT_SEL + 12'h8, live);
+      reg_read(REG_RESULT_STATUS, result);
+    end
+  join
+  if (result !== fetched) fail($sformatf("RESULT_STATUS %h in the re-test, %h when fetched in pass 1", result, fetched));
   repair_finish(NUM_MEMS'(1) << ta, 1'b0, "repair pass calibration");
   solution = ra_repair[ta];
   $display("collide: pass 1 ends at the pins %0d edges after START, the re-test begins at %0d",
            pass_end, retest);
   if (ra_repaired[ta] !== 1'b1 || solution == '0) fail("repair pass calibration: no soft repair");
+  $display("collide: RESULT_REPAIR_ROW[0] reads %h after the fetch and %h at the re-test, the register holds %h",
+           first_live, live, repair_word(solution, 0));
+  if (live !== first_live && live !== repair_word(solution, 0)) begin
+    fail($sformatf("RESULT_REPAIR_ROW[0] read %h at the re-test, neither the fetch's %h nor the register's %h", live,
+                   first_live, repair_word(solution, 0)));
+  end
 
   for (int offset = -40; offset <= retest - pass_end + 8; offset += (offset < -8 || offset > 8) ? 8 : 2) begin
     longint landing;
