@@ -613,7 +613,9 @@ with ``cmb_top`` started from a random two-state state.
        is dropped or its soft repair kept, never REPAIRED or UNREPAIRABLE, a
        re-test is launched only with the soft repair, an ABORT 20 cycles
        before the last op drops the pass, and one after the re-test began
-       counts two passes
+       counts two passes. In the whole run, ta's results fetched in pass 1
+       still read the same in the re-test, and RESULT_REPAIR_ROW[0] read on
+       without a new fetch keeps the fetch's value or shows the register
      -
    * - ``collide_log``
      - one
