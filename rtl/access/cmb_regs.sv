@@ -548,6 +548,7 @@ module cmb_regs
 
   assign ctrl.start = command_pulse[CMD_START];
   assign ctrl.abort = command_pulse[CMD_ABORT];
+  assign ctrl.abort_early = access_start && command_accept[CMD_ABORT];
   assign ctrl.pause = command_pulse[CMD_PAUSE];
   assign ctrl.resume = command_pulse[CMD_RESUME];
   assign ctrl.cont = command_pulse[CMD_CONTINUE];

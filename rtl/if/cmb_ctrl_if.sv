@@ -5,6 +5,7 @@ interface cmb_ctrl_if;
 
   logic                        start;
   logic                        abort;
+  logic                        abort_early;
   logic                        pause;
   logic                        resume;
   logic                        cont;
@@ -30,6 +31,7 @@ interface cmb_ctrl_if;
   modport regs(
       output start,
       output abort,
+      output abort_early,
       output pause,
       output resume,
       output cont,
@@ -55,6 +57,7 @@ interface cmb_ctrl_if;
   modport sched(
       input start,
       input abort,
+      input abort_early,
       input pause,
       input resume,
       input cont,

@@ -181,11 +181,13 @@ module cmb_scheduler
           end
         end
 
-        // An ABORT here waits for the check to finish, so the store read port is left idle
+        // An ABORT here waits for the check to finish, so the store read port is left idle.
+        // At the check's end and the run's end an ABORT accepted that same cycle is taken from
+        // abort_early, because BUSY still read 1 when the register block accepted it.
         SCHED_PLAN: begin
           abort_req <= abort_req || ctrl.abort;
           if (plan_done) begin
-            if (abort_req || ctrl.abort) begin
+            if (abort_req || ctrl.abort || ctrl.abort_early) begin
               state   <= SCHED_ABORT;
               pausing <= 1'b0;
             end else if (plan_prog_err || plan_budget_err) begin
@@ -202,7 +204,7 @@ module cmb_scheduler
         end
 
         SCHED_RUN: begin
-          if (ctrl.abort) begin
+          if (ctrl.abort || (finished && ctrl.abort_early)) begin
             state   <= SCHED_ABORT;
             pausing <= 1'b0;
           end else if (finished) begin

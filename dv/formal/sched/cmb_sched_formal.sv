@@ -9,6 +9,7 @@ module cmb_sched_formal
     input logic                                     reset_request,
     input logic                                     start,
     input logic                                     abort,
+    input logic                                     abort_early,
     input logic                                     pause,
     input logic                                     resume,
     input logic                                     cont,
@@ -79,6 +80,7 @@ module cmb_sched_formal
 
   assign ctrl.start       = start;
   assign ctrl.abort       = abort;
+  assign ctrl.abort_early = abort_early;
   assign ctrl.pause       = pause;
   assign ctrl.resume      = resume;
   assign ctrl.cont        = cont;

@@ -5,6 +5,7 @@
     rst_n = 1'b0;
     ctrl.start = 0;
     ctrl.abort = 0;
+    ctrl.abort_early = 0;
     ctrl.pause = 0;
     ctrl.resume = 0;
     ctrl.cont = 0;
