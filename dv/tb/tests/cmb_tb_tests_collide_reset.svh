@@ -45,6 +45,11 @@ task automatic test_collide_ready(input int seed);
       if (ready != release_edge + ready_at) fail($sformatf("%s: load of %0d edges, %0d before",
                                                            what, ready - release_edge, ready_at));
 
+      // An access landing at edge L is decided in the cycle from L - 2 to L - 1. repair_ready
+      // has no output register, so the first cycle in which it reads high (from its rising
+      // edge on) is the one decided for an access landing two edges after the rise.
+      ready = ready + 2;
+
       // In the cycle in which repair_ready rises the outcome is not given
       if (command < 2) begin
         if (landing < ready && error !== 1'b1) fail($sformatf("%s: accepted before repair-ready", what));
