@@ -483,7 +483,9 @@ System reset alone (``rst_n`` low)
    reset asserted. A macro op already at the pins completes at that edge. The
    group sequencers take their reset through one register and follow an edge
    later, which cannot be seen at the ports (doc/group.rst). ``pready``
-   is low while reset is asserted, so no APB transfer completes. Every repair
+   is low while reset is asserted, so no APB transfer completes. A transfer
+   that the master keeps open through the reset completes after it, and a
+   write then takes effect as in any other cycle. Every repair
    register returns to all spares off, so soft repairs and the pass counts of
    a repair run are lost, and the power-up repair load then restores the fused
    spares. A JTAG access
@@ -494,7 +496,10 @@ System reset alone (``rst_n`` low)
    asserted until then. So an access open during a system reset, however
    short and even with TCK stopped, is always reported as not done. When no
    access is open, a reset that the TCK side did not sample changes nothing
-   that it shows.
+   that it shows. The TCK side sees the end of a reset through a
+   synchronizer, so for an access whose Update-DR comes within two TCK
+   periods after ``rst_n`` rises either outcome may be seen: reported as not
+   done, or executed once.
 
 JTAG reset alone (``trst_n`` low, or Test-Logic-Reset)
    Only the TAP and its registers reset. A running test, including one in a
@@ -661,8 +666,9 @@ busy" means refused while STATUS.BUSY is set.
      - RW
      - 0
      - [7:0] memory number; a write fetches that memory's results and
-       completes once they are in RESULT_STATUS and RESULT_COLFAIL; a number
-       beyond the table is refused
+       completes once they are in RESULT_STATUS, RESULT_REPAIR_ROW,
+       RESULT_REPAIR_COL and RESULT_COLFAIL; a number beyond the table is
+       refused
    * - 0x084
      - RESULT_STATUS
      - RO
@@ -761,8 +767,18 @@ value is refused and sets ERROR.CMD_ERR.
 Write-one-to-clear bits (ERROR, IRQ_STATUS) are set by every event, also when
 already set, and an event wins over a clearing write in the same cycle. A
 STATUS, ERROR or IRQ_STATUS read includes the events of its own cycle. The
-results window (RESULT_STATUS, RESULT_COLFAIL) holds the results of the last
-RESULT_SEL fetch and reads 0 after an accepted START until the next fetch.
+results window (RESULT_STATUS, RESULT_REPAIR_ROW, RESULT_REPAIR_COL and
+RESULT_COLFAIL) holds the results of the last RESULT_SEL fetch, as they stood
+when the fetch completed, and reads 0 after an accepted START until the next
+fetch.
+
+The end of a run is decided by STATUS.BUSY as the command's own cycle reads
+it. An ABORT accepted in a cycle in which BUSY reads 1 always ends the run
+with ABORTED and DONE set and PASS clear, also when that is the last cycle of
+the run. In the cycle in which DONE sets BUSY reads 0, so an ABORT or PAUSE
+there has no effect and a START or a program RAM write is accepted. A PAUSE
+accepted after the last op has issued but before DONE leaves PAUSED clear,
+and the run ends with DONE as usual.
 
 STATUS.PASS is set with DONE when no memory failed and the test was not
 aborted. STATUS.FAIL is set as soon as any memory fails. In repair mode a
@@ -1428,7 +1444,8 @@ PASSES (the number of times it was launched, saturating at 15), the
 column-fail vector (bit i set when data bit i failed on any read), and, in
 repair mode, REPAIRED and UNREPAIRABLE. The session number counts launches
 from 0 at START. RESULT_REPAIR_ROW and RESULT_REPAIR_COL show the memory's
-repair register as it stands (all 0 for a type without spares). STATUS.FAIL
+repair register as it stood at the last RESULT_SEL fetch (all 0 for a type
+without spares). STATUS.FAIL
 and GROUP_FAIL are the OR over the memories of FAIL with REPAIRED clear.
 
 Repair passes
