@@ -107,6 +107,7 @@
 `CMB_TEST("closure_fuse",          test_closure_fuse(test_seed))
 `CMB_TEST("closure_program",       test_closure_program(test_seed))
 `CMB_TEST("closure_delay_mark",    test_closure_delay_mark(test_seed))
+`CMB_TEST("closure_first_fetch",   test_closure_first_fetch(test_seed))
 
 `undef CMB_TEST
 

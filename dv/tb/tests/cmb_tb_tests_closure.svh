@@ -372,3 +372,37 @@ task automatic test_closure_delay_mark(input int seed);
   if (cmb_model_check_program() != 0) fail("model refuses loop begin on a delay");
   run_full(0, ALL_MEMS, 1'b0, "loop begin on a delay element");
 endtask
+
+// Launches that meet a context still fetching its first element. Every group
+// prefetches at START behind the program check, and the store then serves the
+// groups in turn. With four groups, the last prefetch of the group served first
+// lands in the cycle of the first launch and those of the other groups after it,
+// so each group runs alone, first the one after the last group to run and then
+// ones further on. Every memory runs first, so that where each group holds one
+// type, context 0 was the last to fetch in its group and is prefetched last.
+task automatic test_closure_first_fetch(input int seed);
+  logic [NUM_MEMS-1:0] enables;
+  int                  last_group;
+  int                  group;
+  int                  steps[$] = '{0, 0, 1, 2, 3};
+
+  power_up();
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D),
+                         op_w(SRC_ND)));
+  program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_ND)));
+  program_add(end_elem());
+  model_setup(0);
+  run_full(0, ALL_MEMS, 1'b0, "first fetch: every memory");
+
+  // The first group alone only settles the store's turn
+  last_group = NUM_GROUPS - 1;
+  foreach (steps[i]) begin
+    group = (last_group + 1 + steps[i]) % NUM_GROUPS;
+    enables = NUM_MEMS'((1 << NUM_COLLARS) - 1) << (group * NUM_COLLARS);
+    model_setup(0);
+    run_full(0, enables, 1'b0, $sformatf("first fetch: group %0d alone", group));
+    last_group = group;
+  end
+endtask
