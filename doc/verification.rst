@@ -12,10 +12,15 @@ around the ``tb_one`` table (one group of four test types: latency 1 and 3,
 a 1R1W type, a depth of 40) and ``dv/tb/tb_mix.f`` around ``tb_mix`` (two
 groups with the 1,536-word buf, the 256x256 rf and the 2,048x72 fifo beside
 small types). ``dv/tb/tb_deep.f`` holds one group with one spad (4,096 x 144)
-and one cache (8,192 x 64) collar, the two deepest chip types, and
-``dv/tb/tb_chip.f`` the whole chip table (8 groups of 24 collars). Each list
-pulls in the build's RTL list, the bound checkers of ``dv/checkers``, the
-testbench and the model sources. The chip build takes up to about 8 GB in the
+and one cache (8,192 x 64) collar, the two deepest chip types.
+``dv/tb/tb_quad.f`` builds it around ``tb_quad``, four groups of two collars
+with one test type in each group (ta, tb, tc, td). We need it for the
+walker's launch into a context that still fetches its first element. After
+the START check the program store serves the groups in turn, and it takes
+four groups or more for the last prefetches to land at or after the first
+launch. ``dv/tb/tb_chip.f`` holds the whole chip table (8 groups of 24
+collars). Each list pulls in the build's RTL list, the bound checkers of
+``dv/checkers``, the testbench and the model sources. The chip build takes up to about 8 GB in the
 four-state simulator and runs only in ``make chip-sim``, outside CI.
 
 Structure
@@ -555,6 +560,14 @@ with ``cmb_top`` started from a random two-state state.
        two: the delay's mark must be ignored, so the march element runs
        twice, op by op against the model. It fails today (see
        ``doc/known_issues.rst``)
+     -
+   * - ``closure_first_fetch``
+     - quad
+     - a three-element march on every memory, then each group alone in the
+       program store's turn, starting with the group after the last one
+       served, all against the model. The first launch of each lone
+       session meets a context whose first element is still being fetched
+       (``cmb_seq_walker.sv`` lines 276 and 279)
      -
 
 Figures
