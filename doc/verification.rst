@@ -1532,7 +1532,8 @@ inlined into its parent, so the random start state of a top-level model is
 drawn in another order than before this change. The tests print the same
 results, but three RTL points that only the old start state hit, once each
 before reset, are no longer hit (``cmb_seq_walker.sv`` lines 276 and 331 and
-the else branch at ``cmb_prog_store.sv`` line 192).
+the else branch at ``cmb_prog_store.sv`` line 192). Line 276 is reached by
+``closure_first_fetch`` on ``tb_quad``.
 
 Each model also compiles the same Verilator run-time files
 (``verilated*.cpp``), about 25 CPU seconds. The runner keeps these objects
