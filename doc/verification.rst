@@ -1263,18 +1263,17 @@ a Verilator run before its first reset.
 Two more kinds are excluded. Some arms guard a limit that the specification's
 sizes keep out of reach, for example the saturation of IMAGES (a valid image
 takes four words at least, so the array holds 64 of them) or a read of the
-program RAM past element 31. Others test a parameter that is constant in both
-Verilator builds and changes only in the chip build, such as a group without
-spares or a scheduler of more than four groups. The reason for each is on its
-line.
+program RAM past element 31. Others test a parameter that is constant in every
+Verilator build and changes only in the chip build, such as a scheduler of
+more than four groups. The reason for each is on its line.
 
 Figures
 ~~~~~~~
 
-These are the figures of ``make coverage`` on this tree, over the 75
-Verilator tests, with 113 line and 24 branch points excluded. All 214 cover
-points of the plan were hit and none is excluded. The two missed line points
-are in the group sequencer (doc/known_issues.rst).
+These are the figures of ``make coverage`` on this tree, over the 76
+Verilator tests, with 113 line and 22 branch points excluded. All 214 cover
+points of the plan were hit and none is excluded, and no line or branch point
+was missed.
 
 .. list-table::
    :header-rows: 1
@@ -1295,8 +1294,8 @@ are in the group sequencer (doc/known_issues.rst).
      - 84 of 84 (100%)
      - 110 of 110 (100%)
    * - group
-     - 96 of 98 (98.0%)
      - 98 of 98 (100%)
+     - 100 of 100 (100%)
    * - prog
      - 23 of 23 (100%)
      - 24 of 24 (100%)
@@ -1307,11 +1306,11 @@ are in the group sequencer (doc/known_issues.rst).
      - 129 of 129 (100%)
      - 144 of 144 (100%)
    * - cfg, lib, pkg
-     - 15 of 15 (100%)
+     - 16 of 16 (100%)
      - 4 of 4 (100%)
    * - total
-     - 671 of 673 (99.7%)
-     - 812 of 812 (100%)
+     - 674 of 674 (100%)
+     - 814 of 814 (100%)
 
 The missed points are listed in ``build/coverage/misses.txt`` after a run.
 
