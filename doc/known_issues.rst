@@ -183,13 +183,8 @@ Tests and coverage
      - reset gives every state register a named state and no transition
        leaves the named states, so no input reaches them after reset
        (``dv/coverage/exclusions``)
-   * - Two line points of ``cmb_seq_walker`` (a launch while the context
-       still fetches its first element, lines 276 and 279) are not reached
-     - in tb_one every first element lands at least 6 cycles before its
-       launch; the chip build may reach them but has no Verilator test, so
-       they are neither tested nor excluded
-   * - Arms for a group without spares and for a scheduler of more than
-       four groups are left out of the coverage figures
+   * - Arms for a scheduler of more than four groups are left out of the
+       coverage figures
      - they are reached only in the chip build, which has no Verilator test
        (``dv/coverage/exclusions``)
    * - The chip build's Verilator lint takes about 10 CPU minutes on one
