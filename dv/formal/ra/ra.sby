@@ -1,24 +1,22 @@
-# Redundancy analysis checks at small types, bounded at 13 (ta), 16 (tb) and 24 (tc) cycles
+# Redundancy analysis proofs at small types, unbounded by k-induction with the harness's helper invariants
 [tasks]
-bmc_ta ta bmc ci quick
-bmc_tb tb bmc ci
-bmc_tc tc bmc ci
+prove_ta ta ci
+prove_tb tb ci quick
+prove_tc tc ci quick
 
 [options]
-bmc: mode bmc
-bmc_ta: depth 13
-bmc_tb: depth 16
-bmc_tc: depth 24
-
+mode prove
+# The depth is 2 because the checks of the result sit in a clocked block and see the state one step late
+depth 2
 ci: timeout 480
 
 [engines]
-bmc: abc bmc3
+smtbmc yices
 
 [script]
-ta: read_slang -G TYPE=5 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
-tb: read_slang -G TYPE=6 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
-tc: read_slang -G TYPE=7 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
+ta: read_slang -G TYPE=5 -G HELPERS=1 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
+tb: read_slang -G TYPE=6 -G HELPERS=1 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
+tc: read_slang -G TYPE=7 -G HELPERS=1 --top cmb_ra_formal cmb_pkg.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_ra_formal.sv
 prep -top cmb_ra_formal
 
 [files]

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Redundancy analysis checks: the CI set of both files, "full" (the long pass checks) or "quick" (ta only, for make test)
+# Redundancy analysis checks: the CI set of both files, "full" (the long pass checks) or "quick" (tb and tc, for make test)
 here="$(cd "$(dirname "$0")" && pwd)"
 tag="${1:-ci}"
 files=("$here/ra.sby" "$here/pass.sby")
