@@ -407,6 +407,31 @@ module cmb_sched_checker
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) launcher_running |-> pending == expect_pending);
 
+  // Release stages: each holds what the stage before it held a cycle earlier
+  logic [NUM_GROUPS-1:0][BUDGET_W-1:0] release_now;
+  logic [  BUDGET_W-1:0]               group_total;
+
+  always_comb begin
+    group_total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      release_now[g] = '0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (released[g][c]) release_now[g] = release_now[g] + launcher_weight[g][c];
+      end
+      group_total = group_total + group_release[g];
+    end
+  end
+
+  a_stage_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !start |=> group_release == $past(release_now));
+  a_share_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !start |=> total_release == $past(group_total));
+  a_launch_small :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launcher_state == 3'd5 |-> (batch_weight >> CTX_LIMIT_W) == '0);
+
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n) running_weight <= int'(budget_q))
   else $error("running batches weigh %0d over budget %0d", running_weight, budget_q);
