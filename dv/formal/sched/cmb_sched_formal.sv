@@ -302,23 +302,14 @@ module cmb_sched_formal
   localparam int unsigned GROUP_LIMIT_W = CTX_LIMIT_W + $clog2(NUM_CONTEXTS);
   localparam int unsigned TOTAL_LIMIT_W = GROUP_LIMIT_W + $clog2(NUM_GROUPS);
 
-  // Power the launcher holds outside its free budget, each part bounded so the
-  // sums stay narrow for the solver
-  logic [BUDGET_W-1:0] power_held;
-
   always_comb begin
-    power_held = u_dut.u_launch.total_release;
     weights_match = 1'b1;
     batches_apart = 1'b1;
     weights_small = ((u_dut.u_launch.total_release >> TOTAL_LIMIT_W) == '0);
     batch_weights = 1'b1;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      power_held = power_held + u_dut.u_launch.group_release[g];
       if ((u_dut.u_launch.group_release[g] >> GROUP_LIMIT_W) != '0) weights_small = 1'b0;
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (u_dut.u_launch.released[g][c] || u_dut.u_launch.mine[g][c]) begin
-          power_held = power_held + u_dut.u_launch.ctx_weight[g][c];
-        end
         if ((u_dut.u_launch.released[g][c] || u_dut.u_launch.mine[g][c])
             && (u_dut.u_launch.ctx_weight[g][c] >> CTX_LIMIT_W) != '0) begin
           weights_small = 1'b0;
@@ -353,6 +344,98 @@ module cmb_sched_formal
     end
   end
 
+  // The same power split by stage, for the induction. A batch end moves a
+  // weight from its context through released, group_release and
+  // total_release back to the free budget, and the stages after released
+  // hold sums over a group. We keep each context's part of those two stages
+  // in registers of our own (two_weight, three_weight), so that each stage
+  // is a sum over one group in the launcher's own form. The weights on the
+  // contexts (own: launched and not yet released, or released) are added up
+  // one context at a time in own_prefix, whose entry j is the sum over the
+  // group's first j contexts. Every step of the proof then adds only a few
+  // terms, and each stage is a sum of small weights that cannot wrap.
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0]                two_valid;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0]                three_valid;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0][BUDGET_W-1:0]  two_weight;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0][BUDGET_W-1:0]  three_weight;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0][BUDGET_W-1:0]  own_weight;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS:0][BUDGET_W-1:0]   own_prefix;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS:0][BUDGET_W-1:0]   release_prefix;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS:0][BUDGET_W-1:0]   launch_prefix;
+  logic [NUM_GROUPS-1:0][BUDGET_W-1:0]                    total_share;
+  logic [NUM_GROUPS-1:0][BUDGET_W-1:0]                    two_sum;
+  logic [NUM_GROUPS-1:0][BUDGET_W-1:0]                    three_sum;
+  logic [BUDGET_W-1:0]                                    share_sum;
+  logic [BUDGET_W-1:0]                                    held_sum;
+  logic                                                   own_match;
+  logic                                                   stages_small;
+
+  always_comb begin
+    share_sum = '0;
+    held_sum = '0;
+    stages_small = 1'b1;
+    own_match = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      // The same order and form as the launcher's group_sum
+      two_sum[g] = '0;
+      three_sum[g] = '0;
+      release_prefix[g][0] = '0;
+      launch_prefix[g][0] = '0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (two_valid[g][c]) two_sum[g] = two_sum[g] + two_weight[g][c];
+        if (three_valid[g][c]) three_sum[g] = three_sum[g] + three_weight[g][c];
+        release_prefix[g][c+1] = release_prefix[g][c];
+        if (u_dut.u_launch.released[g][c]) begin
+          release_prefix[g][c+1] = release_prefix[g][c] + u_dut.u_launch.ctx_weight[g][c];
+        end
+        launch_prefix[g][c+1] = launch_prefix[g][c];
+        if (u_dut.u_launch.launching && u_dut.u_launch.sel_group == GROUP_W'(g)
+            && u_dut.u_launch.ctx_pick == CTX_W'(c)) begin
+          launch_prefix[g][c+1] = launch_prefix[g][c] + u_dut.u_launch.batch_weight;
+        end
+        own_weight[g][c] = '0;
+        if (u_dut.u_launch.mine[g][c] || u_dut.u_launch.released[g][c]) begin
+          own_weight[g][c] = u_dut.u_launch.ctx_weight[g][c];
+        end
+        if (own_prefix[g][c+1] != (c == 0 ? '0 : own_prefix[g][c]) + own_weight[g][c]) begin
+          own_match = 1'b0;
+        end
+        if ((two_valid[g][c] && (two_weight[g][c] >> CTX_LIMIT_W) != '0)
+            || (three_valid[g][c] && (three_weight[g][c] >> CTX_LIMIT_W) != '0)) begin
+          stages_small = 1'b0;
+        end
+      end
+      share_sum = share_sum + total_share[g];
+      held_sum = held_sum + three_sum[g] + two_sum[g] + own_prefix[g][NUM_CONTEXTS];
+      if ((total_share[g] >> GROUP_LIMIT_W) != '0) stages_small = 1'b0;
+      if ((own_prefix[g][NUM_CONTEXTS] >> GROUP_LIMIT_W) != '0) stages_small = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.u_launch.clear) begin
+      two_valid   <= '0;
+      three_valid <= '0;
+      total_share <= '0;
+      own_prefix  <= '0;
+    end else begin
+      two_valid   <= u_dut.u_launch.released;
+      three_valid <= two_valid;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        total_share[g] <= u_dut.u_launch.group_release[g];
+        for (int c = 1; c <= NUM_CONTEXTS; c++) begin
+          own_prefix[g][c] <= own_prefix[g][c] - release_prefix[g][c] + launch_prefix[g][c];
+        end
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        two_weight[g][c]   <= u_dut.u_launch.ctx_weight[g][c];
+        three_weight[g][c] <= two_weight[g][c];
+      end
+    end
+  end
+
   always_comb begin
     if (ACCOUNT && rst_n) begin
       a_busy_state : assert (u_dut.busy == (u_dut.state != 2'd0));
@@ -383,9 +466,6 @@ module cmb_sched_formal
       a_batch_weights : assert (batch_weights);
       a_batches_apart : assert (batches_apart);
       a_owed_launched : assert ((owed & ~launched) == '0 && (launched & ~enable_q) == '0);
-      a_account :
-      assert (!u_dut.u_launch.running
-              || (u_dut.u_launch.free_budget + power_held == budget_q && power_held <= budget_q));
       a_idle_launcher : assert (u_dut.u_launch.running || u_dut.u_launch.mine == '0);
       a_pending : assert (!u_dut.u_launch.running || u_dut.u_launch.pending == expect_pending);
     end
@@ -417,11 +497,9 @@ module cmb_sched_formal
       a_sel_type : assert (u_dut.u_launch.sel_type < TYPE_W'(NUM_TYPES));
       if (u_dut.u_launch.state >= 3'd3) begin
         a_form_pending : assert ((u_dut.u_launch.batch_pending & ~form_mask) == '0);
-        a_form_fits : assert (fits_kept);
       end
       if (u_dut.u_launch.state >= 3'd4) begin
         a_select_pending : assert ((u_dut.u_launch.batch_collars & ~u_dut.u_launch.batch_pending) == '0);
-        a_select_fits : assert (chosen_weight <= budget_next);
       end
       if (u_dut.u_launch.state == 3'd5) begin
         a_weigh : assert ((SUM_W + 3)'(u_dut.u_launch.batch_weight) == chosen_weight);
@@ -431,6 +509,26 @@ module cmb_sched_formal
         assert (launch[u_dut.u_launch.sel_group]
                 && (launch_collars & ~type_mask(u_dut.u_launch.sel_group, u_dut.u_launch.sel_type)) == '0);
       end
+    end
+  end
+
+  // The power account. Its tasks take the launch rules and the bookkeeping
+  // as proved.
+  always_comb begin
+    if (ACCOUNT && rst_n) begin
+      a_share_total : assert (u_dut.u_launch.total_release == share_sum);
+      a_stage_two : assert (u_dut.u_launch.group_release == two_sum);
+      a_stage_three : assert (total_share == three_sum);
+      a_stages_small : assert (stages_small);
+      a_launch_small :
+      assert (u_dut.u_launch.state != 3'd5
+              || (u_dut.u_launch.batch_weight >> CTX_LIMIT_W) == '0);
+      a_own_held : assert (own_match);
+      a_free_held :
+      assert (!u_dut.u_launch.running || u_dut.u_launch.free_budget + held_sum == budget_q);
+      a_held_bound : assert (!u_dut.u_launch.running || held_sum <= budget_q);
+      if (u_dut.u_launch.state >= 3'd3) a_form_fits : assert (fits_kept);
+      if (u_dut.u_launch.state >= 3'd4) a_select_fits : assert (chosen_weight <= budget_next);
     end
   end
 

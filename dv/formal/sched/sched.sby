@@ -1,14 +1,14 @@
 # Scheduler proofs at small sizes. Tasks tagged ci run in make formal, the others in make formal-full.
 [tasks]
-bmc_g2_c2 free_g2 cut bmc bmc24 ci
-bmc_g1_c4 free_g1 cut bmc bmc24 ci
+bmc_g2_c2 free_g2 cut bmc bmc24 full
+bmc_g1_c4 free_g1 cut bmc bmc24 full
 cover_g2_c2 free_g2 cut cover ci
 pdr_g2_c2 account_g2 cut pdr ci
 pdr_g1_c4 account_g1 cut pdr ci
-prove_g2_c2 account_g2 cut prove full
-prove_g1_c4 account_g1 cut prove full
-budget_g2_c2 account_g2 cut budget full
-budget_g1_c4 account_g1 cut budget full
+prove_g2_c2 account_g2 cut prove ci
+prove_g1_c4 account_g1 cut prove ci
+budget_g2_c2 account_g2 cut budget ci
+budget_g1_c4 account_g1 cut budget ci
 plan_bmc_g2_c2 plan bmc bmc32 full
 
 [options]
@@ -27,7 +27,7 @@ full: timeout 1800
 
 [engines]
 bmc: abc bmc3
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 budget: smtbmc yices
 cover: smtbmc yices
 pdr: abc pdr
@@ -52,7 +52,7 @@ bmc: techmap
 # The power account is left to k-induction. Its properties are taken out of the
 # pdr tasks, the prove tasks assume everything the pdr tasks prove, and the
 # budget tasks take the account as proved and check the budget against it.
-select -set account c:a_account c:a_form_fits c:a_select_fits
+select -set account c:a_share_total c:a_stage_two c:a_stage_three c:a_stages_small c:a_launch_small c:a_own_held c:a_free_held c:a_held_bound c:a_form_fits c:a_select_fits
 select -set budget c:a_budget c:a_launch_fits
 pdr: chformal -remove @account @budget
 prove: chformal -remove @budget
