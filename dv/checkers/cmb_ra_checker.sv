@@ -23,7 +23,17 @@ module cmb_ra_checker
     input logic                 stage_finish  [ PICKS],
     input logic                 sub_alive     [ORDERS],
     input logic    [       2:0] sub_rows_taken[ORDERS],
-    input logic    [       1:0] sub_cols_taken[ORDERS]
+    input logic    [       1:0] sub_cols_taken[ORDERS],
+
+    // Pick stages and sub-analyzers, for the facts that make the proof inductive
+    input logic                                         in_start,
+    input logic    [MEM_TYPES[TYPE].width-1:0]          stage_bits    [ PICKS],
+    input logic    [                  IO_W-1:0]         stage_io      [ PICKS] [PICKS],
+    input logic    [                 PICKS-1:0]         stage_found   [ PICKS],
+    input logic    [                       2:0]         free_rows,
+    input logic    [                       1:0]         free_cols,
+    input logic    [                 ROW_W-1:0]         sub_new_rows  [ORDERS] [MEM_TYPES[TYPE].spare_rows],
+    input logic    [                  IO_W-1:0]         sub_new_cols  [ORDERS] [MEM_TYPES[TYPE].spare_cols]
 );
 
   localparam int unsigned WIDTH = MEM_TYPES[TYPE].width;
@@ -285,6 +295,67 @@ module cmb_ra_checker
       {done, new_alloc, unrepairable}
   ));
 
+  // Pick order of every valid stage, and the sub-analyzers' own spares
+  logic picks_ordered;
+  logic start_pending;
+  logic subs_counted;
+  logic subs_distinct;
+
+  always_comb begin
+    picks_ordered = 1'b1;
+    start_pending = in_start;
+    for (int unsigned k = 0; k < PICKS; k++) begin
+      if (stage_start[k]) start_pending = 1'b1;
+      if (stage_valid[k] === 1'b1) begin
+        for (int unsigned j = 0; j < PICKS; j++) begin
+          if (j > k && stage_found[k][j]) picks_ordered = 1'b0;
+          if (j <= k && stage_bits[k] != '0 && !stage_found[k][j]) picks_ordered = 1'b0;
+          if (stage_found[k][j]) begin
+            if (stage_io[k][j] >= IO_W'(WIDTH)) picks_ordered = 1'b0;
+            for (int unsigned b = 0; b < WIDTH; b++) begin
+              if (stage_bits[k][b] && IO_W'(b) <= stage_io[k][j]) picks_ordered = 1'b0;
+            end
+            for (int unsigned i = 0; i < j; i++) begin
+              if (!stage_found[k][i] || stage_io[k][i] >= stage_io[k][j]) picks_ordered = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    subs_counted  = 1'b1;
+    subs_distinct = 1'b1;
+    for (int unsigned s = 0; s < ORDERS; s++) begin
+      if (!start_pending && (sub_rows_taken[s] > free_rows || sub_cols_taken[s] > free_cols)) begin
+        subs_counted = 1'b0;
+      end
+      for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
+        for (int unsigned m = 0; m < k; m++) begin
+          if (3'(k) < sub_rows_taken[s] && sub_new_rows[s][k] == sub_new_rows[s][m]) begin
+            subs_distinct = 1'b0;
+          end
+        end
+      end
+      for (int unsigned k = 0; k < SPARE_COLS; k++) begin
+        if (2'(k) < sub_cols_taken[s] && sub_new_cols[s][k] >= IO_W'(WIDTH)) subs_distinct = 1'b0;
+        for (int unsigned m = 0; m < k; m++) begin
+          if (2'(k) < sub_cols_taken[s] && sub_new_cols[s][k] == sub_new_cols[s][m]) begin
+            subs_distinct = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_picks :
+  assert property (@(posedge clk) disable iff (!rst_n) picks_ordered);
+  // A restart on its way down the pick stages has already changed the free
+  // counts, so the sub-analyzers are held to them only with none in flight
+  a_sub_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) subs_counted);
+  a_sub_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) subs_distinct);
+
   c_unrepairable :
   cover property (@(posedge clk) disable iff (!rst_n) done && unrepairable);
   c_retire :
@@ -313,7 +384,15 @@ bind cmb_ra cmb_ra_checker #(
     .stage_finish  (stage_finish),
     .sub_alive     (sub_alive),
     .sub_rows_taken(sub_rows_taken),
-    .sub_cols_taken(sub_cols_taken)
+    .sub_cols_taken(sub_cols_taken),
+    .in_start      (in_start),
+    .stage_bits    (stage_bits),
+    .stage_io      (stage_io),
+    .stage_found   (stage_found),
+    .free_rows     (free_rows),
+    .free_cols     (free_cols),
+    .sub_new_rows  (sub_new_rows),
+    .sub_new_cols  (sub_new_cols)
 );
 
 // Repair status of a collar against every fail read since START
