@@ -460,8 +460,10 @@ Two harnesses in ``dv/formal/ra`` check the analysis with SymbiYosys, and
 The first, ``cmb_ra_formal``, drives one analyzer of type ta, tb or tc with
 free passes and checks each result against one freely chosen cell: a pass
 that is not reported unrepairable leaves no fail of the pass outside the new
-spares of its solution. These checks are bounded at 13, 16 and 24 cycles, so
-they end within the first pass or two.
+spares of its solution. These properties are proved unbounded by
+k-induction, with helper invariants in the harness that follow the watched
+cell's fail down the pick stages into the sub-analyzers, the ranking and the
+winner.
 
 The second, ``cmb_ra_pass_formal``, runs a whole collar of type fa (8 x 4,
 one spare row and one spare column, a type that no build uses) from START

@@ -299,8 +299,11 @@ The power budget and the launch rules are proved in SymbiYosys on two small
 builds, one group of four collars and two groups of two, with repair passes
 in. The program check and the backfill choice are free values there, which
 only adds behaviour. ``dv/formal/sched/README.rst`` lists the properties and
-tasks. Every property, the facts that support the unbounded proofs included,
-is also a concurrent assertion in ``cmb_sched_checker``.
+tasks. Every property of the design, the facts that support the unbounded
+proofs included, is also a concurrent assertion in ``cmb_sched_checker``. The
+proof states the power account over registers of its harness, one sum for
+each release stage and group, and the checker states it as one sum over the
+launcher's stages (``a_account``).
 
 .. list-table::
    :header-rows: 1
@@ -312,12 +315,13 @@ is also a concurrent assertion in ``cmb_sched_checker``.
        each memory once per START or re-test, enabled memories only, no
        launch while held or idle, DONE only when nothing is owed)
      - unbounded (abc pdr), and 24 cycles from reset (abc bmc3)
-     - ``make formal``
+     - ``make formal``, and ``make formal-full`` for the bounded check
    * - power budget (``a_budget``, ``a_launch_fits``) and the launcher's
        power account
-     - 24 cycles from reset (abc bmc3), which covers a launch that waits for
-       a batch end to fit the budget; the unbounded k-induction has no result
-     - ``make formal``, ``make formal-full``
+     - unbounded (k-induction at k = 1, the account with the launch rules
+       assumed and the budget with the account assumed), and 24 cycles from
+       reset (abc bmc3)
+     - ``make formal``, and ``make formal-full`` for the bounded check
    * - all of the first table with the real program check and backfill
        limit
      - 32 cycles from reset (abc bmc3), taken from a run set to 40 cycles

@@ -1306,9 +1306,11 @@ Formal proofs
 -------------
 
 SymbiYosys proves three invariants of the design at small sizes, each in a
-harness of its own under ``dv/formal``. Every proved property is also written
-as concurrent SVA in the unit's bound checker, so each simulation run checks
-it too (the unit READMEs give the names).
+harness of its own under ``dv/formal``. Every proved property of the design
+is also written as concurrent SVA in the unit's bound checker, so each
+simulation run checks it too (the unit READMEs give the names). Helper facts
+about a harness's own registers, such as its delay lines or its per-stage
+power account, are asserted in the harness only.
 
 .. list-table::
    :header-rows: 1
@@ -1322,14 +1324,14 @@ it too (the unit READMEs give the names).
    * - the running batches never exceed the power budget, repair passes
        included
      - scheduler, ``dv/formal/sched``
-     - bounded at 24 cycles from reset (abc bmc3), which reaches a launch
-       that waits for a batch end (the harness's cover of a waiting launch,
-       step 19); the launch
-       rules and bookkeeping unbounded (abc pdr)
+     - unbounded, in three layers: the launch rules and bookkeeping (abc
+       pdr), the launcher's power account (k-induction, k = 1) and the
+       budget from the account (k-induction, k = 1)
    * - a memory is never reported repaired while a fail of the pass is
        uncovered
      - redundancy analysis, ``dv/formal/ra``
-     - bounded at 13 (ta), 16 (tb) and 24 (tc) cycles from reset (abc bmc3)
+     - unbounded for ta, tb and tc (k-induction, depth 2, with helper
+       invariants)
    * - a memory is never reported repaired while a fail since START is
        uncovered, over a whole pass, its analysis, a soft repair and the
        whole re-test
@@ -1341,13 +1343,29 @@ it too (the unit READMEs give the names).
 The scheduler harness lets ``retest`` come back free at every ``ctx_done`` in
 repair mode and replaces the program check and the backfill limit by free
 values (``dv/formal/sched/README.rst`` says why this only adds behaviour).
-Its proof is split in three layers. The launch rules and the bookkeeping
-(33 properties) are proved unbounded by abc pdr in ``make formal``, and the
-budget follows in one step from the launcher's power account (``budget_*``
-tasks). The account itself, a weight moving from a context through the
-release pipeline back to the free budget, has no inductive result yet
-(``prove_*`` in ``make formal-full``), so the budget stands proved to 24
-cycles.
+Its proof is split in three layers, each taking the ones below it as proved.
+The launch rules and the bookkeeping (33 properties) are proved by abc pdr
+with nothing assumed. The launcher's power account is proved by 1-induction.
+It follows a weight from its context through the release pipeline back to
+the free budget, with each stage kept as a sum over one group and the weight
+on the contexts added up one context at a time, so that no induction step
+adds more than a few terms. The budget then follows from the account in one
+step. All three layers run in ``make formal`` for both builds. The bounded
+checks of the free harness (24 cycles) are in ``make formal-full``.
+
+The analyzer harness asserts helper invariants beside its four properties,
+and all of them are proved together by k-induction at depth 2. The helpers
+tie the analyzer's pick stages, sub-analyzers, ranking and winner to delay
+lines of the harness's own view of the ports, so that the watched cell's
+fail can be followed from the port to the solution
+(``dv/formal/ra/README.rst`` lists them). The pick order, the sub-analyzer
+counts and the distinct new spares are also asserted in the checker.
+
+The repair-pass proof (``pass.sby``) stays bounded at 60 cycles in ``make
+formal`` and 80 in ``make formal-full``. It runs a whole collar with its
+address walk, compare, fail buffer, analyzer and repair register, and its
+unbounded task (abc pdr) reached its 30 minute limit without helper
+invariants. The analyzer's helpers were not carried over to it.
 
 ``make formal`` runs the tasks tagged ``ci`` in the three ``.sby`` files
 through ``dv/formal/run_proofs``, at most two at a time (``FORMAL_JOBS``), and
@@ -1358,84 +1376,81 @@ script prints one line per proof (name, engine, depth or "unbounded",
 result, wall seconds, CPU seconds) and the wall time of the whole run. Work
 folders and logs are in ``build/formal/<unit>/<task>``.
 
-The times below were taken on the shared 8-core development machine under a
-load average of 55 to 100, where a task gets about a tenth of a core, so the
-wall times are many times the CPU times and no run here is a measure of CI
-time. The CPU times are the ones sby reports for each task. They add up to
-about 410 seconds, and the longest task takes about a minute, so at two tasks
-at a time ``make formal`` should take about four to five minutes on an idle
-two-core machine. That figure is an estimate from the CPU times, and it has not
-been measured.
+The times below are from one run of ``make formal`` on the shared 8-core
+development machine under a load average of about 19. It passed every task
+in 369 s of wall time at two tasks at a time, with 418 s of user CPU time
+for the whole target (GNU time). The CPU times per task are the ones sby
+reports. The longest task took 95 s of wall time, so ``make formal`` should
+take about four minutes on an idle two-core machine. That figure is an
+estimate from these times, and it has not been measured.
 
-.. list-table:: ``make formal`` tasks (CPU seconds from sby)
+.. list-table:: ``make formal`` tasks (wall and CPU seconds from sby)
    :header-rows: 1
 
    * - task
      - engine
      - depth
      - result
+     - wall (s)
      - CPU (s)
-   * - ``sched/bmc_g2_c2``
-     - abc bmc3
-     - 24
-     - pass
-     - 55
-   * - ``sched/bmc_g1_c4``
-     - abc bmc3
-     - 24
-     - pass
-     - 28
+   * - ``sched/pdr_g2_c2``, ``pdr_g1_c4``
+     - abc pdr
+     - unbounded
+     - proved
+     - 78, 52
+     - 42, 35
+   * - ``sched/prove_g2_c2``, ``prove_g1_c4``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - proved
+     - 95, 30
+     - 62, 21
+   * - ``sched/budget_g2_c2``, ``budget_g1_c4``
+     - smtbmc yices
+     - unbounded (k = 1)
+     - proved
+     - 10, 14
+     - 6, 9
    * - ``sched/cover_g2_c2``
      - smtbmc yices
      - cover, 26 steps
-     - all covers reached (before the layout types were added to the type
-       table); time-out after the merge, see below
-     - 13
-   * - ``ra/bmc_ta``
-     - abc bmc3
-     - 13
-     - pass
-     - 32
-   * - ``ra/bmc_tb``
-     - abc bmc3
-     - 16
-     - pass
-     - 32
-   * - ``ra/bmc_tc``
-     - abc bmc3
+     - all covers reached
+     - 43
      - 24
+   * - ``ra/pass_bmc_60``
+     - abc bmc3
+     - 60
      - pass
-     - 45
+     - 68
+     - 42
+   * - ``ra/prove_ta``, ``prove_tb``, ``prove_tc``
+     - smtbmc yices
+     - unbounded (depth 2)
+     - proved
+     - 27, 4, 2
+     - 20, 2, 2
    * - ``addr_gen/d4_m1``, ``d4_m2``, ``d5_m1``, ``d6_m2``, ``d7_m1``
      - abc pdr
      - unbounded
      - proved
-     - 3, 6, 19, 21, 24
-   * - ``addr_gen/d8_m2_twist``, ``d8_m4_reverse``
-     - abc pdr
-     - unbounded
-     - proved in 44 and 31 s of wall time on a quieter machine
-       (doc/addr_gen.rst); time-out at 8 minutes of wall time under the
-       load above
-     - not reported
-   * - ``addr_gen/d9_m1``
+     - 6, 7, 17, 36, 30
+     - 4, 4, 6, 15, 13
+   * - ``addr_gen/d8_m2_twist``, ``d8_m4_reverse``, ``d9_m1``
      - abc pdr
      - unbounded
      - proved
-     - 54
+     - 69, 68, 45
+     - 34, 34, 34
    * - ``addr_gen/cover_d6_m2``
      - smtbmc
      - cover, 24 steps
      - both covers reached
+     - 3
      - 1
 
-The whole of ``make formal`` has not passed in one run on this machine. The
-first run (before the merge of the layout types) took 26 minutes of wall
-time, with the two d8 address walk proofs timed out. In the second run, the
-scheduler checks passed in 408 s of wall time each. The scheduler cover and
-``ra/bmc_ta`` then reached their 8 minute limit after 54 and 48 s of CPU
-time. The scheduler tasks passed in a run of their own at 375 to 422 s of
-wall time.
+Earlier runs under a load average of 55 to 100 took several times as long,
+and some tasks then reached their 8 minute limit (the two d8 address walks,
+the scheduler cover and the bounded analyzer check of ta).
 
 Running
 -------
