@@ -75,25 +75,23 @@ Proofs
 
    * - item
      - reason
-   * - Scheduler power budget proved to 24 cycles from reset only (repair
-       passes included); ``prove_g2_c2`` and ``prove_g1_c4`` time out in
-       ``make formal-full``
-     - with free program-check results and a free backfill limit; the
-       launch rules and bookkeeping are proved unbounded (abc pdr, ``make
-       formal``) and the budget follows from the launcher's power account
-       in one step (``budget_*`` tasks), but 1-step induction of the
-       account had no result after 25 minutes with yices, bitwuzla or z3;
-       the check with the real program check reached 33 cycles in 30
-       minutes and is set to 32
-   * - Redundancy analysis checks are bounded at 13 (ta), 16 (tb) and 24
-       (tc) cycles
-     - an unbounded proof (abc pdr) on tc ran 8 minutes without a result,
-       and bounded checks on ta grow past a minute a step beyond 13 cycles,
-       so a pass of ta is checked with at most about two fails
+   * - The scheduler's unbounded proofs take free program-check results
+       and a free backfill limit
+     - the check with the real program check (``plan_bmc_g2_c2``, ``make
+       formal-full``) is bounded at 32 cycles; it reached 33 cycles in 30
+       minutes when set to 40
    * - The repair-pass proof (``dv/formal/ra/pass.sby``) is bounded at 60
        cycles in ``make formal`` and 80 in ``make formal-full``
      - its unbounded task (abc pdr) reaches its 30-minute limit without a
-       result, and it has no helper invariants
+       result, and the analyzer's own helper invariants
+       (``dv/formal/ra/cmb_ra_formal.sv``) have not been carried over to it
+   * - An analyzer start while a pass is open reloads the free spare counts
+       two cycles before it clears the sub-analyzers, so for those cycles
+       they can take more spares than are free
+     - no start reaches an analyzer while its pass is open, because a memory
+       is launched again only after its pass has ended, and the restart
+       clears the sub-analyzers before any result is taken; the proof and
+       the checker state the counts only while no start is on its way
    * - The cover of the repair-pass proof (``pass_cover_53``) runs only in
        ``make formal-full``
      - it reaches the end of the re-test in step 52, but writing its trace
