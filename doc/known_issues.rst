@@ -212,20 +212,15 @@ Fuse, chip build and sign-off
      - each marker costs a header read, and during a burn an invalid image
        found in mid-payload costs a full chain rotation (about 23,000 cycles
        on the chip), so 256 of them would take about 6 million cycles
-   * - The whole chip build's synthesis (``make synth BUILD=chip``) has
-       not finished a run
-     - runs were stopped at 9 and 23 minutes (16 GB) and at 6 minutes
-       (7.4 GB, machine memory full), and it was not tried again because
-       the shared machine had 6 to 16 GB free; the chip is timed in parts
-       (``make synth-split``, ``make synth-boxed``) and joined in two halves
-       (``make synth-join``), which all meet (syn/README.rst)
-   * - ``make synth-join BUILD=chip`` with all eight groups joined has not
-       run on the current tree
-     - it needs about 10 GB, which the shared machine did not have free; the
-       chip was joined in two halves (``SYN_JOIN_REAL=0,1,2,3`` and
-       ``4,5,6,7``, the other four groups as boxes from their measured port
-       times), which meet with 71.0 and 48.4 ps and group borders of
-       666.4 ps or more (``make synth-join``, syn/README.rst)
+   * - The chip build synthesized whole (``make synth BUILD=chip``) misses
+       the 2,353 ps clock by 139.8 ps (TNS -30,703.7 ps)
+     - six units inside groups miss: three sequencer contexts' slot queues
+       behind ``op_index`` and the pop, one analyzer's ``win_new_rows`` and
+       one comparator's ``result_syndrome``; each meets in its group's own
+       run by 247 ps or more, and the synthesis tool's layout estimate meets
+       by 2 ps. The build in parts (``make synth-split``) and the joined
+       netlist (``make synth-join``) stay the method of record
+       (syn/README.rst)
    * - Joined timing is taken as written: on tb_mix it shows -77.9 ps inside
        a sequencer context of group 1, where the group's own run finds
        256.6 ps
