@@ -23,6 +23,8 @@
 `include "tests/cmb_tb_tests_repair_model.svh"
 `include "tests/cmb_tb_tests_review.svh"
 `include "tests/cmb_tb_tests_closure.svh"
+`include "tests/cmb_tb_tests_program_random.svh"
+`include "tests/cmb_tb_tests_program_refused.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -107,6 +109,8 @@
 `CMB_TEST("closure_fuse",          test_closure_fuse(test_seed))
 `CMB_TEST("closure_program",       test_closure_program(test_seed))
 `CMB_TEST("closure_delay_mark",    test_closure_delay_mark(test_seed))
+`CMB_TEST("program_random",        test_program_random(test_seed))
+`CMB_TEST("program_delay_fields",  test_program_delay_fields(test_seed))
 
 `undef CMB_TEST
 
