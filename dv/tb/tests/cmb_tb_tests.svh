@@ -25,6 +25,7 @@
 `include "tests/cmb_tb_tests_closure.svh"
 `include "tests/cmb_tb_tests_program_random.svh"
 `include "tests/cmb_tb_tests_program_refused.svh"
+`include "tests/cmb_tb_tests_program_edges.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -111,6 +112,8 @@
 `CMB_TEST("closure_delay_mark",    test_closure_delay_mark(test_seed))
 `CMB_TEST("program_random",        test_program_random(test_seed))
 `CMB_TEST("program_delay_fields",  test_program_delay_fields(test_seed))
+`CMB_TEST("program_edges",         test_program_edges(test_seed))
+`CMB_TEST("program_index_wrap",    test_program_index_wrap(test_seed))
 
 `undef CMB_TEST
 

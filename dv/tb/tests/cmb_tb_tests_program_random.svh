@@ -1,4 +1,4 @@
-// Random user programs against the model, and programs that START must refuse
+// Random user programs, run against the model
 
 // Element fields by their place in the program format
 localparam int F_KIND = 0, F_ORDER = 2, F_WALK = 4, F_COMPLEMENT = 5, F_OP_COUNT = 6;
@@ -60,6 +60,12 @@ function automatic int mem_width(input int m);
   return int'(MEM_TYPES[type_of(m)].width);
 endfunction
 
+// A ternary of two string literals pads the shorter one in some simulators
+function automatic string pick(input bit condition, input string when_set, input string otherwise);
+  if (condition) return when_set;
+  return otherwise;
+endfunction
+
 // Text of one element, in the terms of the program format
 function automatic string element_text(input int e);
   element_bits_t bits;
@@ -82,8 +88,8 @@ function automatic string element_text(input int e);
     for (int k = 0; k < get_field(bits, F_OP_COUNT, 4) && k < MAX_OPS; k++) begin
       int op;
       op = get_field(bits, F_OPS + 5 * k, 5);
-      text = {text, $sformatf("%s%s%s%s%s", k ? ", " : "", op[0] ? "w" : "r", names[op[2:1]],
-                              op[3] ? " h" : "", op[4] ? " m" : "")};
+      text = {text, $sformatf("%s%s%s%s%s", pick(k != 0, ", ", ""), pick(op[0], "w", "r"),
+                              names[op[2:1]], pick(op[3], " h", ""), pick(op[4], " m", ""))};
     end
     if (get_field(bits, F_OP_COUNT, 4) == 0 || get_field(bits, F_OP_COUNT, 4) > MAX_OPS) begin
       text = {text, $sformatf("op count %0d", get_field(bits, F_OP_COUNT, 4))};
@@ -91,10 +97,10 @@ function automatic string element_text(input int e);
     text = {text, $sformatf(") set %0d mode %0d index %0d class %0d%s hammer %0d mask %h",
                             get_field(bits, F_BG_SET, 4), get_field(bits, F_BG_MODE, 2),
                             get_field(bits, F_BG_INDEX, 10), get_field(bits, F_CLASS, 2),
-                            bits[F_INVERT] ? " invert" : "", get_field(bits, F_HAMMER, 8),
+                            pick(bits[F_INVERT], " invert", ""), get_field(bits, F_HAMMER, 8),
                             get_field(bits, F_MASK, 4))};
-    text = {text, $sformatf(" loop%s%s count mode %0d count %0d", bits[F_LOOP_BEGIN] ? " begin" : "",
-                            bits[F_LOOP_END] ? " end" : "", get_field(bits, F_LOOP_MODE, 2),
+    text = {text, $sformatf(" loop%s%s count mode %0d count %0d", pick(bits[F_LOOP_BEGIN], " begin", ""),
+                            pick(bits[F_LOOP_END], " end", ""), get_field(bits, F_LOOP_MODE, 2),
                             get_field(bits, F_LOOP_COUNT, 8))};
   end
   return text;
@@ -323,6 +329,37 @@ function automatic void make_wild_delays();
   end
 endfunction
 
+// Loop-mode indices are kept so that the index plus the last iteration of the
+// widest memory stays within 1023, because a larger sum wraps in the block
+// (doc/known_issues.rst). +INDEX_WRAP=1 leaves them as drawn.
+function automatic void avoid_index_wrap();
+  bit in_loop;
+  int iterations;
+  in_loop    = 1'b0;
+  iterations = 1;
+  for (int e = 0; e < end_index(); e++) begin
+    element_bits_t bits;
+    bits = element_of(e);
+    if (get_field(bits, F_KIND, 2) != 0) continue;
+    if (bits[F_LOOP_BEGIN] && !in_loop) begin
+      in_loop    = 1'b1;
+      iterations = 1;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        int count;
+        count = loop_iterations(get_field(bits, F_LOOP_MODE, 2), get_field(bits, F_LOOP_COUNT, 8),
+                                mem_width(m));
+        if (count > iterations) iterations = count;
+      end
+    end
+    if (in_loop && get_field(bits, F_BG_MODE, 2) == 1 &&
+        get_field(bits, F_BG_INDEX, 10) + iterations - 1 > 1023) begin
+      put_field(bits, F_BG_INDEX, 10, 1024 - iterations);
+      set_element(e, bits);
+    end
+    if (bits[F_LOOP_END]) in_loop = 1'b0;
+  end
+endfunction
+
 // Cycles a memory spends in the program's delays
 function automatic longint delay_cycles(input int m);
   longint total;
@@ -419,8 +456,7 @@ endfunction
 // when the prediction stays the same with the threshold up to margin cycles
 // lower, because the block may add cycles between passes that the model does
 // not count (doc/model.rst, Prediction).
-task automatic random_fault_list(input logic [NUM_MEMS-1:0] enables, input int budget,
-                                 input int seed);
+task automatic random_fault_list(input logic [NUM_MEMS-1:0] enables, input int budget);
   random_faults.delete();
   for (int m = 0; m < NUM_MEMS; m++) begin
     int faults;
@@ -468,29 +504,18 @@ task automatic random_fault_list(input logic [NUM_MEMS-1:0] enables, input int b
   end
 endtask
 
-// One program: model, set-up by APB or JTAG, START, drain, results and records
+// Longest run of one memory, in cycles, that a random program may take
 int random_cycle_cap = 12000;
 
-task automatic random_run(input int number, input int seed, input bit via_jtag,
-                          input bit wild_delays = 1'b0);
+// A random program on the memories that run it within the cycle cap
+task automatic random_run(input int number, input bit via_jtag, input bit wild_delays = 1'b0);
   logic [NUM_MEMS-1:0] enables;
-  logic [31:0]         status;
-  logic [31:0]         error;
-  logic [31:0]         sessions;
-  logic [31:0]         word;
-  diag_mode_e          mode;
-  int                  budget;
-  int                  heaviest;
-  int                  total_weight;
-  longint              cost [NUM_MEMS];
-  longint              limit;
-  longint              longest;
-  longint              sum;
-  int                  records;
   bit                  faulty;
-  bit                  retention;
   bit                  consistent;
-  string               what;
+  string               label;
+  int                  index_wrap;
+
+  if (!$value$plusargs("INDEX_WRAP=%d", index_wrap)) index_wrap = 0;
 
   // Program and memories within the cycle cap
   enables = '0;
@@ -500,6 +525,7 @@ task automatic random_run(input int number, input int seed, input bit via_jtag,
     random_program(via_jtag ? 5 : (tries < 20 ? 12 : 5), !faulty, $urandom_range(2) == 0);
     if (consistent) make_consistent();
     if (wild_delays) make_wild_delays();
+    if (!index_wrap) avoid_index_wrap();
     model_setup(0);
     if (cmb_model_check_program() != 0) begin
       print_program("generator");
@@ -509,28 +535,65 @@ task automatic random_run(input int number, input int seed, input bit via_jtag,
     cmb_model_predict();
     enables = ($urandom_range(3) == 0) ? NUM_MEMS'({$urandom, $urandom}) : ALL_MEMS;
     for (int m = 0; m < NUM_MEMS; m++) begin
-      cost[m] = longint'(cmb_model_op_count(m)) + delay_cycles(m);
-      if (cost[m] > random_cycle_cap) enables[m] = 1'b0;
+      if (longint'(cmb_model_op_count(m)) + delay_cycles(m) > random_cycle_cap) enables[m] = 1'b0;
     end
   end
   if (enables == '0) begin
     fail("no program within the cycle cap in 40 tries");
     return;
   end
+  label = $sformatf("program %0d (", number);
+  if (via_jtag) label = {label, "JTAG"};
+  else label = {label, "APB"};
+  if (consistent) label = {label, ", consistent"};
+  program_run(label, enables, faulty, via_jtag);
+endtask
 
-  // Budget from the heaviest enabled type up, or all of it
+// The program in program_elems on the given memories: budget, faults and
+// diagnosis mode drawn, then set-up, START, drain, results and records
+task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enables, input bit faulty,
+                           input bit via_jtag);
+  logic [31:0] status;
+  logic [31:0] error;
+  logic [31:0] sessions;
+  diag_mode_e  mode;
+  int          budget;
+  int          heaviest;
+  int          total_weight;
+  longint      cost [NUM_MEMS];
+  longint      limit;
+  longint      longest;
+  longint      sum;
+  int          records;
+  bit          retention;
+  string       what;
+
+  model_setup(0);
+  cmb_model_predict();
+  for (int m = 0; m < NUM_MEMS; m++) cost[m] = longint'(cmb_model_op_count(m)) + delay_cycles(m);
+
+  // Budget from the heaviest enabled type up, or all of it. A tight budget
+  // runs the memories one after another, so it is drawn only where their
+  // cycles together stay within the cap.
   heaviest     = 0;
   total_weight = 0;
+  longest      = 0;
+  sum          = 0;
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!enables[m]) continue;
     total_weight += int'(MEM_TYPES[type_of(m)].weight);
     if (int'(MEM_TYPES[type_of(m)].weight) > heaviest) heaviest = int'(MEM_TYPES[type_of(m)].weight);
+    sum += cost[m];
+    if (cost[m] > longest) longest = cost[m];
   end
-  budget = ($urandom_range(3) == 0) ? $urandom_range(heaviest, total_weight) : 16'hFFFF;
+  budget = 16'hFFFF;
+  if ($urandom_range(3) == 0 && heaviest > 0 && sum <= random_cycle_cap) begin
+    budget = $urandom_range(heaviest, total_weight);
+  end
 
   // Faults, then the diagnosis mode: retention faults only where the log cannot fill
   session_fault_kinds = '0;
-  if (faulty) random_fault_list(enables, budget, seed);
+  if (faulty) random_fault_list(enables, budget);
   else random_faults.delete();
   random_model(enables, budget);
   foreach (random_faults[i]) session_fault_kinds[random_faults[i].mem][random_faults[i].kind] = 1'b1;
@@ -541,15 +604,16 @@ task automatic random_run(input int number, input int seed, input bit via_jtag,
   for (int m = 0; m < NUM_MEMS; m++) if (enables[m]) records += cmb_model_fail_read_count(m);
   if (mode == DIAG_FULL_LOG && (records > 400 || (retention && records > 24))) mode = DIAG_FIRST_FAIL;
 
-  what = $sformatf("program %0d (%s%s, %0d faults, mode %0d, budget %0d, enables %b)", number,
-                   via_jtag ? "JTAG" : "APB", consistent ? ", consistent" : "",
-                   random_faults.size(), mode, budget, enables);
+  what = $sformatf("%s, %0d faults, mode %0d, budget %0d, enables %b)", label, random_faults.size(),
+                   mode, budget, enables);
   print_program(what);
   foreach (random_faults[i]) begin
     $display("  fault mem %0d kind %0d seed %0d%s", random_faults[i].mem, random_faults[i].kind,
-             random_faults[i].seed, random_faults[i].kind == FAULT_RETENTION ?
-             $sformatf(" addr %0d bit %0d value %0d after %0d cycles", random_faults[i].addr,
-                       random_faults[i].bit_index, random_faults[i].value, random_faults[i].param) : "");
+             random_faults[i].seed,
+             pick(random_faults[i].kind == FAULT_RETENTION,
+                  $sformatf(" addr %0d bit %0d value %0d after %0d cycles", random_faults[i].addr,
+                            random_faults[i].bit_index, random_faults[i].value,
+                            random_faults[i].param), ""));
   end
 
   // Host set-up, the program by the chosen master
@@ -584,13 +648,6 @@ task automatic random_run(input int number, input int seed, input bit via_jtag,
     return;
   end
 
-  longest = 0;
-  sum     = 0;
-  for (int m = 0; m < NUM_MEMS; m++) begin
-    if (!enables[m]) continue;
-    sum += cost[m];
-    if (cost[m] > longest) longest = cost[m];
-  end
   limit = 4 * (budget == 16'hFFFF ? longest : sum) + 40000;
   for (int m = 0; m < NUM_MEMS; m++) if (enables[m]) limit += 2500 * cmb_model_fail_read_count(m);
   diag_drain(limit, 1'b0, what);
@@ -615,7 +672,7 @@ task automatic test_program_random(input int seed);
   if (!$value$plusargs("PROGRAMS=%d", programs)) programs = 4;
   if (!$value$plusargs("CYCLE_CAP=%d", random_cycle_cap)) random_cycle_cap = 12000;
   for (int number = 0; number < programs; number++) begin
-    random_run(number, seed, number == 0);
+    random_run(number, number == 0);
     random_refusal(number);
   end
 endtask
@@ -626,5 +683,5 @@ task automatic test_program_delay_fields(input int seed);
   void'($urandom(seed));
   power_up();
   if (!$value$plusargs("CYCLE_CAP=%d", random_cycle_cap)) random_cycle_cap = 12000;
-  for (int number = 0; number < 3; number++) random_run(number, seed, 1'b0, 1'b1);
+  for (int number = 0; number < 3; number++) random_run(number, 1'b0, 1'b1);
 endtask

@@ -44,7 +44,8 @@ function automatic string break_rule(input int rule, output int prog_sel);
       return $sformatf("reserved kind in element %0d", e);
     end
     2: begin
-      int field;
+      int    field;
+      string names[4];
       e     = marches[$urandom_range(marches.size() - 1)];
       bits  = element_of(e);
       field = $urandom_range(3);
@@ -55,9 +56,8 @@ function automatic string break_rule(input int rule, output int prog_sel);
         default: put_field(bits, F_LOOP_MODE, 2, 3);
       endcase
       set_element(e, bits);
-      return $sformatf("reserved %s in march element %0d",
-                       field == 0 ? "order" : field == 1 ? "index mode" :
-                       field == 2 ? "intra-word class" : "count mode", e);
+      names = '{"order", "index mode", "intra-word class", "count mode"};
+      return $sformatf("reserved %s in march element %0d", names[field], e);
     end
     3: begin
       e = marches[$urandom_range(marches.size() - 1)];
