@@ -504,6 +504,46 @@ task automatic random_fault_list(input logic [NUM_MEMS-1:0] enables, input int b
   end
 endtask
 
+// PAUSE some cycles after START, then RESUME once PAUSED has held for a
+// while with every op count standing still. A test that ends first is left
+// alone.
+task automatic pause_once(input longint after, input longint limit, input string what);
+  logic [31:0] status;
+  int          held [NUM_MEMS];
+  longint      start;
+  repeat (after) @(posedge clk);
+  reg_read(REG_STATUS, status);
+  if (status[ST_DONE] === 1'b1) return;
+  reg_write(REG_CTRL, CMD_PAUSE);
+  start = cycle;
+  do begin
+    repeat (4) @(posedge clk);
+    reg_read(REG_STATUS, status);
+  end while (status[ST_PAUSED] !== 1'b1 && status[ST_DONE] !== 1'b1 && cycle - start < limit);
+  if (status[ST_PAUSED] !== 1'b1) begin
+    if (status[ST_DONE] !== 1'b1) fail($sformatf("%s: PAUSED not set (STATUS %h)", what, status));
+    return;
+  end
+  $display("%s: paused %0d cycles after START", what, after);
+
+  for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
+  monitor_quiet = 1'b1;
+  repeat ($urandom_range(20, 300)) @(posedge clk);
+  reg_read(REG_STATUS, status);
+  if (status[ST_PAUSED] !== 1'b1 || status[ST_BUSY] !== 1'b1 || status[ST_DONE] !== 1'b0) begin
+    fail($sformatf("%s: STATUS %h while paused", what, status));
+  end
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (op_seen[m] != held[m]) begin
+      fail($sformatf("%s: mem %0d moved from op %0d to %0d while paused", what, m, held[m], op_seen[m]));
+    end
+  end
+  monitor_quiet = 1'b0;
+  reg_write(REG_CTRL, CMD_RESUME);
+  reg_read(REG_STATUS, status);
+  if (status[ST_PAUSED] !== 1'b0) fail($sformatf("%s: STATUS %h after RESUME", what, status));
+endtask
+
 // Longest run of one memory, in cycles, that a random program may take
 int random_cycle_cap = 12000;
 
@@ -566,6 +606,8 @@ task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enable
   longint      sum;
   int          records;
   bit          retention;
+  bit          lazy;
+  bit          pause;
   string       what;
 
   model_setup(0);
@@ -604,8 +646,17 @@ task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enable
   for (int m = 0; m < NUM_MEMS; m++) if (enables[m]) records += cmb_model_fail_read_count(m);
   if (mode == DIAG_FULL_LOG && (records > 400 || (retention && records > 24))) mode = DIAG_FIRST_FAIL;
 
-  what = $sformatf("%s, %0d faults, mode %0d, budget %0d, enables %b)", label, random_faults.size(),
-                   mode, budget, enables);
+  // With many records the host may wait for the log to fill before it reads,
+  // so that the holds land wherever the program happens to be
+  lazy = mode == DIAG_FULL_LOG && records >= 40 && !retention && $urandom_range(1);
+
+  // A PAUSE and RESUME at a random point, where the log cannot fill and no
+  // retention threshold can be crossed by the wait
+  pause = !retention && mode != DIAG_FULL_LOG && $urandom_range(2) == 0;
+
+  what = $sformatf("%s, %0d faults, mode %0d%s, budget %0d, enables %b)", label, random_faults.size(),
+                   mode, pick(lazy, " read when full", pick(pause, " paused once", "")), budget,
+                   enables);
   print_program(what);
   foreach (random_faults[i]) begin
     $display("  fault mem %0d kind %0d seed %0d%s", random_faults[i].mem, random_faults[i].kind,
@@ -650,7 +701,16 @@ task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enable
 
   limit = 4 * (budget == 16'hFFFF ? longest : sum) + 40000;
   for (int m = 0; m < NUM_MEMS; m++) if (enables[m]) limit += 2500 * cmb_model_fail_read_count(m);
-  diag_drain(limit, 1'b0, what);
+  if (pause) begin
+    longint after;
+    after = $urandom_range(int'(budget == 16'hFFFF ? longest : sum));
+    fork
+      pause_once(after, limit, what);
+      diag_drain(limit, 1'b0, what);
+    join
+  end else begin
+    diag_drain(limit, lazy && $urandom_range(1), what, lazy, $urandom_range(20, 60));
+  end
   check_results(enables, 1'b0, what);
   diag_compare(enables, mode, what);
   reg_read(REG_SESSIONS, sessions);
