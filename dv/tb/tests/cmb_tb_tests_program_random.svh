@@ -311,7 +311,9 @@ function automatic void make_wild_delays();
   bit found;
   found = 1'b0;
   for (int e = 0; e < end_index(); e++) found |= get_field(element_of(e), F_KIND, 2) == 1;
-  if (!found && end_index() < PROG_RAM_ELEMS - 1) insert_element($urandom_range(1, end_index()), random_delay());
+  if (!found && end_index() < PROG_RAM_ELEMS - 1) begin
+    insert_element($urandom_range(1, end_index()), random_delay());
+  end
   for (int e = 0; e < end_index(); e++) begin
     element_bits_t bits;
     bits = element_of(e);
