@@ -114,6 +114,7 @@
 `CMB_TEST("program_delay_fields",  test_program_delay_fields(test_seed))
 `CMB_TEST("program_edges",         test_program_edges(test_seed))
 `CMB_TEST("program_index_wrap",    test_program_index_wrap(test_seed))
+`CMB_TEST("program_pause_end",     test_program_pause_end(test_seed))
 
 `undef CMB_TEST
 

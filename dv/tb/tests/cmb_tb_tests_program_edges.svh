@@ -167,3 +167,66 @@ task automatic test_program_index_wrap(input int seed);
   program_add(elem_t'(random_end()));
   edge_run("indices 1021 to 1023 in loop mode, five iterations");
 endtask
+
+// PAUSE in a retention delay that is the last element. PAUSED must stay clear
+// while the delay counts, as in any other delay. No op follows it, so the
+// test then ends as usual.
+task automatic test_program_pause_end(input int seed);
+  localparam int Delay = 3000;
+  localparam int PinLatency = 50;
+  logic [31:0] status;
+  logic [31:0] last;
+  longint      delay_over;
+  longint      paused_at;
+  longint      done_at;
+  bit          in_delay;
+  void'($urandom(seed));
+  power_up();
+  program_clear();
+  program_add(elem_t'(edge_march(0, 1, 0, 0, 1, OP_WD)));
+  program_add(elem_t'(edge_march(1, 1, 0, 0, 1, OP_RD)));
+  program_add(elem_t'(edge_delay(Delay, 0)));
+  program_add(elem_t'(random_end()));
+  model_setup(0);
+  predict_and_arm(ALL_MEMS, 1'b0);
+  host_setup(0, ALL_MEMS);
+  clear_irq();
+  reg_write(REG_CTRL, CMD_START);
+
+  in_delay = 1'b0;
+  for (int tries = 0; tries < 20000 && !in_delay; tries++) begin
+    @(posedge clk);
+    in_delay = 1'b1;
+    for (int m = 0; m < NUM_MEMS; m++) if (op_seen[m] != op_expected[m]) in_delay = 1'b0;
+  end
+  if (!in_delay) fail("memories never reached the final delay");
+  delay_over = 0;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (last_op_cycle[m] + Delay > delay_over) delay_over = last_op_cycle[m] + Delay;
+  end
+  repeat (100 + $urandom_range(400)) @(posedge clk);
+  reg_write(REG_CTRL, CMD_PAUSE);
+  $display("PAUSE at cycle %0d, last delay over at about cycle %0d", cycle, delay_over);
+
+  // Every change of STATUS until DONE
+  paused_at = -1;
+  done_at   = -1;
+  last      = '0;
+  while (done_at < 0 && cycle < delay_over + 20000) begin
+    repeat (2) @(posedge clk);
+    reg_read(REG_STATUS, status);
+    if (status !== last) $display("cycle %0d: STATUS %h", cycle, status);
+    last = status;
+    if (status[ST_PAUSED] === 1'b1 && paused_at < 0) paused_at = cycle;
+    if (status[ST_DONE] === 1'b1) done_at = cycle;
+  end
+  if (paused_at >= 0 && paused_at < delay_over - PinLatency) begin
+    fail($sformatf("PAUSED at cycle %0d while the final delay counts until about %0d", paused_at,
+                   delay_over));
+  end
+  if (done_at < 0) begin
+    reg_write(REG_CTRL, CMD_RESUME);
+    wait_done(20000, status);
+  end
+  check_results(ALL_MEMS, 1'b0, "paused in the final delay");
+endtask

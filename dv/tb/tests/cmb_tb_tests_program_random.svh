@@ -512,12 +512,14 @@ endtask
 task automatic pause_once(input longint after, input longint limit, input string what);
   logic [31:0] status;
   int          held [NUM_MEMS];
+  bit          finished;
   longint      start;
   repeat (after) @(posedge clk);
   reg_read(REG_STATUS, status);
   if (status[ST_DONE] === 1'b1) return;
   reg_write(REG_CTRL, CMD_PAUSE);
   start = cycle;
+  $display("%s: PAUSE at cycle %0d", what, cycle);
   do begin
     repeat (4) @(posedge clk);
     reg_read(REG_STATUS, status);
@@ -526,14 +528,26 @@ task automatic pause_once(input longint after, input longint limit, input string
     if (status[ST_DONE] !== 1'b1) fail($sformatf("%s: PAUSED not set (STATUS %h)", what, status));
     return;
   end
-  $display("%s: paused %0d cycles after START", what, after);
+  $display("%s: paused %0d cycles after START, PAUSED seen at cycle %0d", what, after, cycle);
 
-  for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
+  finished = 1'b1;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    held[m] = op_seen[m];
+    if (op_seen[m] != op_expected[m]) finished = 1'b0;
+  end
   monitor_quiet = 1'b1;
   repeat ($urandom_range(20, 300)) @(posedge clk);
   reg_read(REG_STATUS, status);
+
+  // With every op issued the test may end under the pause, which the
+  // specification leaves open
+  if (finished && status[ST_DONE] === 1'b1 && status[ST_BUSY] === 1'b0) begin
+    $display("%s: DONE while paused, every op issued", what);
+    monitor_quiet = 1'b0;
+    return;
+  end
   if (status[ST_PAUSED] !== 1'b1 || status[ST_BUSY] !== 1'b1 || status[ST_DONE] !== 1'b0) begin
-    fail($sformatf("%s: STATUS %h while paused", what, status));
+    fail($sformatf("%s: STATUS %h while paused, cycle %0d", what, status, cycle));
   end
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (op_seen[m] != held[m]) begin
@@ -544,6 +558,16 @@ task automatic pause_once(input longint after, input longint limit, input string
   reg_write(REG_CTRL, CMD_RESUME);
   reg_read(REG_STATUS, status);
   if (status[ST_PAUSED] !== 1'b0) fail($sformatf("%s: STATUS %h after RESUME", what, status));
+endtask
+
+// ABORT some cycles after START, unless the test is done by then
+task automatic abort_once(input longint after, input string what);
+  logic [31:0] status;
+  repeat (after) @(posedge clk);
+  reg_read(REG_STATUS, status);
+  if (status[ST_DONE] === 1'b1) return;
+  reg_write(REG_CTRL, CMD_ABORT);
+  $display("%s: ABORT %0d cycles after START", what, after);
 endtask
 
 // Longest run of one memory, in cycles, that a random program may take
@@ -610,6 +634,8 @@ task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enable
   bit          retention;
   bit          lazy;
   bit          pause;
+  bit          abort;
+  longint      after;
   string       what;
 
   model_setup(0);
@@ -656,8 +682,12 @@ task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enable
   // retention threshold can be crossed by the wait
   pause = !retention && mode != DIAG_FULL_LOG && $urandom_range(2) == 0;
 
+  // Or an ABORT at a random point of a full-log run, after which every op
+  // stream is a prefix of the model's and every failing read seen has its record
+  abort = !lazy && mode == DIAG_FULL_LOG && $urandom_range(2) == 0;
+
   what = $sformatf("%s, %0d faults, mode %0d%s, budget %0d, enables %b)", label, random_faults.size(),
-                   mode, pick(lazy, " read when full", pick(pause, " paused once", "")), budget,
+                   mode, pick(lazy, " read when full", pick(pause, " paused once", pick(abort, " aborted", ""))), budget,
                    enables);
   print_program(what);
   foreach (random_faults[i]) begin
@@ -703,21 +733,33 @@ task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enable
 
   limit = 4 * (budget == 16'hFFFF ? longest : sum) + 40000;
   for (int m = 0; m < NUM_MEMS; m++) if (enables[m]) limit += 2500 * cmb_model_fail_read_count(m);
+  after = $urandom_range(int'(budget == 16'hFFFF ? longest : sum));
   if (pause) begin
-    longint after;
-    after = $urandom_range(int'(budget == 16'hFFFF ? longest : sum));
     fork
       pause_once(after, limit, what);
+      diag_drain(limit, 1'b0, what);
+    join
+  end else if (abort) begin
+    fork
+      abort_once(after, what);
       diag_drain(limit, 1'b0, what);
     join
   end else begin
     diag_drain(limit, lazy && $urandom_range(1), what, lazy, $urandom_range(20, 60));
   end
-  check_results(enables, 1'b0, what);
-  diag_compare(enables, mode, what);
-  reg_read(REG_SESSIONS, sessions);
-  if (int'(sessions) != cmb_model_sessions()) begin
-    fail($sformatf("%s: SESSIONS %0d, model %0d", what, sessions, cmb_model_sessions()));
+
+  // An ABORT that found the test done has no effect, and the run is checked whole
+  reg_read(REG_STATUS, status);
+  if (abort && status[ST_ABORTED] === 1'b1) begin
+    check_results(enables, 1'b1, what);
+    diag_compare_prefix(enables, what);
+  end else begin
+    check_results(enables, 1'b0, what);
+    diag_compare(enables, mode, what);
+    reg_read(REG_SESSIONS, sessions);
+    if (int'(sessions) != cmb_model_sessions()) begin
+      fail($sformatf("%s: SESSIONS %0d, model %0d", what, sessions, cmb_model_sessions()));
+    end
   end
   reg_expect(REG_ERROR, 32'h0, '1, {what, ": ERROR"});
   reg_read(REG_STATUS, status);
