@@ -107,7 +107,7 @@ function automatic string element_text(input int e);
 endfunction
 
 function automatic void print_program(input string what);
-  $display("%s: %0d elements written", what, program_length);
+  $display("%s: %0d elements written, cycle %0d", what, program_length, cycle);
   for (int e = 0; e < program_length; e++) begin
     $display("  %s", element_text(e));
     if (get_field(element_of(e), F_KIND, 2) == 2) break;
@@ -598,10 +598,17 @@ task automatic random_run(input int number, input bit via_jtag, input bit wild_d
       fail("model refuses a generated program");
       return;
     end
-    cmb_model_predict();
     enables = ($urandom_range(3) == 0) ? NUM_MEMS'({$urandom, $urandom}) : ALL_MEMS;
     for (int m = 0; m < NUM_MEMS; m++) begin
-      if (longint'(cmb_model_op_count(m)) + delay_cycles(m) > random_cycle_cap) enables[m] = 1'b0;
+      longint cost;
+      cost = longint'(cmb_model_op_count(m)) + delay_cycles(m);
+      if (cost > random_cycle_cap) enables[m] = 1'b0;
+
+      // The model predicts every memory, enabled or not, so no stream may be huge
+      if (cost > 16 * random_cycle_cap) begin
+        enables = '0;
+        break;
+      end
     end
   end
   if (enables == '0) begin
@@ -639,7 +646,6 @@ task automatic program_run(input string label, input logic [NUM_MEMS-1:0] enable
   string       what;
 
   model_setup(0);
-  cmb_model_predict();
   for (int m = 0; m < NUM_MEMS; m++) cost[m] = longint'(cmb_model_op_count(m)) + delay_cycles(m);
 
   // Budget from the heaviest enabled type up, or all of it. A tight budget
