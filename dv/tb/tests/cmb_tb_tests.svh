@@ -26,6 +26,9 @@
 `include "tests/cmb_tb_tests_collide.svh"
 `include "tests/cmb_tb_tests_collide_commands.svh"
 `include "tests/cmb_tb_tests_collide_reset.svh"
+`include "tests/cmb_tb_tests_program_random.svh"
+`include "tests/cmb_tb_tests_program_refused.svh"
+`include "tests/cmb_tb_tests_program_edges.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -124,6 +127,11 @@
 `CMB_TEST("collide_repair",        test_collide_repair(test_seed))
 `CMB_TEST("collide_fill",          test_collide_fill(test_seed))
 `CMB_TEST("closure_first_fetch",   test_closure_first_fetch(test_seed))
+`CMB_TEST("program_random",        test_program_random(test_seed))
+`CMB_TEST("program_delay_fields",  test_program_delay_fields(test_seed))
+`CMB_TEST("program_edges",         test_program_edges(test_seed))
+`CMB_TEST("program_index_wrap",    test_program_index_wrap(test_seed))
+`CMB_TEST("program_pause_end",     test_program_pause_end(test_seed))
 
 `undef CMB_TEST
 
