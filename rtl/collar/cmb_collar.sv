@@ -66,6 +66,7 @@ module cmb_collar
   logic        [    ITER_W-1:0] pend_own_count;
   logic                         pend_take;
   logic        [BG_INDEX_W-1:0] pend_index;
+  logic        [      ITER_W:0] loop_index;
 
   // Current pass
   logic                         cur_take;
@@ -180,8 +181,10 @@ module cmb_collar
       pend_take = 1'b0;
     end
 
+    // A loop index past the field saturates, which still gives the all-zero pattern
+    loop_index = {1'b0, pend_desc.iteration} + (ITER_W + 1)'(pend_desc.bg_index);
     case (pend_desc.bg_mode)
-      BGM_LOOP: pend_index = pend_desc.iteration + pend_desc.bg_index;
+      BGM_LOOP: pend_index = loop_index[ITER_W] ? '1 : BG_INDEX_W'(loop_index);
       BGM_LAST: pend_index = pend_own_count - ONE_ITERATION;
       default:  pend_index = pend_desc.bg_index;
     endcase
