@@ -777,8 +777,10 @@ it. An ABORT accepted in a cycle in which BUSY reads 1 always ends the run
 with ABORTED and DONE set and PASS clear, also when that is the last cycle of
 the run. In the cycle in which DONE sets BUSY reads 0, so an ABORT or PAUSE
 there has no effect and a START or a program RAM write is accepted. A PAUSE
-accepted after the last op has issued but before DONE leaves PAUSED clear,
-and the run ends with DONE as usual.
+accepted after the last op has issued holds nothing, and the run ends with
+DONE as usual, with no RESUME needed. PAUSED stays clear, except when the
+run ends in a retention delay: then PAUSED can set while the delay counts,
+and it clears when DONE sets.
 
 STATUS.PASS is set with DONE when no memory failed and the test was not
 aborted. STATUS.FAIL is set as soon as any memory fails. In repair mode a
@@ -954,11 +956,14 @@ with PROG_ERR when any of these hold:
 - no END element within the program's length (32 elements in RAM);
 - a reserved kind, order, index mode, intra-word class or count mode in a
   march element;
-- a background set number above 9;
+- a background set number above 9 in a march element;
 - a march element with op count 0 or above 8;
 - a loop end without an open loop, a loop begin inside an open loop, or END
   inside an open loop;
 - a fixed-mode loop count of 0 on a loop-begin element.
+
+The check reads the elements in order and stops at the first END, so
+elements after it are never checked or run.
 
 It is refused with BUDGET_ERR when the weight of an enabled memory's type
 exceeds BUDGET.
@@ -1378,7 +1383,7 @@ the type has odd mirror. For the pattern with index j of a set, bit i is:
 
 An index beyond a set's range gives the all-zero pattern. With the element's
 index j for the pass (the fixed index; the iteration plus the index in loop
-mode; the memory's own count minus 1 in last-level mode), the data sources
+mode, taken in full, so a sum past 1,023 is beyond every set's range; the memory's own count minus 1 in last-level mode), the data sources
 are: D the pattern j, not D its inverse, P the pattern j-1 (pattern 0 when
 j = 0), not P its inverse. Together with the inverse of each pattern, sets 4
 to 7 are the documents' 2(log2 B+1), 4, 8 and 2B+2 backgrounds (Converting
