@@ -780,7 +780,7 @@ there has no effect and a START or a program RAM write is accepted. A PAUSE
 accepted after the last op has issued holds nothing, and the run ends with
 DONE as usual, with no RESUME needed. PAUSED stays clear, except when the
 run ends in a retention delay: then PAUSED can set while the delay counts,
-and it clears when DONE sets.
+and it clears in the cycle after DONE sets.
 
 STATUS.PASS is set with DONE when no memory failed and the test was not
 aborted. STATUS.FAIL is set as soon as any memory fails. In repair mode a
