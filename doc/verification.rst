@@ -558,8 +558,7 @@ with ``cmb_top`` started from a random two-state state.
      - one
      - a delay element with loop begin and count 3 ahead of a march loop of
        two: the delay's mark must be ignored, so the march element runs
-       twice, op by op against the model. It fails today (see
-       ``doc/known_issues.rst``)
+       twice, op by op against the model
      -
    * - ``collide_hosts``
      - one
@@ -585,8 +584,9 @@ with ``cmb_top`` started from a random two-state state.
        3 after it: ABORT while busy aborts, after DONE does nothing, PASS is
        never set with ABORTED, a PAUSE landing more than six cycles before
        the last op reaches the pins pauses, DONE rises once; then ABORT
-       landing 7 to 19 edges behind PAUSE aborts. It fails today
-       (see ``doc/known_issues.rst``)
+       landing 7 to 19 edges behind PAUSE aborts. An ABORT whose access
+       lands in the last cycle of the run, while BUSY still reads 1, must
+       abort too
      -
    * - ``collide_commands``
      - one
@@ -646,8 +646,10 @@ with ``cmb_top`` started from a random two-state state.
      - one
      - START, BURN and a STATUS read landing from three cycles before to three
        after the rise of ``repair_ready``: refused with NOT_READY before,
-       accepted after, and STATUS.REPAIR_READY and FUSE_BUSY to match. It
-       fails today (see ``doc/known_issues.rst``)
+       accepted after, and STATUS.REPAIR_READY and FUSE_BUSY to match.
+       ``repair_ready`` has no output register, so the first cycle that
+       reads it high is the one decided for an access landing two edges
+       after its rise
      -
    * - ``collide_fuse``
      - one
