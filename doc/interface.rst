@@ -777,10 +777,9 @@ it. An ABORT accepted in a cycle in which BUSY reads 1 always ends the run
 with ABORTED and DONE set and PASS clear, also when that is the last cycle of
 the run. In the cycle in which DONE sets BUSY reads 0, so an ABORT or PAUSE
 there has no effect and a START or a program RAM write is accepted. A PAUSE
-accepted after the last op has issued holds nothing, and the run ends with
-DONE as usual, with no RESUME needed. PAUSED stays clear, except when the
-run ends in a retention delay: then PAUSED can set while the delay counts,
-and it clears in the cycle after DONE sets.
+accepted after the last op of the run has issued holds nothing: the run ends
+with DONE as usual and needs no RESUME. PAUSED may be seen set before DONE in
+that case, and it clears in the cycle after DONE sets.
 
 STATUS.PASS is set with DONE when no memory failed and the test was not
 aborted. STATUS.FAIL is set as soon as any memory fails. In repair mode a

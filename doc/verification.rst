@@ -560,6 +560,14 @@ with ``cmb_top`` started from a random two-state state.
        two: the delay's mark must be ignored, so the march element runs
        twice, op by op against the model
      -
+   * - ``closure_first_fetch``
+     - quad
+     - a three-element march on every memory, then each group alone in the
+       program store's turn, starting with the group after the last one
+       served, all against the model. The first launch of each lone
+       session meets a context whose first element is still being fetched
+       (``cmb_seq_walker.sv`` lines 276 and 279)
+     -
    * - ``collide_hosts``
      - one
      - an APB and a JTAG write to IRQ_EN, the APB call swept over nine edges
@@ -678,6 +686,34 @@ with ``cmb_top`` started from a random two-state state.
        whose setup phase meets the fall of reset: each completes after the
        release and takes effect
      -
+   * - ``program_random``
+     - one, mix
+     - random legal RAM programs (orders, walk modes, complement, 1 to 8 ops,
+       background sets and index modes, hammer counts, retention delays, loop
+       marks also on delays, byte masks, END), each with random faults, a
+       diagnosis mode, a budget and a memory subset, one random PAUSE and
+       RESUME and one random ABORT; program 0 loaded by JTAG and read back by
+       APB. Every op stream, result and log record against the model, then a
+       copy of the program that breaks one check rule, which START must
+       refuse with PROG_ERR and no op
+     -
+   * - ``program_delay_fields``, ``program_edges``
+     - one, mix
+     - delay elements with every march field at a value that a march
+       element may not hold, and user programs at the limits of the element
+       format, against the model
+     -
+   * - ``program_index_wrap``
+     - one
+     - loop index mode with index 1,023 over three iterations: from the
+       second on the sum is past every set's range and gives zeros
+     -
+   * - ``program_pause_end``
+     - one
+     - PAUSE in a retention delay that is the program's last element:
+       PAUSED stays clear while the delay counts, and DONE follows with no
+       RESUME
+     -
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -696,14 +732,6 @@ the difference of the two latencies. Every case is swept over a few cycles
 on both sides of the meeting point. Where the specification gives no outcome
 for the meeting cycle itself, the test checks that cycle only for a
 consistent outcome.
-   * - ``closure_first_fetch``
-     - quad
-     - a three-element march on every memory, then each group alone in the
-       program store's turn, starting with the group after the last one
-       served, all against the model. The first launch of each lone
-       session meets a context whose first element is still being fetched
-       (``cmb_seq_walker.sv`` lines 276 and 279)
-     -
 
 Figures
 ~~~~~~~
