@@ -346,6 +346,12 @@ Commands and timing
        cycle and no batch launches. DONE and ABORTED set once no batch is
        outstanding and every ``ctx_busy`` is low. An ABORT during the check
        takes effect once the check has finished.
+   * - ``abort_early``
+     - High in the cycle in which the register block accepts an ABORT, a
+       cycle ahead of ``abort``. It is used only where the check or the run
+       ends in that cycle: the scheduler then goes to its abort state rather
+       than to idle, because BUSY still read 1 when the ABORT was accepted and
+       the pulse a cycle later would find the scheduler idle.
    * - ``pause``
      - While busy, ``hold`` goes high on every group in the next cycle and no
        batch launches. PAUSED sets once every group reports ``held``.
