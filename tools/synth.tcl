@@ -1,10 +1,10 @@
 # Synthesis and timing reports of one build or one unit, called from synth.mk
 
 # Words: top, list, sdc, out, libs, lefs, keep, params, blackbox, threads,
-# figures (name and value pairs of the layout estimate) and stages (a folder
-# for the equivalence checker's hints), each as key=value. Lists of several
-# names are separated by spaces.
-set settings [dict create keep {} params {} lefs {} blackbox {} figures {} threads 2]
+# max_fanout (a fan-out limit on the design, which makes synthesis buffer wide
+# nets itself) and stages (a folder for the equivalence checker's hints), each
+# as key=value. Lists of several names are separated by spaces.
+set settings [dict create keep {} params {} lefs {} blackbox {} max_fanout {} threads 2]
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -32,9 +32,6 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 foreach lef [dict get $settings lefs] {
   read_lef $lef
-}
-if {[llength [dict get $settings figures]] > 0} {
-  set_layout_estimate -figures [dict get $settings figures]
 }
 set_thread_count [dict get $settings threads]
 source [file join [file dirname [info script]] synth-report.tcl]
@@ -114,6 +111,9 @@ foreach module [dict get $settings keep] {
 }
 
 read_sdc [dict get $settings sdc]
+if {[dict get $settings max_fanout] ne ""} {
+  set_max_fanout [dict get $settings max_fanout] [current_design]
+}
 if {[dict exists $settings stages]} {
   synthesize -stages [dict get $settings stages]
 } else {
