@@ -11,6 +11,7 @@ SYN_LIST    ?= rtl/$(BUILD).f
 SYN_THREADS ?= $(shell nproc)
 SYN_UNIT_SDC ?= syn/unit.sdc
 SYN_MAX_FANOUT ?=
+SYN_FIGURES ?=
 SYN_SPLIT_DIR = $(SYN_DIR)/$(BUILD)_split
 SYN_GROUPS  ?= $(shell sed -n 's/.*NUM_GROUPS *= *\([0-9][0-9]*\);.*/\1/p' rtl/cfg/$(BUILD)/cmb_cfg_pkg.sv)
 
@@ -50,7 +51,7 @@ define syn_run
 	TMPDIR=/tmp /usr/bin/time -f "peak_memory_mb %M" -o $(4)/memory.txt \
 	  gatesyn tools/synth.tcl top=$(1) list=$(2) sdc=$(3) out=$(4) \
 	  "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" "keep=$(SYN_KEEP)" "params=$(5)" \
-	  "blackbox=$(6)" "max_fanout=$(SYN_MAX_FANOUT)" threads=$(SYN_THREADS) > $(4)/synth.log 2>&1; \
+	  "blackbox=$(6)" "max_fanout=$(SYN_MAX_FANOUT)" "figures=$(SYN_FIGURES)" threads=$(SYN_THREADS) > $(4)/synth.log 2>&1; \
 	status=$$?; \
 	if [ ! -s $(4)/summary.txt ]; then \
 	  grep -E "ERROR|Error" $(4)/synth.log | head -20; \
@@ -97,7 +98,7 @@ synth-split: synth-libs
 	  $(MAKE) --no-print-directory synth-unit UNIT=cmb_group PARAMS=GROUP=$$group \
 	    BUILD=$(BUILD) SYN_LIST=$(SYN_LIST) SYN_UNIT_SDC=syn/group.sdc \
 	    SYN_DIR=$(SYN_SPLIT_DIR) SYN_LIB_DIR=$(SYN_LIB_DIR) SYN_THREADS=$(SYN_THREADS) \
-	    "SYN_MAX_FANOUT=$(SYN_MAX_FANOUT)" || status=1; \
+	    "SYN_MAX_FANOUT=$(SYN_MAX_FANOUT)" "SYN_FIGURES=$(SYN_FIGURES)" || status=1; \
 	done; \
 	$(MAKE) --no-print-directory synth-split-top BUILD=$(BUILD) SYN_LIST=$(SYN_LIST) \
 	  SYN_DIR=$(SYN_DIR) SYN_LIB_DIR=$(SYN_LIB_DIR) SYN_THREADS=$(SYN_THREADS) || status=1; \

@@ -2,9 +2,10 @@
 
 # Words: top, list, sdc, out, libs, lefs, keep, params, blackbox, threads,
 # max_fanout (a fan-out limit on the design, which makes synthesis buffer wide
-# nets itself) and stages (a folder for the equivalence checker's hints), each
-# as key=value. Lists of several names are separated by spaces.
-set settings [dict create keep {} params {} lefs {} blackbox {} max_fanout {} threads 2]
+# nets itself), figures (name and value pairs of the layout estimate) and
+# stages (a folder for the equivalence checker's hints), each as key=value.
+# Lists of several names are separated by spaces.
+set settings [dict create keep {} params {} lefs {} blackbox {} max_fanout {} figures {} threads 2]
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -32,6 +33,9 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 foreach lef [dict get $settings lefs] {
   read_lef $lef
+}
+if {[llength [dict get $settings figures]] > 0} {
+  set_layout_estimate -figures [dict get $settings figures]
 }
 set_thread_count [dict get $settings threads]
 source [file join [file dirname [info script]] synth-report.tcl]
