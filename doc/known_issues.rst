@@ -212,15 +212,23 @@ Fuse, chip build and sign-off
      - each marker costs a header read, and during a burn an invalid image
        found in mid-payload costs a full chain rotation (about 23,000 cycles
        on the chip), so 256 of them would take about 6 million cycles
-   * - The chip build synthesized whole (``make synth BUILD=chip``) misses
-       the 2,353 ps clock by 139.8 ps (TNS -30,703.7 ps)
-     - six units inside groups miss: three sequencer contexts' slot queues
-       behind ``op_index`` and the pop, one analyzer's ``win_new_rows`` and
-       one comparator's ``result_syndrome``; each meets in its group's own
-       run by 247 ps or more, and the synthesis tool's layout estimate meets
-       by 2 ps. The build in parts (``make synth-split``) and the joined
-       netlist (``make synth-join``) stay the method of record
-       (syn/README.rst)
+   * - The chip build synthesized whole in one run misses the 2,353 ps
+       clock after two attempts: -36.7 ps at one analyzer endpoint
+       (``win_new_cols``) with ``make synth BUILD=chip SYN_MAX_FANOUT=16``,
+       and -139.8 ps (TNS -30,703.7 ps) in six units without the limit
+     - synthesis sizes for its own layout estimate, which meets the clock
+       in every run, while the timing of record charges each unbuffered wide
+       net in full; without the limit three sequencer contexts' slot queues
+       (behind ``op_index`` and the pop), one analyzer and one comparator
+       miss, and each meets in its group's own run by 247 ps or more. The
+       build in parts (``make synth-split``) and the joined netlist (``make
+       synth-join``) meet and stay the method of record (syn/README.rst)
+   * - The sequencer context's pop decision runs from ``op_index`` through
+       the head-op select and the last-op compare to every slot bit, 15
+       stages
+     - it meets in every group run and in layout; registering ``last_op``
+       and the head op's hammer bit a cycle ahead would shorten it with the
+       same cycle behaviour, and has not been done
    * - Joined timing is taken as written: on tb_mix it shows -77.9 ps inside
        a sequencer context of group 1, where the group's own run finds
        256.6 ps
