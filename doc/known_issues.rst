@@ -254,7 +254,7 @@ Fuse, chip build and sign-off
        doc/diag.rst
      - taken before the round robin moved into ``cmb_rr_arbiter``; not
        taken again
-   * - Layout hold slack at the BC corner is 27.0 ps, 7.0 ps over the
+   * - Layout hold slack at the BC corner is 23.5 ps, 3.5 ps over the
        20 ps sign-off margin
      - the flow repairs hold to 30 ps on global routes, so a netlist change
        can take it under the margin (``make pnr-check``)
