@@ -229,6 +229,14 @@ Fuse, chip build and sign-off
      - it meets in every group run and in layout; registering ``last_op``
        and the head op's hammer bit a cycle ahead would shorten it with the
        same cycle behaviour, and has not been done
+   * - The chip-size release runs (``make chip-sim``, ``make synth-split``,
+       ``make synth-boxed``, ``make synth-join`` and ``make synth`` with
+       ``BUILD=chip``) ran before the last two RTL fixes
+     - the fixes (the end-of-run ABORT taken from the register block's
+       decode, the collar's saturating loop index) change a few gates; they
+       are tested in CI and ``make pnr`` and the tb_one and tb_mix syntheses
+       ran on the released tree, but the chip-size runs take 15 to 50
+       minutes and up to 16 GB each and were not repeated
    * - Joined timing is taken as written: on tb_mix it shows -77.9 ps inside
        a sequencer context of group 1, where the group's own run finds
        256.6 ps
