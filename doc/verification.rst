@@ -1912,10 +1912,10 @@ on the tree with the collision and tb_quad tests but before the ten
 random-program tests took 76.3 minutes of wall time and 140 CPU minutes
 (128.2 user, 12.2 system): ``make lint`` 485 s, ``make elab`` 12 s, ``make
 test`` 3,477 s, ``make coverage`` 10 s, ``make formal`` 221 s and ``make
-mutants`` 372 s. An eight-core run on the tree with all of them took 22.0
-minutes and 150 CPU minutes (137.7 user, 12.3 system): ``make test`` 1,097 s
-with ``make lint`` (1,058 s) and ``make formal`` (735 s) beside it, ``make
-elab`` 19 s, ``make coverage`` 12 s and ``make mutants`` 192 s.
+mutants`` 372 s. An eight-core run on the tree with all of them took 22.3
+minutes and 161 CPU minutes (147.9 user, 13.0 system): ``make test`` 1,170 s
+with ``make lint`` (1,156 s) and ``make formal`` (860 s) beside it, ``make
+elab`` 21 s, ``make coverage`` 13 s and ``make mutants`` 133 s.
 
 Scheduler tests and mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
