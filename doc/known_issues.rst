@@ -115,6 +115,13 @@ Tests and coverage
 
    * - item
      - reason
+   * - Two ``dv/bin/run_tests`` runs started at once in one tree can build
+       the same Verilator model side by side, and a test of either can then
+       fail with "build failed"
+     - the runner locks a model only against its own threads; CI and the
+       mutant runner start one runner per tree (each mutant in its own copy),
+       so it was seen only with two runners started by hand, and a rerun
+       passes
    * - ``top_one_diag_volume_jtag_10k`` runs about 21 million cycles
      - 10,304 records at four JTAG scans each; it is the longest test of the
        suite
