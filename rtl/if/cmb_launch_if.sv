@@ -12,6 +12,7 @@ interface cmb_launch_if;
   logic                    abort;
   logic                    repair_mode;
   logic [      PASS_W-1:0] max_passes;
+  logic                    golden;
 
   logic [NUM_CONTEXTS-1:0] ctx_busy;
   logic [NUM_CONTEXTS-1:0] ctx_done;
@@ -29,6 +30,7 @@ interface cmb_launch_if;
       output abort,
       output repair_mode,
       output max_passes,
+      output golden,
       input ctx_busy,
       input ctx_done,
       input held,
@@ -46,6 +48,7 @@ interface cmb_launch_if;
       input abort,
       input repair_mode,
       input max_passes,
+      input golden,
       output ctx_busy,
       output ctx_done,
       output held,

@@ -11,6 +11,7 @@ interface cmb_op_if;
   logic                     aborting;
   logic                     repair_mode;
   logic     [   PASS_W-1:0] max_passes;
+  logic                     golden;
 
   logic                     busy;
   logic                     fail;
@@ -27,6 +28,7 @@ interface cmb_op_if;
       output aborting,
       output repair_mode,
       output max_passes,
+      output golden,
       input busy,
       input fail,
       input retest,
@@ -43,6 +45,7 @@ interface cmb_op_if;
       input aborting,
       input repair_mode,
       input max_passes,
+      input golden,
       output busy,
       output fail,
       output retest,

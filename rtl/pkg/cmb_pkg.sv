@@ -35,7 +35,14 @@ package cmb_pkg;
   localparam logic [31:0] EFUSE_MARKER = 32'hC3A5_5A3C;
   localparam logic [31:0] EFUSE_CHECK_SEED = 32'hFFFF_FFFF;
 
-  // Memory organization and port style
+  // Memory kind
+  typedef enum logic [1:0] {
+    MEM_1RW  = 2'd0,
+    MEM_1R1W = 2'd1,
+    MEM_ROM  = 2'd2
+  } mem_kind_e;
+
+  // Memory organization
   typedef enum logic [1:0] {
     ORG_ADJACENT    = 2'd0,
     ORG_INTERLEAVED = 2'd1,
@@ -46,7 +53,7 @@ package cmb_pkg;
   typedef struct packed {
     int unsigned depth;
     int unsigned width;
-    int unsigned two_port;
+    mem_kind_e   kind;
     int unsigned mux;
     int unsigned rows;
     int unsigned spare_rows;
@@ -59,6 +66,7 @@ package cmb_pkg;
     int unsigned row_twist;
     int unsigned col_reverse;
     int unsigned odd_mirror;
+    int unsigned sig_taps;
   } mem_type_t;
 
   // Type numbers
@@ -75,21 +83,27 @@ package cmb_pkg;
   localparam int unsigned TYPE_LB = 10;
   localparam int unsigned TYPE_LC = 11;
   localparam int unsigned TYPE_LD = 12;
-  localparam int unsigned NUM_TYPES = 13;
-  localparam int unsigned TYPE_W = 4;
+  localparam int unsigned TYPE_BROM = 13;
+  localparam int unsigned TYPE_LROM = 14;
+  localparam int unsigned TYPE_RA = 15;
+  localparam int unsigned TYPE_RB = 16;
+  localparam int unsigned NUM_TYPES = 17;
+  localparam int unsigned TYPE_W = 5;
 
   // Type fa is read only by the analysis proofs. It lies past NUM_TYPES, so no build
   // and no per-type table of the scheduler or fuse walk counts it.
-  localparam int unsigned TYPE_FA = 13;
+  localparam int unsigned TYPE_FA = 17;
   localparam int unsigned NUM_FORMAL_TYPES = 1;
 
   // Memory-type table (chip types, small test types, the layout build's
-  // types, whose shapes are those of the ASAP7 platform macros, then type fa)
+  // types, whose shapes are those of the ASAP7 platform macros, the ROM types,
+  // then type fa). A ROM's sig_taps holds the three middle taps of its
+  // signature polynomial, x^width + x^a + x^b + x^c + 1, as {a, b, c} in bytes 2 to 0.
   localparam mem_type_t MEM_TYPES[NUM_TYPES+NUM_FORMAL_TYPES] = '{
       '{
           depth: 4096,
           width: 144,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 4,
           rows: 1024,
           spare_rows: 2,
@@ -101,12 +115,13 @@ package cmb_pkg;
           byte_bits: 9,
           row_twist: 1,
           col_reverse: 0,
-          odd_mirror: 1
+          odd_mirror: 1,
+          sig_taps: 0
       },
       '{
           depth: 8192,
           width: 64,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 8,
           rows: 1024,
           spare_rows: 4,
@@ -118,12 +133,13 @@ package cmb_pkg;
           byte_bits: 8,
           row_twist: 0,
           col_reverse: 1,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 1536,
           width: 128,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 4,
           rows: 384,
           spare_rows: 2,
@@ -135,12 +151,13 @@ package cmb_pkg;
           byte_bits: 0,
           row_twist: 1,
           col_reverse: 1,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 2048,
           width: 72,
-          two_port: 1,
+          kind: MEM_1R1W,
           mux: 4,
           rows: 512,
           spare_rows: 2,
@@ -152,12 +169,13 @@ package cmb_pkg;
           byte_bits: 9,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 1
+          odd_mirror: 1,
+          sig_taps: 0
       },
       '{
           depth: 256,
           width: 256,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 1,
           rows: 256,
           spare_rows: 0,
@@ -169,12 +187,13 @@ package cmb_pkg;
           byte_bits: 8,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 64,
           width: 16,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 4,
           rows: 16,
           spare_rows: 2,
@@ -186,12 +205,13 @@ package cmb_pkg;
           byte_bits: 8,
           row_twist: 1,
           col_reverse: 1,
-          odd_mirror: 1
+          odd_mirror: 1,
+          sig_taps: 0
       },
       '{
           depth: 40,
           width: 8,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 2,
           rows: 20,
           spare_rows: 2,
@@ -203,12 +223,13 @@ package cmb_pkg;
           byte_bits: 0,
           row_twist: 1,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 32,
           width: 12,
-          two_port: 1,
+          kind: MEM_1R1W,
           mux: 2,
           rows: 16,
           spare_rows: 1,
@@ -220,12 +241,13 @@ package cmb_pkg;
           byte_bits: 6,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 1
+          odd_mirror: 1,
+          sig_taps: 0
       },
       '{
           depth: 16,
           width: 4,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 2,
           rows: 8,
           spare_rows: 0,
@@ -237,12 +259,13 @@ package cmb_pkg;
           byte_bits: 1,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 256,
           width: 32,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 2,
           rows: 128,
           spare_rows: 4,
@@ -254,12 +277,13 @@ package cmb_pkg;
           byte_bits: 0,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 2048,
           width: 39,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 2,
           rows: 1024,
           spare_rows: 0,
@@ -271,12 +295,13 @@ package cmb_pkg;
           byte_bits: 0,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 256,
           width: 256,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 1,
           rows: 256,
           spare_rows: 0,
@@ -288,12 +313,13 @@ package cmb_pkg;
           byte_bits: 0,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 128,
           width: 64,
-          two_port: 1,
+          kind: MEM_1R1W,
           mux: 2,
           rows: 64,
           spare_rows: 0,
@@ -305,12 +331,85 @@ package cmb_pkg;
           byte_bits: 8,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
+      },
+      '{
+          depth: 8192,
+          width: 32,
+          kind: MEM_ROM,
+          mux: 8,
+          rows: 1024,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 2,
+          org: ORG_ADJACENT,
+          weight: 3,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 0,
+          col_reverse: 1,
+          odd_mirror: 0,
+          sig_taps: 32'h160201
+      },
+      '{
+          depth: 1536,
+          width: 80,
+          kind: MEM_ROM,
+          mux: 4,
+          rows: 384,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 3,
+          org: ORG_ADJACENT,
+          weight: 4,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 1,
+          col_reverse: 0,
+          odd_mirror: 0,
+          sig_taps: 32'h4F2B2A
+      },
+      '{
+          depth: 48,
+          width: 24,
+          kind: MEM_ROM,
+          mux: 2,
+          rows: 24,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 1,
+          org: ORG_ADJACENT,
+          weight: 1,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 1,
+          col_reverse: 0,
+          odd_mirror: 0,
+          sig_taps: 32'h171611
+      },
+      '{
+          depth: 48,
+          width: 40,
+          kind: MEM_ROM,
+          mux: 4,
+          rows: 12,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 3,
+          org: ORG_ADJACENT,
+          weight: 1,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 0,
+          col_reverse: 1,
+          odd_mirror: 0,
+          sig_taps: 32'h261513
       },
       '{
           depth: 8,
           width: 4,
-          two_port: 0,
+          kind: MEM_1RW,
           mux: 1,
           rows: 8,
           spare_rows: 1,
@@ -322,7 +421,8 @@ package cmb_pkg;
           byte_bits: 0,
           row_twist: 0,
           col_reverse: 0,
-          odd_mirror: 0
+          odd_mirror: 0,
+          sig_taps: 0
       }
   };
 
@@ -398,7 +498,8 @@ package cmb_pkg;
   typedef struct packed {
     logic [23:0]           delay_count;
     op_t [MAX_OPS-1:0]     ops;
-    logic [6:0]            reserved;
+    logic [5:0]            reserved;
+    logic                  signature;
     logic                  intra_invert;
     logic [3:0]            delay_shift;
     logic [3:0]            mask_pattern;
@@ -449,6 +550,7 @@ package cmb_pkg;
     logic [7:0]            loop_count;
     logic                  has_mask;
     logic [3:0]            mask_pattern;
+    logic                  signature;
   } desc_t;
 
   // Compressed syndrome of one failing read
@@ -520,6 +622,11 @@ package cmb_pkg;
   localparam logic [PROG_SEL_W-1:0] PROG_CM_CRCFST = 4'd7;
   localparam logic [PROG_SEL_W-1:0] PROG_CM_CCFST = 4'd8;
   localparam logic [PROG_SEL_W-1:0] PROG_LR_CRCFDST = 4'd9;
+  localparam logic [PROG_SEL_W-1:0] PROG_ROM_SIG = 4'd10;
+  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_ROM_SIG;
+
+  // A ROM's signature record carries an element index that no program reaches
+  localparam logic [ELEM_IDX_W-1:0] SIG_RECORD_ELEM = '1;
 
   // Diagnosis modes
   typedef enum logic [1:0] {
@@ -579,6 +686,39 @@ package cmb_pkg;
       default:            runs = 1'b1;
     endcase
     return runs ^ invert;
+  endfunction
+
+  function automatic logic is_rom(input int unsigned type_id);
+    return MEM_TYPES[type_id].kind == MEM_ROM;
+  endfunction
+
+  // Whether a memory of the type takes part in a march element. ROM types take part in
+  // signature elements only, and SRAM types never do. The collar, the context and the
+  // scheduler's pass all decide through this function; the loop iteration limit per width
+  // comes on top of it.
+  function automatic logic elem_takes_part(input int unsigned type_id, input intra_e intra,
+                                           input logic invert, input logic has_mask,
+                                           input logic signature);
+    if (is_rom(type_id)) begin
+      return signature;
+    end
+    return !signature && intra_runs(
+        type_id, intra, invert
+    ) && ((MEM_TYPES[type_id].mask_bytes != 0) || !has_mask);
+  endfunction
+
+  // Signature register polynomial without its x^width term, and its seed at launch
+  function automatic logic [DATA_W-1:0] sig_poly(input int unsigned type_id);
+    logic [DATA_W-1:0] poly;
+    poly = DATA_W'(1);
+    poly[MEM_TYPES[type_id].sig_taps[23:16]] = 1'b1;
+    poly[MEM_TYPES[type_id].sig_taps[15:8]] = 1'b1;
+    poly[MEM_TYPES[type_id].sig_taps[7:0]] = 1'b1;
+    return poly;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] sig_seed(input int unsigned type_id);
+    return DATA_W'((257'd1 << MEM_TYPES[type_id].width) - 257'd1);
   endfunction
 
 endpackage

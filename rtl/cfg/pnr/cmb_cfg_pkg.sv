@@ -18,4 +18,10 @@ package cmb_cfg_pkg;
     return (group < NUM_GROUPS) ? GROUP_TYPES[collar] : GROUP_TYPES[0];
   endfunction
 
+  // Golden ROM signatures by instance; this build has no ROM
+  function automatic logic [DATA_W-1:0] rom_golden(input int unsigned group,
+                                                   input int unsigned collar);
+    return '0;
+  endfunction
+
 endpackage

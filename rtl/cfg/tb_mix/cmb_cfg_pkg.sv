@@ -22,4 +22,10 @@ package cmb_cfg_pkg;
     return GROUP_TYPES[group*NUM_COLLARS+collar];
   endfunction
 
+  // Golden ROM signatures by instance; this build has no ROM
+  function automatic logic [DATA_W-1:0] rom_golden(input int unsigned group,
+                                                   input int unsigned collar);
+    return '0;
+  endfunction
+
 endpackage
