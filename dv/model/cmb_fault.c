@@ -24,15 +24,30 @@ static int is_decoder(int kind)
 
 static int in_range(int value, int low, int high) { return value >= low && value <= high; }
 
+int cmb_is_rom_fault(int kind) { return kind >= CMB_FAULT_ROM_BIT && kind < CMB_FAULT_ALL_KINDS; }
+
 int cmb_fault_check(const struct cmb_type *type, const struct cmb_fault *fault)
 {
   int last_addr = type->depth - 1;
   int last_bit = type->width - 1;
 
+  /* ROM kinds on ROM types only, and SRAM kinds never on them */
+  if (cmb_is_rom_fault(fault->kind) != (type->kind == CMB_MEM_ROM))
+    return 0;
+  if (fault->kind == CMB_FAULT_ROM_COLUMN)
+    return in_range(fault->addr, 0, type->mux - 1) && in_range(fault->bit, 0, last_bit) &&
+           in_range(fault->value, 0, 1);
   if (!in_range(fault->addr, 0, last_addr))
     return 0;
 
   switch (fault->kind) {
+  case CMB_FAULT_ROM_BIT:
+    return in_range(fault->bit, 0, last_bit) && in_range(fault->value, 0, 1);
+  case CMB_FAULT_ROM_DECODER:
+    return in_range(fault->aggr_addr, 0, last_addr) && fault->aggr_addr != fault->addr &&
+           in_range(fault->value, 0, 2);
+  case CMB_FAULT_ROM_PREVIOUS:
+    return in_range(fault->aggr_addr, 0, last_addr) && fault->aggr_addr != fault->addr;
   case CMB_FAULT_STUCK_AT:
   case CMB_FAULT_TRANSITION:
     return in_range(fault->bit, 0, last_bit) && in_range(fault->value, 0, 1);
@@ -90,7 +105,14 @@ void cmb_fault_random(const struct cmb_type *type, int kind, uint64_t *state, st
   fault->bit = pick(state, type->width);
   fault->value = pick(state, 2);
 
-  if (is_decoder(kind)) {
+  if (kind == CMB_FAULT_ROM_COLUMN) {
+    fault->addr = pick(state, type->mux);
+  } else if (kind == CMB_FAULT_ROM_DECODER || kind == CMB_FAULT_ROM_PREVIOUS) {
+    do
+      fault->aggr_addr = pick(state, type->depth);
+    while (fault->aggr_addr == fault->addr);
+    fault->value = kind == CMB_FAULT_ROM_DECODER ? pick(state, 3) : 0;
+  } else if (is_decoder(kind)) {
     do
       fault->aggr_addr = pick(state, type->depth);
     while (fault->aggr_addr == fault->addr);
@@ -190,11 +212,22 @@ void cmb_fmem_free(struct cmb_fmem *mem)
   memset(mem, 0, sizeof(*mem));
 }
 
+/* A ROM's storage holds its content, zeros until content is given */
+void cmb_fmem_set_content(struct cmb_fmem *mem, const cmb_word *content)
+{
+  mem->content = content;
+  cmb_fmem_clear(mem);
+}
+
 void cmb_fmem_clear(struct cmb_fmem *mem)
 {
   int address;
 
-  memset(mem->cells, 0, (size_t)mem->depth * sizeof(cmb_word));
+  mem->previous = -1;
+  if (mem->content)
+    memcpy(mem->cells, mem->content, (size_t)mem->depth * sizeof(cmb_word));
+  else
+    memset(mem->cells, 0, (size_t)mem->depth * sizeof(cmb_word));
   mem->indexed = 0;
   build_index(mem);
   for (address = 0; address < mem->depth; address++)
@@ -355,7 +388,7 @@ void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data
   int cells[2], ncells, n, i, effect_count = 0;
   cmb_word bits = *enables;
 
-  if (address < 0 || address >= mem->depth)
+  if (address < 0 || address >= mem->depth || cmb_types[mem->type].kind == CMB_MEM_ROM)
     return;
   refresh(mem);
   ncells = targets(mem, address, cells, &decoder);
@@ -416,6 +449,59 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
   cmb_fmem_read_bits(mem, address, data, &all, cycle);
 }
 
+/* ROM word w as the array holds it, with its stuck bits and stuck columns */
+static void rom_word(const struct cmb_fmem *mem, int w, cmb_word *data)
+{
+  const struct cmb_type *type = &cmb_types[mem->type];
+  int count = mem->faults ? mem->faults->count : 0;
+  int f, row, column;
+
+  *data = mem->cells[w];
+  cmb_coord_of(type, w, &row, &column);
+  for (f = 0; f < count; f++) {
+    const struct cmb_fault *fault = &mem->faults->item[f];
+
+    if ((fault->kind == CMB_FAULT_ROM_BIT && fault->addr == w) ||
+        (fault->kind == CMB_FAULT_ROM_COLUMN && fault->addr == column))
+      cmb_word_set_bit(data, fault->bit, fault->value);
+  }
+}
+
+/* The first previous-address fault that matches decides, then the first decoder fault of the address */
+static void rom_read(struct cmb_fmem *mem, int address, cmb_word *data)
+{
+  int count = mem->faults ? mem->faults->count : 0;
+  int previous = mem->previous;
+  int f, i;
+
+  mem->previous = address;
+  for (f = 0; f < count; f++) {
+    const struct cmb_fault *fault = &mem->faults->item[f];
+
+    if (fault->kind == CMB_FAULT_ROM_PREVIOUS && fault->addr == address && fault->aggr_addr == previous) {
+      rom_word(mem, previous, data);
+      return;
+    }
+  }
+  for (f = 0; f < count; f++) {
+    const struct cmb_fault *fault = &mem->faults->item[f];
+    cmb_word other;
+
+    if (fault->kind != CMB_FAULT_ROM_DECODER || fault->addr != address)
+      continue;
+    rom_word(mem, fault->aggr_addr, &other);
+    if (fault->value == 0) {
+      *data = other;
+      return;
+    }
+    rom_word(mem, address, data);
+    for (i = 0; i < CMB_DATA_WORDS; i++)
+      data->w[i] = fault->value == 1 ? data->w[i] & other.w[i] : data->w[i] | other.w[i];
+    return;
+  }
+  rom_word(mem, address, data);
+}
+
 /* Bits not set in enables are not sensed: they read 0, and neither a read
    disturb on them nor a disturb coupling with them as aggressor fires */
 void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const cmb_word *enables,
@@ -429,6 +515,12 @@ void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const
   cmb_word_zero(data);
   if (address < 0 || address >= mem->depth)
     return;
+  if (cmb_types[mem->type].kind == CMB_MEM_ROM) {
+    rom_read(mem, address, data);
+    for (i = 0; i < CMB_DATA_WORDS; i++)
+      data->w[i] &= enables->w[i];
+    return;
+  }
   refresh(mem);
   ncells = targets(mem, address, cells, &decoder);
   if (ncells == 0) {

@@ -79,6 +79,35 @@ void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long numbe
   record->count = failing > CMB_LOG_COUNT_MAX ? CMB_LOG_COUNT_MAX : failing;
 }
 
+/* A ROM's signature record carries the low 32 bits of S xor golden in its
+   address and syndrome fields */
+void cmb_log_signature(int mem, int run, long long number, const cmb_word *difference)
+{
+  struct memory_log *log;
+  struct cmb_log_record *record;
+  uint32_t low = difference->w[0];
+
+  if (!valid_mem(mem))
+    return;
+  log = &logs[mem];
+  if (log->count == log->size) {
+    log->size = log->size ? 2 * log->size : 64;
+    log->item = (struct cmb_log_record *)realloc(log->item, (size_t)log->size * sizeof(*log->item));
+  }
+  record = &log->item[log->count++];
+  memset(record, 0, sizeof(*record));
+  record->run = run;
+  record->first = 1;
+  log->firsts++;
+  record->op_number = number;
+  record->mem = mem;
+  record->address = (int)(low & 0x1fffu);
+  record->elem = CMB_SIG_RECORD_ELEM;
+  record->low = (int)(low >> 13 & 0xffu);
+  record->high = (int)(low >> 21 & 0xffu);
+  record->count = (int)(low >> 29 & 0x7u);
+}
+
 int cmb_log_shown(int mem)
 {
   if (!valid_mem(mem))

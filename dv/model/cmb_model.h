@@ -23,7 +23,12 @@ enum cmb_fault_kind {
   CMB_FAULT_CR_STATE     = 10, /* victim forced while bits bit-1, bit+1 hold param bits 0, 1 */
   CMB_FAULT_CR_DISTURB   = 11, /* op (param bit 2) with bit-1, bit+1 at param bits 0, 1 forces or flips victim */
   CMB_FAULT_C_STATE      = 12, /* victim forced while every other bit of its word holds param */
-  CMB_FAULT_KINDS        = 13
+  CMB_FAULT_KINDS        = 13, /* the kinds above are those of SRAM types */
+  CMB_FAULT_ROM_BIT      = 13, /* ROM word addr reads value on bit */
+  CMB_FAULT_ROM_COLUMN   = 14, /* ROM bit at column select addr reads value in every row */
+  CMB_FAULT_ROM_DECODER  = 15, /* ROM addr reads aggr_addr's word (value 0), the AND (1) or the OR (2) of both */
+  CMB_FAULT_ROM_PREVIOUS = 16, /* ROM read of addr directly after a read of aggr_addr returns aggr_addr's word */
+  CMB_FAULT_ALL_KINDS    = 17
 };
 
 /* Intra-word fault classes of the fault simulator */
@@ -72,7 +77,8 @@ enum cmb_prog_select {
   CMB_PROG_CM_RCFST  = 6,
   CMB_PROG_CM_CRCFST = 7,
   CMB_PROG_CM_CCFST  = 8,
-  CMB_PROG_LR_CRCFDST = 9
+  CMB_PROG_LR_CRCFDST = 9,
+  CMB_PROG_ROM_SIG    = 10
 };
 
 /* Model set-up */
@@ -98,6 +104,18 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
                              svBitVecVal *actual);
 long long cmb_model_ops_per_memory(int mem_type);
 long long cmb_model_schedule_bound(int budget);
+
+/* ROM content (one hexadecimal word per line in address order), golden
+   signatures and the predicted signature, verdict and launch */
+int cmb_model_load_rom(int mem, const char *path);
+int cmb_model_set_rom_word(int mem, int addr, const svBitVecVal *data);
+void cmb_model_get_rom_word(int mem, int addr, svBitVecVal *data);
+void cmb_model_set_rom_golden(int mem, const svBitVecVal *golden);
+int cmb_model_rom_golden(int mem, svBitVecVal *golden);
+int cmb_model_signature(int mem, svBitVecVal *signature);
+int cmb_model_rom_verdict(int mem);
+int cmb_model_tested(int mem);
+int cmb_model_type_launched(int mem_type);
 
 /* Physical row and column select of a logical address */
 void cmb_model_coord(int mem_type, int addr, int *row, int *column);
@@ -196,6 +214,15 @@ void cmb_ra_map_print(int slot);
  *                                                        output bit [255:0] actual);
  *   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+ *   import "DPI-C" function int cmb_model_load_rom(int mem, string path);
+ *   import "DPI-C" function int cmb_model_set_rom_word(int mem, int addr, input bit [255:0] data);
+ *   import "DPI-C" function void cmb_model_get_rom_word(int mem, int addr, output bit [255:0] data);
+ *   import "DPI-C" function void cmb_model_set_rom_golden(int mem, input bit [255:0] golden);
+ *   import "DPI-C" function int cmb_model_rom_golden(int mem, output bit [255:0] golden);
+ *   import "DPI-C" function int cmb_model_signature(int mem, output bit [255:0] signature);
+ *   import "DPI-C" function int cmb_model_rom_verdict(int mem);
+ *   import "DPI-C" function int cmb_model_tested(int mem);
+ *   import "DPI-C" function int cmb_model_type_launched(int mem_type);
  *   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row,
  *                                                output int column);
  *   import "DPI-C" function int cmb_model_address(int mem_type, int row, int column);

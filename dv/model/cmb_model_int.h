@@ -9,8 +9,9 @@
 #define CMB_DATA_BITS  256
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
-#define CMB_NUM_TYPES  13
-#define CMB_SIM_TYPES  14
+#define CMB_NUM_TYPES  17
+#define CMB_SIM_TYPES  18
+#define CMB_TYPE_W16   17
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
@@ -23,6 +24,10 @@
 #define CMB_RA_PREDICT_SLOT 256
 #define CMB_MAX_SPARE_FAULTS 16
 #define CMB_BUDGET_RESET     0xffff
+#define CMB_SIG_RECORD_ELEM  63
+
+/* Memory kind */
+enum cmb_mem_kind { CMB_MEM_1RW = 0, CMB_MEM_1R1W = 1, CMB_MEM_ROM = 2 };
 
 /* Organization */
 enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY = 2 };
@@ -42,7 +47,7 @@ struct cmb_type {
   const char *name;
   int depth;
   int width;
-  int two_port;
+  int kind;
   int mux;
   int rows;
   int spare_rows;
@@ -55,10 +60,14 @@ struct cmb_type {
   int row_twist;
   int col_reverse;
   int odd_mirror;
+  uint32_t sig_taps;
 };
 
 /* The chip's types, then a 16-bit adjacent type that only the fault simulator uses */
 extern const struct cmb_type cmb_types[CMB_SIM_TYPES];
+int cmb_is_rom(int type);
+void cmb_sig_poly(const struct cmb_type *type, cmb_word *poly);
+void cmb_sig_step(const struct cmb_type *type, cmb_word *sig, const cmb_word *data);
 
 struct cmb_op_field {
   int write;
@@ -78,6 +87,7 @@ struct cmb_elem {
   int bg_index;
   int intra;
   int invert;
+  int signature;
   int loop_begin;
   int loop_end;
   int loop_mode;
@@ -152,6 +162,8 @@ struct cmb_fmem {
   int links;
   long long *last_write;
   uint8_t *written;
+  const cmb_word *content;
+  int previous;
 };
 
 /* Word helpers */
@@ -186,6 +198,7 @@ void cmb_background(const struct cmb_type *type, int set, int index, int row, in
 
 /* Op stream */
 struct cmb_stream *cmb_stream_of(int type);
+int cmb_type_launched(int type);
 void cmb_stream_forget(void);
 struct cmb_op {
   int write;
@@ -204,6 +217,8 @@ void cmb_fault_random(const struct cmb_type *type, int kind, uint64_t *state, st
 void cmb_fmem_init(struct cmb_fmem *mem, int type, const struct cmb_fault_list *faults);
 void cmb_fmem_free(struct cmb_fmem *mem);
 void cmb_fmem_clear(struct cmb_fmem *mem);
+void cmb_fmem_set_content(struct cmb_fmem *mem, const cmb_word *content);
+int cmb_is_rom_fault(int kind);
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
 void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data, const cmb_word *enables,
@@ -232,6 +247,7 @@ void cmb_log_forget(void);
 void cmb_log_begin(int mem);
 void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
                   const cmb_word *actual);
+void cmb_log_signature(int mem, int run, long long number, const cmb_word *difference);
 int cmb_log_shown(int mem);
 const struct cmb_log_record *cmb_log_get(int mem, int number);
 void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3]);

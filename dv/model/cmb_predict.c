@@ -1,4 +1,6 @@
 /* Declared memories, their fault lists, the prediction and the testbench storage */
+#include <ctype.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -41,6 +43,12 @@ struct memory {
   int repaired;
   int unrepairable;
   int disabled;
+  int launched;
+  cmb_word *content;
+  int golden_given;
+  cmb_word golden;
+  cmb_word signature;
+  int verdict;
 };
 
 static struct memory memories[CMB_MAX_MEMS];
@@ -72,6 +80,7 @@ void cmb_model_reset(void)
     if (memories[m].declared)
       cmb_fmem_free(&memories[m].storage);
     free(memories[m].faults.item);
+    free(memories[m].content);
   }
   memset(memories, 0, sizeof(memories));
   repair_mode = 0;
@@ -94,6 +103,7 @@ void cmb_model_add_memory(int mem, int mem_type)
   if (memory->declared)
     cmb_fmem_free(&memory->storage);
   free(memory->faults.item);
+  free(memory->content);
   memset(memory, 0, sizeof(*memory));
   memory->declared = 1;
   memory->type = mem_type;
@@ -134,11 +144,15 @@ int cmb_model_add_fault(int mem, int kind, int addr, int bit, int aggr_addr, int
   /* Fields a kind does not use are cleared so the fault index never follows them */
   if (kind != CMB_FAULT_STATE_CPL && kind != CMB_FAULT_IDEM_CPL && kind != CMB_FAULT_DISTURB_CPL) {
     fault.aggr_bit = -1;
-    if (kind != CMB_FAULT_ADDR_MULTI && kind != CMB_FAULT_ADDR_ALIAS)
+    if (kind != CMB_FAULT_ADDR_MULTI && kind != CMB_FAULT_ADDR_ALIAS && kind != CMB_FAULT_ROM_DECODER &&
+        kind != CMB_FAULT_ROM_PREVIOUS)
       fault.aggr_addr = -1;
   }
-  if (kind == CMB_FAULT_ADDR_NONE || kind == CMB_FAULT_ADDR_MULTI || kind == CMB_FAULT_ADDR_ALIAS)
+  if (kind == CMB_FAULT_ADDR_NONE || kind == CMB_FAULT_ADDR_MULTI || kind == CMB_FAULT_ADDR_ALIAS ||
+      kind == CMB_FAULT_ROM_DECODER || kind == CMB_FAULT_ROM_PREVIOUS)
     fault.bit = -1;
+  if (kind == CMB_FAULT_ROM_PREVIOUS)
+    fault.value = 0;
   return append_fault(memory, &fault);
 }
 
@@ -149,7 +163,7 @@ void cmb_model_random_faults(int mem, int kind, int count, int seed)
   struct cmb_fault fault;
   int i;
 
-  if (!memory || kind < 0 || kind >= CMB_FAULT_KINDS)
+  if (!memory || kind < 0 || kind >= CMB_FAULT_ALL_KINDS)
     return;
   for (i = 0; i < count; i++) {
     cmb_fault_random(&cmb_types[memory->type], kind, &state, &fault);
@@ -423,6 +437,113 @@ static int predict_pass(struct memory *memory, int run, struct cmb_fmem *work, s
   return fails;
 }
 
+/* Signature of every word of a ROM read once up and once down in fast-column
+   order, which is what the ROM program (select 10) reads */
+static void rom_program_signature(const struct cmb_type *type, const cmb_word *content, cmb_word *sig)
+{
+  int pass, step, row, column;
+
+  cmb_word_ones(sig, type->width);
+  for (pass = 0; pass < 2; pass++)
+    for (step = 0; step < type->depth; step++) {
+      int address;
+
+      cmb_walk_coord(type, 0, cmb_walk_index(type->depth, 0, pass, step), &row, &column);
+      address = cmb_address_of(type, row, column);
+      if (content)
+        cmb_sig_step(type, sig, &content[address]);
+      else {
+        cmb_word zero;
+
+        cmb_word_zero(&zero);
+        cmb_sig_step(type, sig, &zero);
+      }
+    }
+}
+
+static void content_word(const struct memory *memory, int address, cmb_word *data)
+{
+  if (memory->content && address >= 0 && address < cmb_types[memory->type].depth)
+    *data = memory->content[address];
+  else
+    cmb_word_zero(data);
+}
+
+/* A ROM's launch: every read compressed in order, and the verdict under the
+   ROM program. A read that differs from the content counts as a failing read
+   for information, but only the signature decides FAIL. */
+static void predict_rom(struct memory *memory)
+{
+  const struct cmb_type *type = &cmb_types[memory->type];
+  struct cmb_stream *stream = cmb_stream_of(memory->type);
+  struct cmb_fmem work;
+  long long cycle = 0, index = 0;
+  int mem = (int)(memory - memories);
+  int p, i, differs;
+
+  memory->passes = 1;
+  cmb_fmem_init(&work, memory->type, &memory->faults);
+  cmb_fmem_set_content(&work, memory->content);
+  cmb_word_ones(&memory->signature, type->width);
+
+  for (p = 0; p < stream->npass; p++) {
+    const struct cmb_pass *pass = &stream->pass[p];
+    long long offset;
+
+    if (pass->is_delay) {
+      cycle += pass->delay;
+      continue;
+    }
+    for (offset = 0; offset < pass->ops; offset++, index++, cycle++) {
+      struct cmb_op op;
+      cmb_word actual, expected;
+
+      cmb_stream_op(memory->type, pass, offset, &op);
+      cmb_fmem_read(&work, op.address, &actual, cycle);
+      cmb_sig_step(type, &memory->signature, &actual);
+      content_word(memory, op.address, &expected);
+      differs = 0;
+      for (i = 0; i < CMB_DATA_WORDS; i++)
+        differs |= actual.w[i] != expected.w[i];
+      if (!differs)
+        continue;
+      if (memory->fail_reads < CMB_FAIL_KEEP) {
+        struct fail_read *record = &memory->first[memory->fail_reads];
+
+        record->op_index = (int)index;
+        record->address = op.address;
+        record->expected = expected;
+        record->actual = actual;
+      }
+      memory->fail_reads++;
+    }
+  }
+  cmb_fmem_free(&work);
+
+  if (cmb_prog_selected() != CMB_PROG_ROM_SIG) {
+    memory->verdict = 0;
+    return;
+  }
+  if (!memory->golden_given)
+    rom_program_signature(type, memory->content, &memory->golden);
+  differs = 0;
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    differs |= memory->signature.w[i] != memory->golden.w[i];
+  memory->verdict = differs ? 2 : 1;
+  if (!differs)
+    return;
+  memory->fail = 1;
+  memory->pass_fails[1] = 1;
+  memory->unrepairable = repair_mode;
+  {
+    cmb_word difference;
+
+    for (i = 0; i < CMB_DATA_WORDS; i++)
+      difference.w[i] = memory->signature.w[i] ^ memory->golden.w[i];
+    cmb_log_signature(mem, 1, index, &difference);
+  }
+}
+
 /* Prediction: one memory alone on a private faulty memory starting from
    zeros. In repair mode each pass ends as the interface's table of repair
    passes says, and a soft repair brings the next pass, which starts where the
@@ -441,9 +562,19 @@ static void predict_one(struct memory *memory)
   memory->passes = 0;
   memory->repaired = 0;
   memory->unrepairable = 0;
+  memory->verdict = 0;
   memset(memory->pass_fails, 0, sizeof(memory->pass_fails));
   memory->repair = memory->start;
   cmb_word_zero(&memory->col_fail);
+  cmb_word_zero(&memory->signature);
+  memory->launched = cmb_type_launched(memory->type);
+  memory->predicted = 1;
+  if (!memory->launched)
+    return;
+  if (type->kind == CMB_MEM_ROM) {
+    predict_rom(memory);
+    return;
+  }
   cmb_fmem_init(&work, memory->type, &memory->faults);
   spare_store_init(&store, type);
 
@@ -504,7 +635,7 @@ static void number_sessions(void)
   if (cmb_prog_check())
     return;
   for (i = 0; i < CMB_MAX_MEMS; i++) {
-    if (!memories[i].declared || memories[i].disabled)
+    if (!memories[i].declared || memories[i].disabled || !cmb_type_launched(memories[i].type))
       continue;
     list[count].mem = i;
     list[count].type = memories[i].type;
@@ -554,6 +685,10 @@ void cmb_model_get_op(int mem, int index, int *write, int *addr, svBitVecVal *da
     pass = cmb_stream_find(stream, index);
     if (pass)
       cmb_stream_op(memory->type, pass, index - pass->start, &op);
+    if (pass && cmb_is_rom(memory->type)) {
+      content_word(memory, op.address, &op.data);
+      op.mask = 0;
+    }
   }
   *write = op.write;
   *addr = op.address;
@@ -574,7 +709,10 @@ void cmb_model_col_fail(int mem, svBitVecVal *vector)
   cmb_word zero;
 
   cmb_word_zero(&zero);
-  cmb_word_to_sv(memory ? &memory->col_fail : &zero, vector);
+  if (memory && cmb_is_rom(memory->type))
+    cmb_word_to_sv(&memory->signature, vector);
+  else
+    cmb_word_to_sv(memory ? &memory->col_fail : &zero, vector);
 }
 
 int cmb_model_fail_read_count(int mem)
@@ -635,7 +773,8 @@ long long cmb_model_ops_per_memory(int mem_type)
   return cmb_stream_of(mem_type)->total_ops;
 }
 
-/* max(longest memory, ceil(sum of weight x ops / budget)) over every declared memory */
+/* max(longest memory, ceil(sum of weight x ops / budget)) over every declared
+   memory whose type takes part in the program */
 long long cmb_model_schedule_bound(int budget)
 {
   long long longest = 0, area = 0, spread;
@@ -647,7 +786,7 @@ long long cmb_model_schedule_bound(int budget)
     const struct memory *memory = &memories[m];
     long long ops;
 
-    if (!memory->declared)
+    if (!memory->declared || !cmb_type_launched(memory->type))
       continue;
     if (cmb_types[memory->type].weight > budget)
       return -1;
@@ -725,4 +864,178 @@ void cmb_mem_read_bits(int mem, int addr, svBitVecVal *data, const svBitVecVal *
     cmb_fmem_read_bits(&memory->storage, addr, &word, &bits, cycle);
   }
   cmb_word_to_sv(&word, data);
+}
+
+/* ROM content, golden signatures and predicted signatures */
+static struct memory *declared_rom(int mem)
+{
+  struct memory *memory = declared(mem);
+
+  return memory && cmb_is_rom(memory->type) ? memory : NULL;
+}
+
+static cmb_word *content_of(struct memory *memory)
+{
+  if (!memory->content)
+    memory->content = (cmb_word *)calloc((size_t)cmb_types[memory->type].depth, sizeof(cmb_word));
+  return memory->content;
+}
+
+int cmb_model_set_rom_word(int mem, int addr, const svBitVecVal *data)
+{
+  struct memory *memory = declared_rom(mem);
+  cmb_word word, ones;
+  int i;
+
+  if (!memory || addr < 0 || addr >= cmb_types[memory->type].depth)
+    return -1;
+  cmb_word_from_sv(&word, data);
+  cmb_word_ones(&ones, cmb_types[memory->type].width);
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    word.w[i] &= ones.w[i];
+  content_of(memory)[addr] = word;
+  cmb_fmem_set_content(&memory->storage, memory->content);
+  memory->predicted = 0;
+  return 0;
+}
+
+void cmb_model_get_rom_word(int mem, int addr, svBitVecVal *data)
+{
+  struct memory *memory = declared_rom(mem);
+  cmb_word word;
+
+  cmb_word_zero(&word);
+  if (memory)
+    content_word(memory, addr, &word);
+  cmb_word_to_sv(&word, data);
+}
+
+/* One hexadecimal word per line in address order, exactly depth lines; blank lines are skipped */
+static int parse_word(const char *text, int width, cmb_word *word)
+{
+  int digits = 0, i;
+
+  cmb_word_zero(word);
+  for (; *text && !isspace((unsigned char)*text); text++) {
+    int value;
+
+    if (!isxdigit((unsigned char)*text))
+      return -1;
+    value = isdigit((unsigned char)*text) ? *text - '0' : tolower((unsigned char)*text) - 'a' + 10;
+    if (cmb_word_bit(word, CMB_DATA_BITS - 1) | cmb_word_bit(word, CMB_DATA_BITS - 2) |
+        cmb_word_bit(word, CMB_DATA_BITS - 3) | cmb_word_bit(word, CMB_DATA_BITS - 4))
+      return -1;
+    for (i = CMB_DATA_WORDS - 1; i >= 0; i--)
+      word->w[i] = word->w[i] << 4 | (i > 0 ? word->w[i - 1] >> 28 : 0);
+    word->w[0] |= (uint32_t)value;
+    digits++;
+  }
+  while (*text && isspace((unsigned char)*text))
+    text++;
+  if (digits == 0 || *text)
+    return -1;
+  for (i = width; i < CMB_DATA_BITS; i++)
+    if (cmb_word_bit(word, i))
+      return -1;
+  return 0;
+}
+
+int cmb_model_load_rom(int mem, const char *path)
+{
+  struct memory *memory = declared_rom(mem);
+  const struct cmb_type *type;
+  cmb_word *words;
+  char line[256];
+  int count = 0;
+  FILE *file;
+
+  if (!memory || !path)
+    return -1;
+  type = &cmb_types[memory->type];
+  file = fopen(path, "r");
+  if (!file)
+    return -1;
+  words = (cmb_word *)calloc((size_t)type->depth, sizeof(cmb_word));
+  while (fgets(line, sizeof(line), file)) {
+    char *text = line;
+
+    while (*text && isspace((unsigned char)*text))
+      text++;
+    if (!*text)
+      continue;
+    if (count == type->depth || parse_word(text, type->width, &words[count]) < 0) {
+      count = -1;
+      break;
+    }
+    count++;
+  }
+  fclose(file);
+  if (count != type->depth) {
+    free(words);
+    return -1;
+  }
+  memcpy(content_of(memory), words, (size_t)type->depth * sizeof(cmb_word));
+  free(words);
+  cmb_fmem_set_content(&memory->storage, memory->content);
+  memory->predicted = 0;
+  return count;
+}
+
+void cmb_model_set_rom_golden(int mem, const svBitVecVal *golden)
+{
+  struct memory *memory = declared_rom(mem);
+  cmb_word ones;
+  int i;
+
+  if (!memory)
+    return;
+  cmb_word_from_sv(&memory->golden, golden);
+  cmb_word_ones(&ones, cmb_types[memory->type].width);
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    memory->golden.w[i] &= ones.w[i];
+  memory->golden_given = 1;
+  memory->predicted = 0;
+}
+
+int cmb_model_rom_golden(int mem, svBitVecVal *golden)
+{
+  struct memory *memory = declared_rom(mem);
+  cmb_word sig;
+
+  cmb_word_zero(&sig);
+  if (memory)
+    rom_program_signature(&cmb_types[memory->type], memory->content, &sig);
+  cmb_word_to_sv(&sig, golden);
+  return memory ? 0 : -1;
+}
+
+int cmb_model_signature(int mem, svBitVecVal *signature)
+{
+  struct memory *memory = declared_rom(mem);
+  cmb_word zero;
+
+  cmb_word_zero(&zero);
+  cmb_word_to_sv(memory ? &memory->signature : &zero, signature);
+  return memory ? memory->launched : -1;
+}
+
+int cmb_model_rom_verdict(int mem)
+{
+  struct memory *memory = declared_rom(mem);
+
+  return memory ? memory->verdict : -1;
+}
+
+int cmb_model_tested(int mem)
+{
+  struct memory *memory = declared(mem);
+
+  return memory && !memory->disabled && cmb_type_launched(memory->type);
+}
+
+int cmb_model_type_launched(int mem_type)
+{
+  if (!valid_type(mem_type))
+    return -1;
+  return cmb_type_launched(mem_type);
 }

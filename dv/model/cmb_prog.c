@@ -123,14 +123,22 @@ static const struct rom_elem rom_lr_crcfdst[] = {
   END_ELEM,
 };
 
-#define ROM(name) {name, (int)(sizeof(name) / sizeof(name[0]))}
+/* ROM signature test: every word read once up and once down */
+static const struct rom_elem rom_signature[] = {
+  SOLID(UP, 1, OP_R(CMB_SRC_D)),
+  SOLID(DOWN, 1, OP_R(CMB_SRC_D)),
+  END_ELEM,
+};
+
+#define ROM(name) {name, (int)(sizeof(name) / sizeof(name[0])), 0}
 
 /* Indexed by program select */
 static const struct {
   const struct rom_elem *elems;
   int length;
+  int signature;
 } rom[] = {
-  {NULL, 0},
+  {NULL, 0, 0},
   ROM(rom_mats_plus),
   ROM(rom_march_cm),
   ROM(rom_march_lr),
@@ -140,11 +148,12 @@ static const struct {
   ROM(rom_cm_crcfst),
   ROM(rom_cm_ccfst),
   ROM(rom_lr_crcfdst),
+  {rom_signature, (int)(sizeof(rom_signature) / sizeof(rom_signature[0])), 1},
 };
 
 #define ROM_PROGRAMS ((int)(sizeof(rom) / sizeof(rom[0])))
 
-static void rom_words(const struct rom_elem *elem, uint32_t words[4])
+static void rom_words(const struct rom_elem *elem, int signature, uint32_t words[4])
 {
   int k;
 
@@ -153,6 +162,8 @@ static void rom_words(const struct rom_elem *elem, uint32_t words[4])
              (uint32_t)elem->intra << 26 | (uint32_t)elem->loop_begin << 28 | (uint32_t)elem->loop_end << 29 |
              (uint32_t)elem->loop_mode << 30;
   words[1] = (uint32_t)elem->loop_count | (uint32_t)elem->invert << 24;
+  if (signature && elem->kind == CMB_KIND_MARCH)
+    words[1] |= 1u << 25;
   words[2] = 0;
   for (k = 0; k < 5; k++)
     words[2] |= elem->ops[k] << (5 * k);
@@ -224,6 +235,7 @@ void cmb_prog_decode(const uint32_t words[4], struct cmb_elem *elem)
   elem->mask_pattern = (int)field(words, 48, 4);
   elem->delay_shift = (int)field(words, 52, 4);
   elem->invert = (int)field(words, 56, 1);
+  elem->signature = (int)field(words, 57, 1);
   for (k = 0; k < CMB_MAX_OPS; k++) {
     uint32_t op = field(words, 64 + 5 * k, 5);
 
@@ -243,7 +255,7 @@ void cmb_prog_element(int index, struct cmb_elem *elem)
     if (prog_select == CMB_PROG_RAM)
       memcpy(words, prog_ram[index], sizeof(words));
     else
-      rom_words(&rom[prog_select].elems[index], words);
+      rom_words(&rom[prog_select].elems[index], rom[prog_select].signature, words);
   } else {
     words[0] = CMB_KIND_END;
   }
@@ -256,7 +268,7 @@ int cmb_prog_check(void)
   struct cmb_elem elem;
   int length = cmb_prog_length();
   int in_loop = 0;
-  int e;
+  int e, k;
 
   for (e = 0; e < length; e++) {
     cmb_prog_element(e, &elem);
@@ -274,6 +286,10 @@ int cmb_prog_check(void)
       return 1;
     if (elem.op_count == 0 || elem.op_count > CMB_MAX_OPS)
       return 1;
+    if (elem.signature)
+      for (k = 0; k < elem.op_count; k++)
+        if (elem.ops[k].write || elem.ops[k].hammer || elem.ops[k].mask)
+          return 1;
 
     if (elem.loop_begin) {
       if (in_loop)

@@ -115,10 +115,15 @@ static struct cmb_pass *new_pass(struct cmb_stream *stream, int *size)
   return pass;
 }
 
+/* ROM types take part in signature elements only, and SRAM types never do */
 static int takes_part(const struct cmb_type *type, const struct cmb_elem *elem)
 {
   int k, excluded;
 
+  if (type->kind == CMB_MEM_ROM)
+    return elem->signature;
+  if (elem->signature)
+    return 0;
   excluded = (elem->intra == 1 && type->org == CMB_ORG_SUBARRAY) ||
              (elem->intra == 2 && type->org != CMB_ORG_ADJACENT);
   if (excluded != elem->invert)
@@ -152,7 +157,7 @@ static void add_march(struct cmb_stream *stream, int *size, const struct cmb_typ
     int times = elem->ops[k].hammer ? repeat : 1;
 
     while (times--) {
-      pass->slots[n].write = (uint8_t)elem->ops[k].write;
+      pass->slots[n].write = (uint8_t)(elem->ops[k].write && !elem->signature);
       pass->slots[n].src = (uint8_t)elem->ops[k].src;
       pass->slots[n].masked = (uint8_t)elem->ops[k].mask;
       pass->slots[n].op_index = (uint8_t)k;
@@ -239,6 +244,26 @@ static void build(struct cmb_stream *stream, const struct cmb_type *type)
     }
     e++;
   }
+}
+
+/* Whether a memory of the type is launched: it takes part in at least one
+   march element before END, whatever its loop counts */
+int cmb_type_launched(int type)
+{
+  struct cmb_elem elem;
+  int length = cmb_prog_length();
+  int e;
+
+  if (type < 0 || type >= CMB_SIM_TYPES || cmb_prog_check())
+    return 0;
+  for (e = 0; e < length; e++) {
+    cmb_prog_element(e, &elem);
+    if (elem.kind == CMB_KIND_END)
+      break;
+    if (elem.kind == CMB_KIND_MARCH && takes_part(&cmb_types[type], &elem))
+      return 1;
+  }
+  return 0;
 }
 
 struct cmb_stream *cmb_stream_of(int type)

@@ -17,6 +17,18 @@ package cmb_model_dpi_pkg;
   localparam int FAULT_C_STATE      = 12;
   localparam int FAULT_KINDS        = 13;
 
+  // ROM fault kinds, on ROM types only
+  localparam int FAULT_ROM_BIT      = 13;
+  localparam int FAULT_ROM_COLUMN   = 14;
+  localparam int FAULT_ROM_DECODER  = 15;
+  localparam int FAULT_ROM_PREVIOUS = 16;
+  localparam int FAULT_ALL_KINDS    = 17;
+
+  // ROM verdicts
+  localparam int ROM_NO_VERDICT = 0;
+  localparam int ROM_PASS       = 1;
+  localparam int ROM_FAIL       = 2;
+
   // Intra-word fault classes
   localparam int WC_SAF     = 0;
   localparam int WC_TF      = 1;
@@ -58,6 +70,17 @@ package cmb_model_dpi_pkg;
                                                        output bit [255:0] actual);
   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+
+  // ROM content, golden and predicted signatures, verdict and launch
+  import "DPI-C" function int cmb_model_load_rom(int mem, string path);
+  import "DPI-C" function int cmb_model_set_rom_word(int mem, int addr, input bit [255:0] data);
+  import "DPI-C" function void cmb_model_get_rom_word(int mem, int addr, output bit [255:0] data);
+  import "DPI-C" function void cmb_model_set_rom_golden(int mem, input bit [255:0] golden);
+  import "DPI-C" function int cmb_model_rom_golden(int mem, output bit [255:0] golden);
+  import "DPI-C" function int cmb_model_signature(int mem, output bit [255:0] signature);
+  import "DPI-C" function int cmb_model_rom_verdict(int mem);
+  import "DPI-C" function int cmb_model_tested(int mem);
+  import "DPI-C" function int cmb_model_type_launched(int mem_type);
 
   // Physical row and column select of a logical address
   import "DPI-C" function void cmb_model_coord(int mem_type, int addr, output int row, output int column);

@@ -5,7 +5,7 @@
 
 #include "../cmb_model_int.h"
 
-enum { TA = 5, TB = 6, TC = 7, TD = 8, W16 = 13 };
+enum { TA = 5, TB = 6, TC = 7, TD = 8, W16 = 17 };
 
 static int failures;
 
