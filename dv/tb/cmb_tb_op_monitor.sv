@@ -57,7 +57,10 @@ module cmb_tb_op_monitor
   output bit                pass_open,
   output bit [67:0]         repair,
   output int                fail_reads,
-  output longint            fail_cycle
+  output longint            fail_cycle,
+
+  // A ROM's read words compressed as the spec's signature register does it
+  output bit [DATA_W-1:0]   signature
 );
   timeunit 1ns;
   timeprecision 1ps;
@@ -80,6 +83,7 @@ module cmb_tb_op_monitor
   bit            pass_failed = 1'b0;
 
   localparam bit SPARES = (KIND.spare_rows + KIND.spare_cols) > 0;
+  localparam bit ROM    = KIND.kind == MEM_ROM;
 
   initial begin
     seen        = 0;
@@ -95,7 +99,16 @@ module cmb_tb_op_monitor
     unrepairable = 1'b0;
     pass_open    = 1'b0;
     repair       = '0;
+    signature    = '0;
   end
+
+  function automatic bit [DATA_W-1:0] compress(input bit [DATA_W-1:0] state,
+                                                input bit [DATA_W-1:0] word);
+    bit [DATA_W-1:0] next;
+    next = (state << 1) & WIDTH_MASK;
+    if (state[WIDTH-1]) next ^= sig_poly(TYPE);
+    return next ^ (word & WIDTH_MASK);
+  endfunction
 
   // The repair port shows every enabled spare that is not retired
   function automatic void check_port(input string when);
@@ -123,6 +136,7 @@ module cmb_tb_op_monitor
   function automatic void begin_pass();
     passes++;
     pass_open   = 1'b1;
+    if (ROM) signature = sig_seed(TYPE);
     pass_failed = 1'b0;
     if (SPARES) cmb_ra_begin(MEM, TYPE, repair);
 
@@ -209,6 +223,7 @@ module cmb_tb_op_monitor
       repaired     = 1'b0;
       unrepairable = 1'b0;
       pass_open    = 1'b0;
+      signature    = '0;
     end
 
     // Reset: functional mode after the first edge, reads in flight dropped
@@ -223,8 +238,15 @@ module cmb_tb_op_monitor
     if (check_en && rst_n) begin
       if ($isunknown(mem_test)) report("mem_test unknown");
 
-      // Functional mode: combinational pass-through
-      if (mem_test === 1'b0) begin
+      // Functional mode: combinational pass-through, and a ROM's write side held at 0
+      if (mem_test === 1'b0 && ROM) begin
+        if (mem_rd_en !== func_rd_en || mem_rd_addr !== func_rd_addr) begin
+          report("functional mode: ROM read request differs from the functional inputs");
+        end
+        if (mem_wr_en !== 1'b0 || mem_wr_addr !== '0 || mem_wr_data !== '0 || mem_wr_mask !== '0) begin
+          report("functional mode: ROM write outputs not 0");
+        end
+      end else if (mem_test === 1'b0) begin
         if (mem_rd_en !== func_rd_en || mem_wr_en !== func_wr_en ||
             mem_rd_addr !== func_rd_addr || mem_wr_addr !== func_wr_addr ||
             mem_wr_data !== func_wr_data || mem_wr_mask !== func_wr_mask) begin
@@ -237,6 +259,10 @@ module cmb_tb_op_monitor
         test_cycles++;
         if ($isunknown({mem_rd_en, mem_wr_en})) report("unknown macro enable in test mode");
         if (mem_rd_en === 1'b1 && mem_wr_en === 1'b1) report("read and write in one cycle");
+        if (ROM && (mem_wr_en !== 1'b0 || mem_wr_addr !== '0 || mem_wr_data !== '0 ||
+                    mem_wr_mask !== '0)) begin
+          report("test mode: ROM write outputs not 0");
+        end
         if ((mem_rd_en === 1'b1 || mem_wr_en === 1'b1) && quiet) report("op issued while held");
         if (mem_wr_en === 1'b1) take_op(1'b1, mem_wr_addr, mem_wr_data, mem_wr_mask);
         else if (mem_rd_en === 1'b1) take_op(1'b0, mem_rd_addr, '0, '0);
@@ -254,6 +280,8 @@ module cmb_tb_op_monitor
         difference = (mem_rd_data ^ pending[0].data) & WIDTH_MASK;
         if ($isunknown(mem_rd_data & WIDTH_MASK)) begin
           report($sformatf("op %0d: unknown read data", pending[0].index));
+        end else if (ROM) begin
+          signature = compress(signature, mem_rd_data);
         end else if (difference != '0) begin
           int row;
           int column;

@@ -1,4 +1,4 @@
-// Behavioral SRAM macro: storage and faults live in the reference model
+// Behavioral SRAM or ROM macro: storage, ROM content and faults live in the reference model
 module cmb_tb_sram
   import cmb_pkg::*;
   import cmb_model_dpi_pkg::*;
@@ -33,6 +33,7 @@ module cmb_tb_sram
   localparam int unsigned ROWS    = KIND.rows;
   localparam int unsigned SPARE_R = KIND.spare_rows;
   localparam int unsigned SPARE_C = KIND.spare_cols;
+  localparam bit          ROM     = KIND.kind == MEM_ROM;
   localparam bit [DATA_W-1:0] WIDTH_MASK = (WIDTH == DATA_W) ? '1 : ((DATA_W'(1) << WIDTH) - 1);
 
   // Spare storage. A spare row holds every column select of its row. A spare
@@ -156,15 +157,19 @@ module cmb_tb_sram
         $error("mem %0d: unknown macro enable (rd_en %b wr_en %b)", MEM, rd_en, wr_en);
         errors++;
       end
-      if (!KIND.two_port && rd_en === 1'b1 && wr_en === 1'b1) begin
+      if (KIND.kind == MEM_1RW && rd_en === 1'b1 && wr_en === 1'b1) begin
         $error("mem %0d: single-port macro sees read and write in one cycle", MEM);
+        errors++;
+      end
+      if (ROM && wr_en !== 1'b0) begin
+        $error("mem %0d: ROM sees write enable %b at address %0h", MEM, wr_en, wr_addr);
         errors++;
       end
       if (rd_en === 1'b1 && ($isunknown(rd_addr) || rd_addr >= KIND.depth)) begin
         $error("mem %0d: read address %0h outside depth %0d", MEM, rd_addr, KIND.depth);
         errors++;
       end
-      if (wr_en === 1'b1 && ($isunknown(wr_addr) || wr_addr >= KIND.depth)) begin
+      if (!ROM && wr_en === 1'b1 && ($isunknown(wr_addr) || wr_addr >= KIND.depth)) begin
         $error("mem %0d: write address %0h outside depth %0d", MEM, wr_addr, KIND.depth);
         errors++;
       end
@@ -206,7 +211,8 @@ module cmb_tb_sram
       pipe_data[0]  = data;
     end
 
-    if (wr_en === 1'b1 && !$isunknown(wr_addr) && wr_addr < KIND.depth) begin
+    // A ROM has no write port
+    if (!ROM && wr_en === 1'b1 && !$isunknown(wr_addr) && wr_addr < KIND.depth) begin
       mask = (KIND.mask_bytes == 0) ? '1 : wr_mask;
       data = wr_data;
       served = served_bits(int'(wr_addr));

@@ -207,6 +207,7 @@ module tb_top;
   int                       sram_errors [NUM_MEMS];
   bit                       seen_fail [NUM_MEMS];
   bit [DATA_W-1:0]          seen_col_fail [NUM_MEMS];
+  bit [DATA_W-1:0]          seen_signature [NUM_MEMS];
   longint                   first_op_cycle [NUM_MEMS];
   longint                   last_op_cycle [NUM_MEMS];
   longint                   test_mode_cycles [NUM_MEMS];
@@ -257,7 +258,7 @@ module tb_top;
       logic write;
       read  = func_random && rst_n && ($urandom_range(3) == 0);
       write = func_random && rst_n && ($urandom_range(3) == 0);
-      if (!KIND.two_port && read && write) write = 1'b0;
+      if (KIND.kind != MEM_1R1W && read && write) write = 1'b0;
       rd_en   <= read;
       wr_en   <= write;
       rd_addr <= ADDR_W'($urandom_range(KIND.depth - 1));
@@ -335,7 +336,8 @@ module tb_top;
       .pass_open   (ra_pass_open[m]),
       .repair      (ra_repair[m]),
       .fail_reads  (fail_reads[m]),
-      .fail_cycle  (fail_cycle[m])
+      .fail_cycle  (fail_cycle[m]),
+      .signature   (seen_signature[m])
     );
 
     assign sram_errors[m] = sram.errors;

@@ -122,6 +122,60 @@ endfunction
 logic [NUM_MEMS-1:0][15:0] session_fault_kinds = '0;
 logic [NUM_MEMS-1:0][15:0] session_word_classes = '0;
 
+// Program of the last host set-up, for the launch rule
+int launch_prog_sel = 2;
+
+// Whether a memory is launched under that program: its type takes part in at
+// least one march element, leaving out the loop iteration limit
+function automatic bit mem_takes_part(input int mem);
+  int unsigned type_id;
+  type_id = type_of(mem);
+  if (launch_prog_sel == int'(PROG_ROM_SIG)) return is_rom(type_id);
+  if (launch_prog_sel > 0 && launch_prog_sel < int'(PROG_ROM_SIG)) return !is_rom(type_id);
+  if (launch_prog_sel != 0) return 1'b0;
+  for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
+    elem_t elem;
+    logic  has_mask;
+    elem = program_elems[e];
+    if (elem.kind == KIND_END) break;
+    if (elem.kind != KIND_MARCH) continue;
+    has_mask = 1'b0;
+    for (int k = 0; k < int'(elem.op_count) && k < MAX_OPS; k++) has_mask |= elem.ops[k].mask;
+    if (elem_takes_part(type_id, elem.intra, elem.intra_invert, has_mask, elem.signature)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic logic [NUM_MEMS-1:0] launched_mems(input logic [NUM_MEMS-1:0] enables);
+  logic [NUM_MEMS-1:0] launched;
+  for (int m = 0; m < NUM_MEMS; m++) launched[m] = enables[m] && mem_takes_part(m);
+  return launched;
+endfunction
+
+// ROM content and golden signatures of the build, the content from +ROM_DIR
+// (dv/bin/run_tests gives it)
+string rom_dir = "";
+initial void'($value$plusargs("ROM_DIR=%s", rom_dir));
+
+function automatic void rom_content_load();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    string path;
+    int    words;
+    if (!is_rom(type_of(m))) continue;
+    if (rom_dir == "") begin
+      fail($sformatf("mem %0d is a ROM and no +ROM_DIR names its content", m));
+      continue;
+    end
+    path  = $sformatf("%s/mem%0d.hex", rom_dir, m);
+    words = cmb_model_load_rom(m, path);
+    if (words != int'(MEM_TYPES[type_of(m)].depth)) begin
+      fail($sformatf("mem %0d: %0d words loaded from %s, depth %0d", m, words, path,
+                     MEM_TYPES[type_of(m)].depth));
+    end
+    cmb_model_set_rom_golden(m, rom_golden(m / NUM_COLLARS, m % NUM_COLLARS));
+  end
+endfunction
+
 // Expected number of ops from the model, for sizing waits
 function automatic longint model_total_ops(input logic [NUM_MEMS-1:0] enables);
   longint total;
@@ -191,6 +245,7 @@ class host_tasks;
     session_fault_kinds  = '0;
     session_word_classes = '0;
     for (int m = 0; m < NUM_MEMS; m++) cmb_model_add_memory(m, int'(type_of(m)));
+    rom_content_load();
     if (prog_sel == 0) begin
       for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
         for (int w = 0; w < ELEM_WORDS; w++) cmb_model_set_program_word(e, w, program_word(e, w));
@@ -236,6 +291,7 @@ class host_tasks;
       end
     end
     reg_write(REG_PROG_SEL, 32'(prog_sel));
+    launch_prog_sel = prog_sel;
   endtask
 
   static task host_setup(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
@@ -290,6 +346,8 @@ class host_tasks;
     logic [DATA_W-1:0] col_fail;
     bit   [DATA_W-1:0] model_col_fail;
     bit                model_fail;
+    bit                launched;
+    bit                rom;
     bit                any_fail;
     logic [31:0]       group_fail;
     logic [31:0]       sessions;
@@ -313,9 +371,18 @@ class host_tasks;
     reg_read(REG_SESSIONS, sessions);
 
     for (int m = 0; m < NUM_MEMS; m++) begin
-      model_fail = cmb_model_fail(m) != 0 && enables[m];
-      cmb_model_col_fail(m, model_col_fail);
-      if (!enables[m]) model_col_fail = '0;
+      launched   = enables[m] && mem_takes_part(m);
+      rom        = is_rom(type_of(m));
+      model_fail = cmb_model_fail(m) != 0 && launched;
+
+      // A ROM shows its signature in place of the column-fail vector
+      if (rom) void'(cmb_model_signature(m, model_col_fail));
+      else cmb_model_col_fail(m, model_col_fail);
+      if (!launched) model_col_fail = '0;
+      if (!aborted && launched != (op_expected[m] > 0)) begin
+        fail($sformatf("%s: mem %0d launched %b, model predicts %0d ops", what, m, launched,
+                       op_expected[m]));
+      end
 
       // Op stream
       if (!aborted && op_seen[m] != op_expected[m]) begin
@@ -331,20 +398,31 @@ class host_tasks;
       end
 
       // Testbench view of the reads against the model
-      if (!aborted && (seen_fail[m] != model_fail || seen_col_fail[m] != model_col_fail)) begin
+      if (rom && !aborted && seen_signature[m] != model_col_fail) begin
+        fail($sformatf("%s: ROM mem %0d signature of the reads at the pins %h, model %h", what, m,
+                       seen_signature[m], model_col_fail));
+      end
+      if (!rom && !aborted && (seen_fail[m] != model_fail || seen_col_fail[m] != model_col_fail)) begin
         fail($sformatf("%s: mem %0d reads seen at the pins fail %b col %h, model fail %b col %h",
                        what, m, seen_fail[m], seen_col_fail[m], model_fail, model_col_fail));
       end
-      if (aborted) begin
+      if (aborted && rom) begin
+        model_fail     = 1'b0;
+        model_col_fail = seen_signature[m];
+      end else if (aborted) begin
         model_fail     = seen_fail[m];
         model_col_fail = seen_col_fail[m];
       end
 
       // Result window
       read_result(m, result, col_fail);
-      if (result[0] !== (aborted ? (op_seen[m] > 0 || result[0]) : enables[m])) begin
-        fail($sformatf("%s: mem %0d TESTED %b, enabled %b, %0d ops", what, m, result[0], enables[m],
-                       op_seen[m]));
+      // After ABORT a ROM whose last read had issued may or may not give its verdict
+      if (aborted && rom && op_seen[m] == op_expected[m] && result[1] === 1'b1) begin
+        model_fail = cmb_model_fail(m) != 0;
+      end
+      if (result[0] !== (aborted ? (op_seen[m] > 0 || result[0]) : launched)) begin
+        fail($sformatf("%s: mem %0d TESTED %b, enabled %b, launched %b, %0d ops", what, m, result[0],
+                       enables[m], launched, op_seen[m]));
       end
       if (result[1] !== model_fail || col_fail !== DATA_W'(model_col_fail)) begin
         fail($sformatf("%s: mem %0d result FAIL %b COLFAIL %h, expected %b %h", what, m, result[1],
@@ -374,7 +452,9 @@ class host_tasks;
                      !any_fail && !aborted));
     end
     reg_expect(REG_GROUP_FAIL, group_fail, '1, {what, ": GROUP_FAIL"});
-    if (enables != '0 && !aborted && sessions == 0) fail($sformatf("%s: SESSIONS is 0", what));
+    if (launched_mems(enables) != '0 && !aborted && sessions == 0) begin
+      fail($sformatf("%s: SESSIONS is 0", what));
+    end
 
     reg_read(REG_CYCLES_LO, word);
     cycles = longint'(word);

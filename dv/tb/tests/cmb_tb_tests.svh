@@ -1,5 +1,18 @@
 // Test bodies and helpers, included in tb_top
 
+// Dispatch, also used by the files below that register their own tests
+// Each test gets a process of its own. Verilator inlines every task into its
+// caller, and one process holding all the tests outgrew its C++ compile.
+`define CMB_TEST(NAME, CALL) \
+  initial begin \
+    if (plusarg_test() == NAME) begin \
+      test_claims++; \
+      wait (test_go); \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
 `include "tests/cmb_tb_host.svh"
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
@@ -29,19 +42,6 @@
 `include "tests/cmb_tb_tests_program_random.svh"
 `include "tests/cmb_tb_tests_program_refused.svh"
 `include "tests/cmb_tb_tests_program_edges.svh"
-
-// Dispatch
-// Each test gets a process of its own. Verilator inlines every task into its
-// caller, and one process holding all the tests outgrew its C++ compile.
-`define CMB_TEST(NAME, CALL) \
-  initial begin \
-    if (plusarg_test() == NAME) begin \
-      test_claims++; \
-      wait (test_go); \
-      CALL; \
-      finish_test(); \
-    end \
-  end
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))
