@@ -42,6 +42,7 @@
 `include "tests/cmb_tb_tests_program_random.svh"
 `include "tests/cmb_tb_tests_program_refused.svh"
 `include "tests/cmb_tb_tests_program_edges.svh"
+`include "tests/cmb_tb_tests_rom.svh"
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))
