@@ -68,6 +68,9 @@ function automatic void rom_fault(input int mem, input int kind, input int seed)
     default: begin
       cmb_model_predict();
       index = 1 + int'($urandom(seed * 31 + mem) % (2 * depth - 1));
+
+      // The descending walk starts where the ascending one ended
+      if (index == depth) index++;
       cmb_model_get_op(mem, index - 1, write, other, data, mask);
       cmb_model_get_op(mem, index, write, addr, data, mask);
       void'(cmb_model_add_fault(mem, kind, addr, 0, other, 0, 0, 0));
