@@ -431,7 +431,8 @@ class host_tasks;
       if (result[0] === 1'b1 && result[25:16] >= sessions[9:0]) begin
         fail($sformatf("%s: mem %0d SESSION %0d, SESSIONS %0d", what, m, result[25:16], sessions));
       end
-      if (result !== (result & 32'h03FF_00F3)) begin
+      // REPAIRED and UNREPAIRABLE stay clear outside repair mode
+      if (result !== (result & (tb_repair_mode ? 32'h03FF_00FF : 32'h03FF_00F3))) begin
         fail($sformatf("%s: mem %0d RESULT_STATUS reserved bits set: %h", what, m, result));
       end
       // Outside repair mode a tested memory has run exactly one pass
