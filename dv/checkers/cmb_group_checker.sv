@@ -1,11 +1,11 @@
 // Bound assertions on the group sequencer: program port, launch, descriptors and op streams
-// Steps of a pass: the deepest collar of the batch that takes part, 0 when none does
 package cmb_group_checker_pkg;
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
 
   localparam int unsigned STEP_W = ADDR_W + 1;
 
+  // Steps of a pass: the deepest collar of the batch that takes part, 0 when none does
   function automatic logic [STEP_W-1:0] barrier_of(input int unsigned group,
                                                    input logic [NUM_COLLARS-1:0] collars,
                                                    input desc_t pass);
@@ -15,8 +15,8 @@ package cmb_group_checker_pkg;
     result = '0;
     for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
       type_id = mem_type(group, c);
-      part = collars[c] && intra_runs(type_id, pass.intra, pass.intra_invert) &&
-          !(pass.has_mask && MEM_TYPES[type_id].mask_bytes == 0) &&
+      part = collars[c] &&
+          elem_takes_part(type_id, pass.intra, pass.intra_invert, pass.has_mask, pass.signature) &&
           (!pass.in_loop ||
            pass.iteration < loop_iterations(type_id, pass.loop_mode, pass.loop_count));
       if (part && STEP_W'(MEM_TYPES[type_id].depth) > result) begin
@@ -100,6 +100,7 @@ module cmb_group_checker
     desc_t last_desc;
     logic pass_open;
     logic [STEP_W-1:0] pass_barrier;
+    logic pass_signature;
     logic [STEP_W-1:0] steps_done;
     logic [LEN_W-1:0] step_len;
     logic [LEN_W-1:0] first_step_len;
@@ -114,6 +115,7 @@ module cmb_group_checker
         last_desc <= '0;
         pass_open <= 1'b0;
         pass_barrier <= '0;
+        pass_signature <= 1'b0;
         steps_done <= '0;
         step_len <= '0;
         first_step_len <= '0;
@@ -144,6 +146,7 @@ module cmb_group_checker
             desc_pending <= 1'b0;
             pass_open <= 1'b1;
             pass_barrier <= barrier_of(GROUP, batch[k], last_desc);
+            pass_signature <= last_desc.signature;
             steps_done <= ctx_op[k].last ? STEP_W'(1) : '0;
             step_len <= ctx_op[k].last ? '0 : LEN_W'(1);
             first_step_len <= ctx_op[k].last ? LEN_W'(1) : '0;
@@ -207,6 +210,11 @@ module cmb_group_checker
 
     assert property (ctx_op[k].valid && ctx_op[k].first |-> barrier_of(GROUP, batch[k], last_desc) != '0)
     else $error("context %0d runs a pass that no collar takes part in", k);
+
+    // A signature pass is read only, so the ROM collars never see a write
+    assert property (ctx_op[k].valid && (ctx_op[k].first ? last_desc.signature : pass_signature)
+                     |-> !ctx_op[k].write && !ctx_op[k].mask)
+    else $error("context %0d sends a write or masked op in a signature pass", k);
 
     assert property (ctx_op[k].valid && ctx_op[k].last && !ctx_op[k].first && steps_done != '0
                      |-> step_len + LEN_W'(1) == first_step_len)
@@ -398,4 +406,115 @@ bind cmb_group cmb_group_hold_checker #(
     .ctx_op          (ctx_op),
     .ctx_desc_valid  (ctx_desc_valid),
     .ctx_desc        (ctx_desc)
+);
+
+// Signature passes seen at the macro pins of the group's collars: an SRAM collar issues
+// nothing for an op of a signature pass, and a ROM collar never writes
+module cmb_group_signature_checker
+  import cmb_pkg::*;
+  import cmb_cfg_pkg::*;
+#(
+    parameter int unsigned GROUP = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     [ NUM_COLLARS-1:0]           member,
+    input logic     [ NUM_COLLARS-1:0][CTX_W-1:0] select,
+    input logic     [NUM_CONTEXTS-1:0]           ctx_busy,
+    input op_word_t [NUM_CONTEXTS-1:0]           ctx_op,
+    input logic     [NUM_CONTEXTS-1:0]           ctx_desc_valid,
+    input desc_t    [NUM_CONTEXTS-1:0]           ctx_desc,
+    input logic     [ NUM_COLLARS-1:0]           mem_test,
+    input logic     [ NUM_COLLARS-1:0]           mem_rd_en,
+    input logic     [ NUM_COLLARS-1:0]           mem_wr_en
+);
+
+  // Cycles from an op word at the collar's input to its macro enable: the collar's op
+  // register, then its macro input register
+  localparam int unsigned OP_TO_MACRO = 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  bit reset_seen;
+
+  cmb_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
+
+  default disable iff (!rst_n || !reset_seen);
+
+  // Signature flag of each context's current pass, taken with its first op
+  logic [NUM_CONTEXTS-1:0] desc_signature;
+  logic [NUM_CONTEXTS-1:0] pass_signature;
+  logic [NUM_CONTEXTS-1:0] op_signature;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_signature <= '0;
+      pass_signature <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NUM_CONTEXTS; k++) begin
+        if (!ctx_busy[k]) begin
+          pass_signature[k] <= 1'b0;
+        end else if (ctx_op[k].valid && ctx_op[k].first) begin
+          pass_signature[k] <= desc_signature[k];
+        end
+        if (ctx_desc_valid[k]) begin
+          desc_signature[k] <= ctx_desc[k].signature;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_CONTEXTS; k++) begin
+      op_signature[k] = ctx_op[k].valid
+          && (ctx_op[k].first ? desc_signature[k] : pass_signature[k]);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_COLLARS; c++) begin : g_collar
+    localparam int unsigned TYPE = mem_type(GROUP, c);
+
+    if (is_rom(TYPE)) begin : g_rom
+      a_rom_no_write :
+      assert property (!mem_wr_en[c])
+      else $error("ROM collar %0d drives a macro write", c);
+    end else begin : g_sram
+      logic [OP_TO_MACRO-1:0] sent;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          sent <= '0;
+        end else begin
+          sent <= {sent[OP_TO_MACRO-2:0], member[c] && op_signature[select[c]]};
+        end
+      end
+
+      a_sram_sits_out :
+      assert property (sent[OP_TO_MACRO-1] && mem_test[c] |-> !mem_rd_en[c] && !mem_wr_en[c])
+      else $error("SRAM collar %0d issued a macro op in a signature pass", c);
+    end
+  end
+
+endmodule
+
+bind cmb_group cmb_group_signature_checker #(
+    .GROUP(GROUP)
+) u_group_signature_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .member        (member),
+    .select        (select),
+    .ctx_busy      (launch.ctx_busy),
+    .ctx_op        (ctx_op),
+    .ctx_desc_valid(ctx_desc_valid),
+    .ctx_desc      (ctx_desc),
+    .mem_test      (mem_test),
+    .mem_rd_en     (mem_rd_en),
+    .mem_wr_en     (mem_wr_en)
 );

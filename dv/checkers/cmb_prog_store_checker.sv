@@ -5,7 +5,7 @@ module cmb_prog_store_checker
   import cmb_cfg_pkg::*;
 #(
   parameter int unsigned READ_LATENCY = 1,
-  parameter int unsigned NUM_ROM_PROGS = 9
+  parameter int unsigned NUM_ROM_PROGS = 10
 ) (
   input logic                                  clk,
   input logic                                  rst_n,

@@ -88,7 +88,7 @@ module cmb_seq_walker
   logic enter_loop;
   logic march_loop_end;
 
-  logic [NUM_TYPES-1:0] fresh_runs;
+  logic [NUM_TYPES-1:0] fresh_takes;
   logic [NUM_TYPES-1:0] fresh_part;
   logic [NUM_TYPES-1:0] in_count;
   logic [NUM_TYPES-1:0] first_in_count;
@@ -109,7 +109,8 @@ module cmb_seq_walker
   logic loop_again;
   logic prefetching;
   logic replay;
-  // Only the class and the ops of an arriving element are read before it is registered
+  // Only the class, the signature flag and the ops of an arriving element are read before it
+  // is registered
   /* verilator lint_off UNUSEDSIGNAL */
   elem_t arrival;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -121,7 +122,6 @@ module cmb_seq_walker
     localparam logic [NUM_TYPES-1:0] WIDER = beaten_by(t, BY_WIDTH);
     localparam logic [ITER_W-1:0] LEVELS = ITER_W'(type_levels(t));
     localparam logic [ITER_W-1:0] WIDTH = ITER_W'(MEM_TYPES[t].width);
-    localparam logic HAS_MASK = MEM_TYPES[t].mask_bytes != 0;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -154,8 +154,10 @@ module cmb_seq_walker
       end
     end
 
-    assign fresh_runs[t] = intra_runs(t, arrival.intra, arrival.intra_invert);
-    assign fresh_part[t] = present[t] && in_count[t] && fresh_runs[t] && (HAS_MASK || !fresh_mask);
+    assign fresh_takes[t] = elem_takes_part(
+        t, arrival.intra, arrival.intra_invert, fresh_mask, arrival.signature
+    );
+    assign fresh_part[t] = present[t] && in_count[t] && fresh_takes[t];
 
     // Count flags of the first and the next iteration of a loop
     assign first_in_count[t] = (type_base[t] + ITER_W'(work_elem.loop_count)) != '0;
@@ -222,6 +224,7 @@ module cmb_seq_walker
     plan.desc.loop_count = plan_loop_count;
     plan.desc.has_mask = has_mask;
     plan.desc.mask_pattern = work_elem.mask_pattern;
+    plan.desc.signature = work_elem.signature;
     plan.ops = work_elem.ops;
     plan.op_last = OP_INDEX_W'(work_elem.op_count - 4'd1);
     plan.repeat_last = (work_elem.hammer_count == '0) ? '0 : work_elem.hammer_count - 8'd1;

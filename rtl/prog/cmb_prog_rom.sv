@@ -1,7 +1,7 @@
-// Built-in march programs as a constant table of elements: MATS+, March C-, March LR and
-// the word-oriented conversions, each closed by an END element. An index past a program's end
-// reads END, and a select with no program reads a reserved-kind element so that the program
-// check refuses it.
+// Built-in march programs as a constant table of elements: MATS+, March C-, March LR, the
+// word-oriented conversions and the ROM signature test, each closed by an END element. An index
+// past a program's end reads END, and a select with no program reads a reserved-kind element so
+// that the program check refuses it.
 module cmb_prog_rom
   import cmb_pkg::*;
 (
@@ -10,12 +10,12 @@ module cmb_prog_rom
     output elem_t                  elem
 );
 
-  localparam int unsigned NUM_PROGS = 9;
+  localparam int unsigned NUM_PROGS = 10;
   localparam int unsigned DEPTH = 16;
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
 
   // Elements used per program, END included
-  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10};
+  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10, 3};
 
   localparam op_t OP_NONE = '0;
   localparam op_t W_D = '{mask: 1'b0, hammer: 1'b0, src: SRC_D, write: 1'b1};
@@ -117,6 +117,14 @@ module cmb_prog_rom
   function automatic elem_t state_pass(input bg_set_e set, input bg_mode_e mode,
                                        input intra_e intra);
     return word(march(ORDER_EITHER, 4'd4, seq(W_D, R_D, W_ND, R_ND)), set, mode, 1, intra);
+  endfunction
+
+  // Read-only element whose reads go into the ROM signatures
+  function automatic elem_t signature(input order_e order);
+    elem_t result;
+    result = march(order, 4'd1, seq(R_D));
+    result.signature = 1'b1;
+    return result;
   endfunction
 
   // Table contents
@@ -268,6 +276,15 @@ module cmb_prog_rom
                         INTRA_RESTRICTED, 1'b1);
           9: result = end_elem();
           default: result = march_lr_word(position);
+        endcase
+      end
+
+      // ROM signature
+      9: begin
+        case (position)
+          0: result = signature(ORDER_UP);
+          1: result = signature(ORDER_DOWN);
+          default: result = end_elem();
         endcase
       end
 
