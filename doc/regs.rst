@@ -179,7 +179,9 @@ the group answered.
 For example, on the chip table a write of 100 to RESULT_SEL fetches group 4,
 collar 4. RESULT_STATUS then reads TESTED in bit 0, FAIL in bit 1 and the
 session in bits 25:16, and RESULT_COLFAIL[0] to [7] read the 256-bit
-column-fail vector, of which a memory uses its own width.
+column-fail vector, of which a memory uses its own width. A ROM has no
+column-fail vector, so the same words read its signature register, with the
+bits above the ROM's width at 0.
 
 Program store
 -------------
@@ -248,7 +250,14 @@ PROG_SEL picks the program that every port reads:
    * - 2, March C- (length 7)
      - ROM element
      - END
-   * - 3 to 15
+   * - 3 to 9, March LR and the word-oriented tests (lengths 7, 10, 8, 8,
+       8, 8 and 10)
+     - ROM element
+     - END
+   * - 10, ROM signature (length 3)
+     - ROM element
+     - END
+   * - 11 to 15
      - reserved kind (3), all other fields 0
      - reserved kind (3)
 
@@ -281,6 +290,15 @@ notation, with D the background.
      - 0 to 5
      - either, up, up, down, down, either
      - w D; r D, w not D; r not D, w D; r D, w not D; r not D, w D; r D
+   * - ROM signature
+     - 0, 1
+     - up, down
+     - r D; r D, both with the signature flag (element bit 57)
+
+Only the two elements of select 10 carry the signature flag, so only ROM
+types take part in them and every SRAM type sits them out. The word-oriented
+selects 3 to 9 add backgrounds, classes and loops, and their field tables are
+in the interface specification (doc/interface.rst, "Built-in programs").
 
 The table lives in ``cmb_prog_rom`` as a packed constant with room for 16
 elements per program. A new program gets a case in the contents function, a

@@ -32,6 +32,8 @@
 #define CMB_PROG_RAM(e, w)          (0x400u + 16u * (uint32_t)(e) + 4u * (uint32_t)(w))
 
 #define CMB_MEM_EN_WORDS            8u
+/* A ROM has no column-fail vector: RESULT_COLFAIL holds its signature, bits
+   above its width read 0 */
 #define CMB_RESULT_COLFAIL_WORDS    8u
 #define CMB_PROG_RAM_ELEMS          32u
 #define CMB_ELEM_WORDS              4u
@@ -98,6 +100,7 @@
 #define CMB_PROG_SEL_CM_CRCFST      7u
 #define CMB_PROG_SEL_CM_CCFST       8u
 #define CMB_PROG_SEL_LR_CRCFDST     9u
+#define CMB_PROG_SEL_ROM_SIG        10u
 
 /* IRQ_EN and IRQ_STATUS (write one to clear) */
 #define CMB_IRQ_DONE                (1u << 0)
@@ -154,6 +157,27 @@
 #define CMB_LOG2_HIGH_BIT_MASK      (0xFFu << CMB_LOG2_HIGH_BIT_SHIFT)
 #define CMB_LOG2_COUNT_SHIFT        16u
 #define CMB_LOG2_COUNT_MASK         (0xFu << CMB_LOG2_COUNT_SHIFT)
+
+/* ROM signature record: a ROM's failing verdict, marked by an element index
+   that no program reaches. Its address and syndrome fields hold the low 32
+   bits of the signature difference D (signature XOR golden), D[12:0] in word 0
+   bits 30:18 and D[31:13] in word 2 bits 18:0. */
+#define CMB_LOG_SIG_ELEM            63u
+#define CMB_LOG0_SIG_SHIFT          18u
+#define CMB_LOG0_SIG_MASK           (0x1FFFu << CMB_LOG0_SIG_SHIFT)
+#define CMB_LOG2_SIG_SHIFT          0u
+#define CMB_LOG2_SIG_MASK           (0x7FFFFu << CMB_LOG2_SIG_SHIFT)
+
+static inline int cmb_log_is_signature(uint32_t word1)
+{
+    return ((word1 & CMB_LOG1_ELEM_MASK) >> CMB_LOG1_ELEM_SHIFT) == CMB_LOG_SIG_ELEM;
+}
+
+static inline uint32_t cmb_log_signature_diff(uint32_t word0, uint32_t word2)
+{
+    return ((word0 & CMB_LOG0_SIG_MASK) >> CMB_LOG0_SIG_SHIFT) |
+           (((word2 & CMB_LOG2_SIG_MASK) >> CMB_LOG2_SIG_SHIFT) << 13);
+}
 
 /* LOG_STATUS, LOG_POP. A pop is refused with a bus error unless the snapshot
    of the master's last LOG_DATA0 read is still live; the host then drops the
@@ -223,6 +247,8 @@
 #define CMB_ELEM_DELAY_SHIFT_SHIFT  20u
 #define CMB_ELEM_DELAY_SHIFT_MASK   (0xFu << CMB_ELEM_DELAY_SHIFT_SHIFT)
 #define CMB_ELEM_INTRA_INVERT       (1u << 24)
+/* Signature element (element bit 57): reads only, and only ROM types take part */
+#define CMB_ELEM_SIGNATURE          (1u << 25)
 
 /* Words 2 and 3: op k at element bit 64 + 5k, delay count at bits 127:104 */
 #define CMB_ELEM_OP_BIT(k)          (64u + 5u * (uint32_t)(k))

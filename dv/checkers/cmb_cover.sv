@@ -276,8 +276,23 @@ module cmb_cover_context
   input logic                 planned,
   input logic                 hammer,
   input logic [          7:0] hammer_count,
-  input logic [NUM_TYPES-1:0] mask_sat_out
+  input logic                 masked_arrival,
+  input logic [NUM_TYPES-1:0] counted,
+  input intra_e               intra,
+  input logic                 intra_invert,
+  input logic                 signature
 );
+  // Types that would take part but for the element's byte-mask flag
+  logic [NUM_TYPES-1:0] mask_sat_out;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TYPES; t++) begin
+      mask_sat_out[t] = masked_arrival && counted[t]
+          && elem_takes_part(t, intra, intra_invert, 1'b0, signature)
+          && !elem_takes_part(t, intra, intra_invert, 1'b1, signature);
+    end
+  end
+
   c_hammer_count_0 :
   cover property (@(posedge clk) disable iff (!rst_n) planned && hammer && hammer_count == 8'd0);
   c_hammer_count_3 :
@@ -298,9 +313,12 @@ bind cmb_seq_walker cmb_cover_context u_cover (
                             work_elem.ops[3].hammer, work_elem.ops[2].hammer,
                             work_elem.ops[1].hammer, work_elem.ops[0].hammer}) != '0),
   .hammer_count(work_elem.hammer_count),
-  .mask_sat_out(present & in_count & fresh_runs
-                & {NUM_TYPES{!launch && !prefetching && arrival.kind == KIND_MARCH && fresh_mask
-                             && ((walk_state == WALK_WAIT && elem_valid) || walk_state == WALK_REPLAY)}})
+  .masked_arrival(!launch && !prefetching && arrival.kind == KIND_MARCH && fresh_mask
+                  && ((walk_state == WALK_WAIT && elem_valid) || walk_state == WALK_REPLAY)),
+  .counted     (present & in_count),
+  .intra       (arrival.intra),
+  .intra_invert(arrival.intra_invert),
+  .signature   (arrival.signature)
 );
 
 // Refused commands and errors
