@@ -1,9 +1,10 @@
 // Program check and per-type cycle pass, run once at START. We stream the
 // selected program from the store with up to FETCH_CREDITS reads in flight,
 // check every element, and add each element's cost into one accumulator per
-// memory type of the build. A loop body is summed on its own and multiplied by
-// each type's iteration count with a shift-and-add; the types are then ranked
-// by test cycles for the batch chooser.
+// memory type of the build, flagging the types that take part in any march
+// element. A loop body is summed on its own and multiplied by each type's
+// iteration count with a shift-and-add; the types are then ranked by test
+// cycles for the batch chooser.
 module cmb_sched_plan
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -18,13 +19,14 @@ module cmb_sched_plan
     output logic                                              prog_err,
     output logic                                              budget_err,
     output logic                 [NUM_TYPES-1:0][CYCLE_W-1:0] type_cycles,
+    output logic                 [NUM_TYPES-1:0]              type_part,
     output logic                 [NUM_TYPES-1:0][ TYPE_W-1:0] rank_type
 );
 
   localparam int unsigned FETCH_CREDITS = 4;
   localparam int unsigned CREDIT_W = 3;
   localparam int unsigned OPW_W = 11;
-  localparam int unsigned RANK_W = 4;
+  localparam int unsigned RANK_W = $clog2(NUM_TYPES);
   localparam logic [ELEM_IDX_W-1:0] LAST_INDEX = ELEM_IDX_W'(PROG_RAM_ELEMS - 1);
   localparam int unsigned LOW_W = CYCLE_W / 2;
   localparam int unsigned HIGH_W = CYCLE_W - LOW_W;
@@ -71,6 +73,7 @@ module cmb_sched_plan
     intra_e      intra;
     logic        intra_invert;
     logic        has_mask;
+    logic        signature;
     logic [3:0]  plain_ops;
     logic [3:0]  hammer_ops;
     logic [7:0]  hammer_count;
@@ -82,7 +85,9 @@ module cmb_sched_plan
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic elem_info_t decode(input elem_t elem);
     elem_info_t info;
+    logic       sig_bad;
     info = '0;
+    sig_bad = 1'b0;
     info.is_march = (elem.kind == KIND_MARCH);
     info.is_delay = (elem.kind == KIND_DELAY);
     info.is_end = (elem.kind == KIND_END);
@@ -95,9 +100,11 @@ module cmb_sched_plan
       info.intra = elem.intra;
       info.intra_invert = elem.intra_invert;
       info.hammer_count = elem.hammer_count;
+      info.signature = elem.signature;
       for (int k = 0; k < MAX_OPS; k++) begin
         if (k < int'(elem.op_count)) begin
           info.has_mask = info.has_mask | elem.ops[k].mask;
+          sig_bad = sig_bad | elem.ops[k].write | elem.ops[k].hammer | elem.ops[k].mask;
           if (elem.ops[k].hammer) begin
             info.hammer_ops = info.hammer_ops + 4'd1;
           end else begin
@@ -107,7 +114,7 @@ module cmb_sched_plan
       end
       if ((elem.order == ORDER_RSVD) || (elem.bg_mode == BGM_RSVD) || (elem.intra == INTRA_RSVD) ||
           (elem.loop_mode == LOOP_RSVD) || (elem.bg_set > BG_CRCFDST) || (elem.op_count == 4'd0) ||
-          (elem.op_count > 4'(MAX_OPS)) ||
+          (elem.op_count > 4'(MAX_OPS)) || (elem.signature && sig_bad) ||
           (elem.loop_begin && (elem.loop_mode == LOOP_FIXED) && (elem.loop_count == 8'd0))) begin
         info.bad = 1'b1;
       end
@@ -179,6 +186,7 @@ module cmb_sched_plan
   intra_e                                      a_intra;
   logic                                        a_intra_invert;
   logic                                        a_has_mask;
+  logic                                        a_signature;
   loop_mode_e                                  a_loop_mode;
   logic        [           7:0]                a_loop_count;
   logic                                        b_valid;
@@ -195,6 +203,7 @@ module cmb_sched_plan
   // Per-type accumulators
   logic        [ NUM_TYPES-1:0][  CYCLE_W-1:0] total;
   logic        [ NUM_TYPES-1:0]                type_multiply;
+  logic        [ NUM_TYPES-1:0]                part;
 
   // Budget check
   logic        [  NUM_MEMS-1:0]                enable_q;
@@ -347,6 +356,7 @@ module cmb_sched_plan
       a_intra <= head.intra;
       a_intra_invert <= head.intra_invert;
       a_has_mask <= head.has_mask;
+      a_signature <= head.signature;
       a_loop_mode <= head.loop_mode;
       a_loop_count <= head.loop_count;
     end
@@ -373,9 +383,9 @@ module cmb_sched_plan
   for (genvar t = 0; t < NUM_TYPES; t++) begin : g_type
     if (TYPE_PRESENT[t]) begin : g_present
       localparam logic [CYCLE_W-1:0] DEPTH = CYCLE_W'(MEM_TYPES[t].depth);
-      localparam bit HAS_MASK = (MEM_TYPES[t].mask_bytes != 0);
 
       logic               takes_part;
+      logic               part_seen;
       logic [CYCLE_W-1:0] cost;
       logic [CYCLE_W-1:0] cost_total;
       logic [CYCLE_W-1:0] cost_body;
@@ -398,7 +408,18 @@ module cmb_sched_plan
       logic [   HIGH_W:0] body_high_sum;
       logic [ ITER_W-1:0] iter_q;
 
-      assign takes_part = intra_runs(t, a_intra, a_intra_invert) && (HAS_MASK || !a_has_mask);
+      assign takes_part = elem_takes_part(t, a_intra, a_intra_invert, a_has_mask, a_signature);
+
+      // Take-part flag: any march element, whatever the loop counts
+      always_ff @(posedge clk) begin
+        if (!rst_n || (start && (state == PLAN_IDLE))) begin
+          part_seen <= 1'b0;
+        end else if (a_valid && a_march && takes_part) begin
+          part_seen <= 1'b1;
+        end
+      end
+
+      assign part[t] = part_seen;
 
       always_comb begin
         if (a_delay) begin
@@ -488,6 +509,7 @@ module cmb_sched_plan
     end else begin : g_absent
       assign total[t] = '0;
       assign type_multiply[t] = 1'b0;
+      assign part[t] = 1'b0;
     end
   end
 
@@ -504,7 +526,10 @@ module cmb_sched_plan
     end
   end
 
-  // Budget check, from the enables and budget taken at START
+  // Budget check, from the enables and budget taken at START. Only the types that
+  // take part count. The flags settle two cycles before the pipeline drains, so
+  // budget_bad is whole when the report reads it. After a program error they hold
+  // the march elements ahead of the failing one.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable_q   <= '0;
@@ -517,7 +542,7 @@ module cmb_sched_plan
         budget_q <= budget;
       end
       for (int t = 0; t < NUM_TYPES; t++) begin
-        type_over[t] <= ((enable_q & TYPE_MEMBERS[t]) != '0) &&
+        type_over[t] <= part[t] && ((enable_q & TYPE_MEMBERS[t]) != '0) &&
                         (BUDGET_W'(MEM_TYPES[t].weight) > budget_q);
       end
       budget_bad <= (type_over != '0);
@@ -617,5 +642,6 @@ module cmb_sched_plan
   end
 
   assign type_cycles = total;
+  assign type_part   = part;
 
 endmodule

@@ -1,8 +1,9 @@
 // Session scheduler. At START we check the program and work out each memory
-// type's test cycles (cmb_sched_plan), then launch batches of one group and one
-// type on free group contexts under the power budget (cmb_sched_launch) until
-// every enabled memory has run once. PAUSE holds the groups, ABORT holds them
-// and waits for every context to come back, and the status follows both.
+// type's test cycles and whether it takes part at all (cmb_sched_plan), then
+// launch batches of one group and one type on free group contexts under the
+// power budget (cmb_sched_launch) until every enabled memory of a taking-part
+// type has run once. PAUSE holds the groups, ABORT holds them and waits for
+// every context to come back, and the status follows both.
 module cmb_scheduler
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -39,11 +40,15 @@ module cmb_scheduler
   logic         [    CYCLE_W-1:0]                   cycles;
   logic         [   NUM_MEMS-1:0]                   enable_q;
   logic         [   BUDGET_W-1:0]                   budget_q;
+  logic         [  NUM_TYPES-1:0]                   part_q;
+  logic         [   NUM_MEMS-1:0]                   run_enable;
+  logic                                             golden_q;
 
   logic                                             plan_done;
   logic                                             plan_prog_err;
   logic                                             plan_budget_err;
   logic         [  NUM_TYPES-1:0][     CYCLE_W-1:0] type_cycles;
+  logic         [  NUM_TYPES-1:0]                   type_part;
   logic         [  NUM_TYPES-1:0][      TYPE_W-1:0] rank_type;
 
   logic                                             go;
@@ -75,6 +80,7 @@ module cmb_scheduler
     assign launch[g].abort = (state == SCHED_ABORT);
     assign launch[g].repair_mode = ctrl.repair_mode;
     assign launch[g].max_passes = ctrl.max_passes;
+    assign launch[g].golden = golden_q;
     assign ctx_busy[g] = launch[g].ctx_busy;
     assign ctx_done[g] = launch[g].ctx_done;
     assign group_held[g] = launch[g].held;
@@ -88,6 +94,15 @@ module cmb_scheduler
   // A PAUSE or ABORT seen this cycle already stops the launch that would go out with it.
   // Outside a test nothing launches, so memories left pending by an ABORT stay put.
   assign launch_block = !busy || hold || ctrl.pause || ctrl.abort;
+
+  // Enabled memories of the types that take part
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+        run_enable[g*NUM_COLLARS+c] = enable_q[g*NUM_COLLARS+c] && part_q[mem_type(g, c)];
+      end
+    end
+  end
 
   // Memories back from a soft repair, in memory-number order
   always_comb begin
@@ -108,6 +123,7 @@ module cmb_scheduler
       .prog_err   (plan_prog_err),
       .budget_err (plan_budget_err),
       .type_cycles(type_cycles),
+      .type_part  (type_part),
       .rank_type  (rank_type)
   );
 
@@ -118,7 +134,7 @@ module cmb_scheduler
       .clear         (start_accept),
       .go            (go),
       .hold          (launch_block),
-      .mem_enable    (enable_q),
+      .mem_enable    (run_enable),
       .retest        (retest),
       .budget        (budget_q),
       .type_cycles   (type_cycles),
@@ -152,6 +168,8 @@ module cmb_scheduler
       fail_armed <= 1'b0;
       enable_q <= '0;
       budget_q <= '0;
+      part_q <= '0;
+      golden_q <= 1'b0;
     end else begin
       done_pulse <= 1'b0;
       prog_err <= 1'b0;
@@ -178,6 +196,7 @@ module cmb_scheduler
             fail_armed <= 1'b0;
             enable_q <= ctrl.mem_enable;
             budget_q <= ctrl.budget;
+            golden_q <= (ctrl.prog_sel == PROG_ROM_SIG);
           end
         end
 
@@ -187,6 +206,7 @@ module cmb_scheduler
         SCHED_PLAN: begin
           abort_req <= abort_req || ctrl.abort;
           if (plan_done) begin
+            part_q <= type_part;
             if (abort_req || ctrl.abort || ctrl.abort_early) begin
               state   <= SCHED_ABORT;
               pausing <= 1'b0;
