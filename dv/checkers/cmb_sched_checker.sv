@@ -1,4 +1,4 @@
-// Assertions on the session scheduler: power budget, launches and the program port
+// Assertions on the session scheduler: power budget, launches, take-part flags and the program port
 module cmb_sched_checker
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -28,6 +28,12 @@ module cmb_sched_checker
     input logic                                     prog_gnt,
     input logic [ ELEM_IDX_W-1:0]                   prog_index,
     input logic [      CTX_W-1:0]                   prog_tag,
+    input logic                                     prog_rsp_valid,
+    input elem_t                                    prog_rsp_elem,
+    input logic [ PROG_SEL_W-1:0]                   prog_sel,
+    input logic                                     golden,
+    input logic [  NUM_TYPES-1:0]                   sched_part,
+    input logic [   NUM_MEMS-1:0]                   sched_run,
 
     // Launcher state, for the account that makes the budget proof inductive
     input logic [            1:0]                   sched_state,
@@ -57,6 +63,7 @@ module cmb_sched_checker
 
   logic        [  BUDGET_W-1:0]                   budget_q;
   logic        [  NUM_MEMS-1:0]                   enable_q;
+  logic        [  NUM_MEMS-1:0]                   run_q;
   logic        [  NUM_MEMS-1:0]                   launched;
   logic        [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] running;
   int unsigned                                    ctx_weight      [NUM_GROUPS][NUM_CONTEXTS];
@@ -76,6 +83,60 @@ module cmb_sched_checker
   logic                                           passes_ok;
   logic        [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0][NC-1:0] ctx_batch;
   logic                                           retest_from_done;
+
+  // Take-part flags from the program as the store sends it, up to the first END
+  logic                 [NUM_TYPES-1:0] part;
+  logic                                 end_seen;
+  logic                                 golden_q;
+  logic                                 launch_part;
+
+  function automatic logic [NUM_TYPES-1:0] types_present();
+    logic [NUM_TYPES-1:0] present;
+    present = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NC; c++) present[mem_type(g, c)] = 1'b1;
+    end
+    return present;
+  endfunction
+
+  localparam logic [NUM_TYPES-1:0] TYPE_PRESENT = types_present();
+
+  function automatic logic elem_masked(input elem_t elem);
+    for (int k = 0; k < MAX_OPS; k++) begin
+      if (k < int'(elem.op_count) && elem.ops[k].mask) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      part <= '0;
+      end_seen <= 1'b0;
+      golden_q <= start && (prog_sel == PROG_ROM_SIG);
+    end else if (prog_rsp_valid && !end_seen) begin
+      if (prog_rsp_elem.kind == KIND_END) end_seen <= 1'b1;
+      if (prog_rsp_elem.kind == KIND_MARCH) begin
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          if (TYPE_PRESENT[t] && elem_takes_part(t, prog_rsp_elem.intra, prog_rsp_elem.intra_invert,
+                              elem_masked(prog_rsp_elem), prog_rsp_elem.signature)) begin
+            part[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NC; c++) run_q[g*NC+c] = enable_q[g*NC+c] && part[mem_type(g, c)];
+    end
+    launch_part = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NC; c++) begin
+        if (launch[g] && launch_collars[c] && !part[mem_type(g, c)]) launch_part = 1'b0;
+      end
+    end
+  end
 
   function automatic int unsigned first_collar(input logic [NC-1:0] collars);
     for (int c = 0; c < NC; c++) begin
@@ -123,7 +184,7 @@ module cmb_sched_checker
     launch_in_order = 1'b1;
     skipped = 1'b0;
     for (int c = 0; c < NC; c++) begin
-      waiting = enable_q[launch_group*NC+c] &&
+      waiting = run_q[launch_group*NC+c] &&
           (!launched[launch_group*NC+c] || owed_settled[launch_group*NC+c]) &&
           (mem_type(int'(launch_group), c) == batch_type);
       if (waiting && !launch_collars[c]) begin
@@ -269,7 +330,7 @@ module cmb_sched_checker
     weights_match = 1'b1;
     weights_small = ((total_release >> TOTAL_LIMIT_W) == '0);
     batches_apart = 1'b1;
-    expect_pending = (enable_q & ~launched) | owed;
+    expect_pending = (sched_run & ~launched) | owed;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       power_held = power_held + group_release[g];
       if ((group_release[g] >> GROUP_LIMIT_W) != '0) weights_small = 1'b0;
@@ -343,7 +404,10 @@ module cmb_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) batches_apart);
   a_owed_launched :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (owed & ~launched) == '0 && (launched & ~enable_q) == '0);
+    (owed & ~launched) == '0 && (launched & ~sched_run) == '0);
+  a_run_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_state == 2'd2 |-> sched_run == run_q);
   a_account :
   assert property (@(posedge clk) disable iff (!rst_n)
     launcher_running |-> free_budget + power_held == budget_q && power_held <= budget_q)
@@ -466,7 +530,19 @@ module cmb_sched_checker
 
   a_done_no_retest_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_pulse && !aborted |-> (owed == '0) && ((enable_q & ~launched) == '0));
+    done_pulse && !aborted |-> (owed == '0) && ((run_q & ~launched) == '0));
+
+  // A memory whose type takes part in no march element is never launched
+  a_launch_takes_part :
+  assert property (@(posedge clk) disable iff (!rst_n) (launch != '0) |-> launch_part)
+  else $error("launch of a memory whose type takes part in no march element");
+
+  a_part_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> sched_part == part)
+  else $error("take-part flags %b, expected %b", sched_part, part);
+
+  a_golden :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> golden == golden_q);
 
   a_launch_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -539,6 +615,12 @@ bind cmb_scheduler cmb_sched_checker u_sched_checker (
     .prog_gnt      (prog.gnt),
     .prog_index    (prog.index),
     .prog_tag      (prog.tag),
+    .prog_rsp_valid(prog.rsp_valid),
+    .prog_rsp_elem (prog.rsp_elem),
+    .prog_sel      (ctrl.prog_sel),
+    .golden        (golden_q),
+    .sched_part    (part_q),
+    .sched_run     (run_enable),
     .sched_state     (state),
     .launcher_running(u_launch.running),
     .launcher_state  (u_launch.state),

@@ -1,4 +1,4 @@
-// Proof harness: scheduler with free commands, free check results, free group contexts and free re-tests
+// Proof harness: scheduler with free commands, free check results and take-part flags, free group contexts and free re-tests
 module cmb_sched_formal
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -165,6 +165,8 @@ module cmb_sched_formal
   // Our own account of the running batches, from the launches and ctx_done only
   logic [  BUDGET_W-1:0]                   budget_q;
   logic [  NUM_MEMS-1:0]                   enable_q;
+  logic [ NUM_TYPES-1:0]                   part_q;
+  logic [  NUM_MEMS-1:0]                   run_q;
   logic [  NUM_MEMS-1:0]                   launched;
   logic [  NUM_MEMS-1:0]                   owed;
   logic                                    repair_q;
@@ -185,6 +187,21 @@ module cmb_sched_formal
 
   assign start_taken = start && !ctrl.busy;
   assign launch_any  = (launch != '0);
+
+  // Take-part flags: whatever the free check reports when it ends, kept for the run
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_q <= '0;
+    end else if (u_dut.state == 2'd1 && u_dut.plan_done) begin
+      part_q <= u_dut.type_part;
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NC; c++) run_q[g*NC+c] = enable_q[g*NC+c] && part_q[mem_type(g, c)];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -258,7 +275,7 @@ module cmb_sched_formal
             end
           end
         end
-        if ((~enable_q[g*NC+:NC] & launch_collars) != '0) launch_enabled = 1'b0;
+        if ((~run_q[g*NC+:NC] & launch_collars) != '0) launch_enabled = 1'b0;
       end
     end
   end
@@ -277,7 +294,8 @@ module cmb_sched_formal
       a_no_launch_held : assert (!launch_any || (!hold && ctrl.busy));
       a_launch_batch : assert (!launch_any || launch_batch);
       a_done_no_retest_owed :
-      assert (!(ctrl.done_pulse && !ctrl.aborted) || (owed == '0 && (enable_q & ~launched) == '0));
+      assert (!(ctrl.done_pulse && !ctrl.aborted) || (owed == '0 && (run_q & ~launched) == '0));
+      a_golden : assert (launch_port[0].golden == 1'b0);
     end
   end
 
@@ -340,7 +358,7 @@ module cmb_sched_formal
         end
       end
     end
-    expect_pending = (enable_q & ~launched) | owed;
+    expect_pending = (run_q & ~launched) | owed;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (launch[g]) expect_pending[g*NC+:NC] = expect_pending[g*NC+:NC] & ~launch_collars;
     end
@@ -462,12 +480,13 @@ module cmb_sched_formal
       assert (u_dut.u_launch.running || (u_dut.u_launch.state == 3'd0
               && u_dut.u_launch.pending == '0));
       a_budget_copy : assert (u_dut.budget_q == budget_q && u_dut.enable_q == enable_q);
+      a_run_copy : assert (u_dut.run_enable == run_q);
       a_running_mine : assert (expect_mine == u_dut.u_launch.mine);
       a_weights : assert (weights_match);
       a_weights_small : assert (weights_small);
       a_batch_weights : assert (batch_weights);
       a_batches_apart : assert (batches_apart);
-      a_owed_launched : assert ((owed & ~launched) == '0 && (launched & ~enable_q) == '0);
+      a_owed_launched : assert ((owed & ~launched) == '0 && (launched & ~run_q) == '0);
       a_idle_launcher : assert (u_dut.u_launch.running || u_dut.u_launch.mine == '0);
       a_pending : assert (!u_dut.u_launch.running || u_dut.u_launch.pending == expect_pending);
     end
@@ -551,7 +570,7 @@ module cmb_sched_formal
       if ((ctx_done & running) != '0 && ends_seen != 2'd3) ends_seen <= ends_seen + 2'd1;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         for (int c = 0; c < NC; c++) begin
-          if (ctrl.busy && enable_q[g*NC+c] && !launched[g*NC+c] && running != '0
+          if (ctrl.busy && run_q[g*NC+c] && !launched[g*NC+c] && running != '0
               && running_weight + (SUM_W + 3)'(MEM_TYPES[mem_type(g, c)].weight)
                  > (SUM_W + 3)'(budget_q)) begin
             power_wait[g*NC+c] <= 1'b1;
@@ -575,7 +594,8 @@ module cmb_sched_formal
       c_power_wait : cover (launch_waited && launches_seen != '0 && ends_seen != '0);
       c_two_batches_full : cover (running_count >= 2 && running_weight == (SUM_W + 3)'(budget_q));
       c_retest_launch : cover (launch_retest);
-      c_all_launched : cover (ctrl.done && !ctrl.aborted && enable_q != '0 && launched == enable_q);
+      c_all_launched : cover (ctrl.done && !ctrl.aborted && run_q != '0 && launched == run_q);
+      c_part_left_out : cover (ctrl.done && !ctrl.aborted && launched != '0 && run_q != enable_q);
     end
   end
 

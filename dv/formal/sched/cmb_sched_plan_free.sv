@@ -13,6 +13,7 @@ module cmb_sched_plan
     output logic                                              prog_err,
     output logic                                              budget_err,
     output logic                 [NUM_TYPES-1:0][CYCLE_W-1:0] type_cycles,
+    output logic                 [NUM_TYPES-1:0]              type_part,
     output logic                 [NUM_TYPES-1:0][ TYPE_W-1:0] rank_type
 );
 
