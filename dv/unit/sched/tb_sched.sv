@@ -41,15 +41,18 @@ module tb_sched;
   longint unsigned max_cycles;
   longint unsigned run_limit;
 
-  // Programs: 0 is the RAM, 1 MATS+, 2 March C-, and 3 a single write element
-  // that only this testbench's store holds
-  localparam int unsigned PROGS = 4;
+  // Programs: 0 is the RAM, 1 MATS+, 2 March C-, 3 a single write element
+  // that only this testbench's store holds, and 10 the ROM signature program.
+  // Selects 4 to 9 hold END alone here.
+  localparam int unsigned PROGS = 11;
   elem_t ram_prog [RAM_LEN];
   elem_t rom_prog [PROGS][8];
   int unsigned rom_len [PROGS];
 
   // Per-test scoreboard
   logic [NUM_MEMS-1:0]                     sb_enable;
+  logic [NUM_MEMS-1:0]                     sb_enable_all;
+  logic                                    sb_golden;
   logic [NUM_MEMS-1:0]                     sb_launched;
   int unsigned                             sb_passes    [NUM_MEMS];
   bit                                      sb_owed      [NUM_MEMS];
@@ -71,6 +74,7 @@ module tb_sched;
   logic [NUM_GROUPS-1:0]                   mon_launch;
   logic [NUM_GROUPS-1:0]                   mon_event;
   logic [NUM_GROUPS-1:0][NC-1:0]           mon_retest;
+  logic [NUM_GROUPS-1:0]                   mon_golden;
   bit          ctx_run      [NUM_GROUPS][NUM_CONTEXTS];
   longint      ctx_left     [NUM_GROUPS][NUM_CONTEXTS];
   longint unsigned ctx_end  [NUM_GROUPS][NUM_CONTEXTS];
@@ -106,6 +110,22 @@ module tb_sched;
     return elem;
   endfunction
 
+  function automatic elem_t mk_sig(order_e order, int unsigned count, op_t op0, op_t op1 = '0);
+    elem_t elem;
+    elem = mk_march(order, count, op0, op1);
+    elem.signature = 1'b1;
+    return elem;
+  endfunction
+
+  function automatic elem_t mk_delay(int unsigned count, int unsigned shift);
+    elem_t elem;
+    elem = '0;
+    elem.kind = KIND_DELAY;
+    elem.delay_count = 24'(count);
+    elem.delay_shift = 4'(shift);
+    return elem;
+  endfunction
+
   function automatic elem_t mk_end();
     elem_t elem;
     elem = '0;
@@ -136,6 +156,10 @@ module tb_sched;
     rom_prog[3][0] = mk_march(ORDER_EITHER, 1, w0);
     rom_prog[3][1] = mk_end();
     rom_len[3] = 2;
+    rom_prog[PROG_ROM_SIG][0] = mk_sig(ORDER_UP, 1, r0);
+    rom_prog[PROG_ROM_SIG][1] = mk_sig(ORDER_DOWN, 1, r0);
+    rom_prog[PROG_ROM_SIG][2] = mk_end();
+    rom_len[PROG_ROM_SIG] = 3;
   endtask
 
   // Program of a control scenario: its usual one, or the one given by +control_prog
@@ -169,9 +193,12 @@ module tb_sched;
     endcase
   endfunction
 
+  // A ROM takes part in signature elements only, and an SRAM type never does
   function automatic bit takes_part(int unsigned t, elem_t elem);
     bit masked;
     bit excluded;
+    if (MEM_TYPES[t].kind == MEM_ROM) return elem.signature;
+    if (elem.signature) return 0;
     masked = 0;
     for (int k = 0; k < elem.op_count && k < MAX_OPS; k++) begin
       if (elem.ops[k].mask) masked = 1;
@@ -228,6 +255,26 @@ module tb_sched;
       end
     end
     return total;
+  endfunction
+
+  // Whether a type takes part in any march element of a program, loop counts aside
+  function automatic bit type_takes_part(int unsigned select, int unsigned t);
+    elem_t elem;
+    for (int index = 0; index < index_limit; index++) begin
+      elem = prog_elem(select, index);
+      if (elem.kind == KIND_END) break;
+      if (elem.kind == KIND_MARCH && takes_part(t, elem)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Enabled memories that the selected program launches
+  function automatic logic [NUM_MEMS-1:0] launch_set(logic [NUM_MEMS-1:0] enable);
+    logic [NUM_MEMS-1:0] set;
+    bit                  part [NUM_TYPES];
+    for (int t = 0; t < type_limit; t++) part[t] = type_used(t) && type_takes_part(prog_select, t);
+    for (int m = 0; m < mem_limit; m++) set[m] = enable[m] && part[mem_type(m / NC, m % NC)];
+    return set;
   endfunction
 
   // Expected cycles of every type for the selected program
@@ -290,6 +337,7 @@ module tb_sched;
     assign lif[g].ctx_busy = busy;
     assign lif[g].retest = retest;
     assign mon_retest[g] = retest;
+    assign mon_golden[g] = lif[g].golden;
     assign lif[g].ctx_done = done;
     assign lif[g].held = held;
     assign lif[g].any_fail = any_fail;
@@ -520,7 +568,8 @@ module tb_sched;
         m = g * NC + k;
         if (first_type == NUM_TYPES) first_type = mem_type(g, k);
         if (mem_type(g, k) != first_type) fail($sformatf("batch of group %0d mixes types", g));
-        if (!sb_enable[m]) fail($sformatf("memory %0d launched but not enabled", m));
+        if (!sb_enable_all[m]) fail($sformatf("memory %0d launched but not enabled", m));
+        if (!sb_enable[m]) fail($sformatf("memory %0d launched, but its type takes part in nothing", m));
         if (sb_launched[m] && !sb_owed[m]) fail($sformatf("memory %0d launched twice", m));
         sb_launched[m] = 1'b1;
         sb_owed[m] = 0;
@@ -546,6 +595,9 @@ module tb_sched;
     if (rst_n && sb_in_test) begin
       if (running_weight() > sb_budget) fail("running weight over budget");
       if (ctrl.busy) sb_busy_cycles++;
+      if (ctrl.busy && mon_golden != {NUM_GROUPS{sb_golden}}) begin
+        fail($sformatf("golden %b while busy, expected %0b on every group", mon_golden, sb_golden));
+      end
     end
   end
 
@@ -588,7 +640,9 @@ module tb_sched;
     ctrl.mem_enable = enable;
     ctrl.prog_sel = PROG_SEL_W'(prog_select);
     sb_budget = budget;
-    sb_enable = enable;
+    sb_enable_all = enable;
+    sb_enable = launch_set(enable);
+    sb_golden = (prog_select == PROG_ROM_SIG);
     clear_scoreboard();
   endtask
 
@@ -702,6 +756,7 @@ module tb_sched;
     longest = 0;
     area = 0;
     passes = (ctrl.repair_mode && ctrl.max_passes > 1) ? ctrl.max_passes : 1;
+    enable = launch_set(enable);
     for (int m = 0; m < mem_limit; m++) begin
       if (enable[m]) begin
         int unsigned t;
@@ -714,11 +769,14 @@ module tb_sched;
     return (area / budget > longest) ? area / budget : longest;
   endfunction
 
+  // Heaviest enabled memory that the selected program launches
   function automatic int unsigned max_weight(logic [NUM_MEMS-1:0] enable);
     int unsigned w;
+    logic [NUM_MEMS-1:0] set;
     w = 0;
+    set = launch_set(enable);
     for (int m = 0; m < mem_limit; m++) begin
-      if (enable[m] && MEM_TYPES[mem_type(m / NC, m % NC)].weight > w) begin
+      if (set[m] && MEM_TYPES[mem_type(m / NC, m % NC)].weight > w) begin
         w = MEM_TYPES[mem_type(m / NC, m % NC)].weight;
       end
     end

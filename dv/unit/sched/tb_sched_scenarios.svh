@@ -74,6 +74,15 @@
           e.ops[k].hammer = ($urandom_range(0, 4) == 0);
           e.ops[k].mask = ($urandom_range(0, 5) == 0);
         end
+        // A signature element in one of five, with reads only as the check requires
+        e.signature = ($urandom_range(0, 4) == 0);
+        if (e.signature) begin
+          for (int k = 0; k < MAX_OPS; k++) begin
+            e.ops[k].write = 1'b0;
+            e.ops[k].hammer = 1'b0;
+            e.ops[k].mask = 1'b0;
+          end
+        end
         e.loop_begin = with_loop && (i == loop_first);
         e.loop_end = with_loop && (i == loop_last);
         if (e.loop_begin && e.loop_mode == LOOP_FIXED) e.loop_count = 8'($urandom_range(1, 3));
@@ -119,7 +128,7 @@
     w0 = mk_op(1, SRC_D);
     good = mk_march(ORDER_UP, 1, w0);
     prog_select = 0;
-    for (int k = 0; k < 15; k++) begin
+    for (int k = 0; k < 18; k++) begin
       for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
       ram_prog[5] = mk_end();
       case (k)
@@ -150,6 +159,10 @@
           ram_prog[3].loop_end = 1'b1;
           ram_prog[3].loop_count = 8'd0;
         end
+        // Signature elements with a write, a hammer op or a masked op
+        14: ram_prog[2] = mk_sig(ORDER_UP, 2, mk_op(0, SRC_D), mk_op(1, SRC_D));
+        15: ram_prog[2] = mk_sig(ORDER_DOWN, 1, mk_op(0, SRC_D, 1));
+        16: ram_prog[2] = mk_sig(ORDER_UP, 2, mk_op(0, SRC_ND), mk_op(0, SRC_D, 0, 1));
         default: begin
           ram_prog[31] = mk_end();
           ram_prog[5] = good;
@@ -169,6 +182,14 @@
     run_test(65535, all_present(), outcome);
     expect_outcome(outcome, 0, "garbage after END");
     check_done("after-end");
+
+    // A write past the op count of a signature element is not read
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = good;
+    ram_prog[1] = mk_sig(ORDER_UP, 1, mk_op(0, SRC_D), mk_op(1, SRC_D, 1, 1));
+    ram_prog[4] = mk_end();
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "write past a signature element's op count");
+    check_done("sig-op-count");
 
     // END in the last RAM element
     for (int i = 0; i < RAM_LEN - 1; i++) ram_prog[i] = good;
@@ -203,6 +224,115 @@
     run_test(0, '0, outcome);
     expect_outcome(outcome, 0, "nothing enabled");
     if (!ctrl.done || sb_launches != 0) fail("nothing enabled: expected DONE and no launch");
+  endtask
+
+  // Launched memories of each kind: bit 0 some ROM, bit 1 some SRAM
+  function automatic logic [1:0] kinds_launched();
+    logic [1:0] kinds;
+    kinds = '0;
+    for (int m = 0; m < mem_limit; m++) begin
+      if (sb_launched[m]) begin
+        if (MEM_TYPES[mem_type(m / NC, m % NC)].kind == MEM_ROM) kinds[0] = 1'b1;
+        else kinds[1] = 1'b1;
+      end
+    end
+    return kinds;
+  endfunction
+
+  function automatic int unsigned heaviest(bit rom);
+    int unsigned w;
+    w = 0;
+    for (int m = 0; m < mem_limit; m++) begin
+      int unsigned t;
+      t = mem_type(m / NC, m % NC);
+      if ((MEM_TYPES[t].kind == MEM_ROM) == rom && MEM_TYPES[t].weight > w) w = MEM_TYPES[t].weight;
+    end
+    return w;
+  endfunction
+
+  // ROM types under SRAM, ROM, mixed and delay-only programs
+  task automatic scenario_rom();
+    int unsigned outcome;
+    int unsigned rom_weight;
+    int unsigned ram_weight;
+    op_t         w0, w1, r0, r1;
+    w0 = mk_op(1, SRC_D);
+    w1 = mk_op(1, SRC_ND);
+    r0 = mk_op(0, SRC_D);
+    r1 = mk_op(0, SRC_ND);
+    rom_weight = heaviest(1);
+    ram_weight = heaviest(0);
+    if (rom_weight == 0 || ram_weight == 0) fail("rom: the build needs ROM and SRAM types");
+
+    // March C- launches the SRAMs alone, the ROM program the ROMs alone
+    prog_select = 2;
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "rom: March C-");
+    check_done("rom-marchc");
+    if (kinds_launched() != 2'b10) fail($sformatf("rom: March C- launched kinds %b", kinds_launched()));
+    prog_select = PROG_ROM_SIG;
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "rom: ROM program");
+    check_done("rom-sig");
+    if (kinds_launched() != 2'b01) fail($sformatf("rom: ROM program launched kinds %b", kinds_launched()));
+
+    // A budget below the heaviest ROM refuses only the ROM program
+    if (ram_weight < rom_weight) begin
+      prog_select = 2;
+      run_test(rom_weight - 1, all_present(), outcome);
+      expect_outcome(outcome, 0, "rom: March C- under a budget below a ROM's weight");
+      check_done("rom-marchc-tight");
+      prog_select = PROG_ROM_SIG;
+      run_test(rom_weight - 1, all_present(), outcome);
+      expect_outcome(outcome, 2, "rom: ROM program under a budget below a ROM's weight");
+      run_test(rom_weight, all_present(), outcome);
+      expect_outcome(outcome, 0, "rom: ROM program at the heaviest ROM's weight");
+      check_done("rom-sig-tight");
+    end else begin
+      fail("rom: the build needs a ROM heavier than every SRAM");
+    end
+
+    // A user program with SRAM and signature elements launches both kinds
+    prog_select = 0;
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
+    ram_prog[0] = mk_march(ORDER_EITHER, 1, w0);
+    ram_prog[1] = mk_march(ORDER_UP, 2, r0, w1);
+    ram_prog[2] = mk_sig(ORDER_UP, 1, r1);
+    ram_prog[3] = mk_delay(20, 1);
+    ram_prog[4] = mk_march(ORDER_DOWN, 1, r1);
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "rom: user program with a signature element");
+    check_done("rom-user");
+    if (kinds_launched() != 2'b11) fail($sformatf("rom: user program launched kinds %b", kinds_launched()));
+
+    // Retention delays alone launch nothing and end at once
+    ram_prog[0] = mk_delay(100, 2);
+    ram_prog[1] = mk_delay(7, 0);
+    ram_prog[2] = mk_end();
+    run_test(0, all_present(), outcome);
+    expect_outcome(outcome, 0, "rom: delays only");
+    check_done("rom-delays");
+    if (sb_launches != 0 || ctrl.sessions != 0) fail("rom: delays only launched a batch");
+
+    // Signature elements only in a loop, with the ROMs disabled: nothing runs
+    ram_prog[0] = mk_sig(ORDER_UP, 2, r0, r1);
+    ram_prog[0].loop_begin = 1'b1;
+    ram_prog[0].loop_count = 8'd2;
+    ram_prog[1] = mk_delay(9, 1);
+    ram_prog[2] = mk_sig(ORDER_DOWN, 1, r0);
+    ram_prog[2].loop_end = 1'b1;
+    ram_prog[3] = mk_end();
+    begin
+      logic [NUM_MEMS-1:0] srams;
+      for (int m = 0; m < mem_limit; m++) srams[m] = (MEM_TYPES[mem_type(m / NC, m % NC)].kind != MEM_ROM);
+      run_test(0, srams, outcome);
+      expect_outcome(outcome, 0, "rom: signature loop with the ROMs disabled");
+      check_done("rom-sig-srams");
+      if (sb_launches != 0) fail("rom: an SRAM launched under signature elements");
+      run_test(rom_weight, all_present(), outcome);
+      expect_outcome(outcome, 0, "rom: signature loop");
+      check_done("rom-sig-loop");
+    end
   endtask
 
   // ABORT at a random point of a running test, then a clean test
@@ -253,13 +383,7 @@
     longint unsigned waited;
     prog_select = control_select(2);
     for (int r = 0; r < runs; r++) begin
-      ctrl.budget = BUDGET_W'(max_weight(all_present()) + r);
-      ctrl.mem_enable = all_present();
-      ctrl.prog_sel = PROG_SEL_W'(prog_select);
-        compute_expect();
-      sb_budget = max_weight(all_present()) + r;
-      sb_enable = all_present();
-      clear_scoreboard();
+      begin_test(max_weight(all_present()) + r, all_present());
       command(CMD_START);
       for (int p = 0; p < 3; p++) begin
         idle_cycles($urandom_range(1, 300));
@@ -385,6 +509,7 @@
         "pause": scenario_pause((test_name == "all") ? 3 : ((test_name == "control") ? 2 : 4));
         "reset": scenario_reset();
         "flags": scenario_fail_flags();
+        "rom": scenario_rom();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
