@@ -4,12 +4,13 @@ Session scheduler
 The scheduler (``cmb_scheduler``) turns one START into a series of batch
 launches on the group sequencers. When START is accepted it reads the
 selected program once from the program store, checks it, and works out how
-many cycles each memory type of the build needs for that program. It then
-launches batches of memories, each of one group and one type, on free group
-contexts, while keeping the sum of the running batches' weights within
-BUDGET. In repair mode a memory whose batch ends with a soft repair comes
-back for a re-test. When every enabled memory has run, every re-test has run
-and every batch has come back, it sets DONE.
+many cycles each memory type of the build needs for that program and whether
+the type takes part in it at all. It then launches batches of memories, each
+of one group and one type, on free group contexts, while keeping the sum of
+the running batches' weights within BUDGET. In repair mode a memory whose
+batch ends with a soft repair comes back for a re-test. When every enabled
+memory of a taking-part type has run, every re-test has run and every batch
+has come back, it sets DONE.
 
 The unit has three modules:
 
@@ -21,7 +22,8 @@ The unit has three modules:
    * - ``cmb_scheduler``
      - command and status sequence, hold and abort, group port fan-out
    * - ``cmb_sched_plan``
-     - program fetch and check, per-type cycle pass, type ranking, budget check
+     - program fetch and check, per-type cycle pass and take-part flags, type
+       ranking, budget check
    * - ``cmb_sched_launch``
      - candidate choice, batch forming, power accounting, expected end times
 
@@ -34,8 +36,8 @@ Program check and cycle pass
 At START we clear the status and read the program from index 0 upwards,
 with up to four reads in flight on the store's read port. Each answer is
 decoded into a short record (kind, loop marks, loop count and mode, intra-word
-class, whether any used op is masked, the numbers of plain and hammer ops,
-the hammer count and the delay) and queued. The reading stops at the first
+class, whether any used op is masked, the signature flag, the numbers of
+plain and hammer ops, the hammer count and the delay) and queued. The reading stops at the first
 END, at the first error, or after the 32nd element. Answers still in flight
 are drained and dropped before the result is reported, so the port is idle
 when a test starts.
@@ -44,15 +46,21 @@ The elements are checked in order against the list of the specification's
 "Program check". Only march elements are checked for reserved order, index
 mode, intra-word class, count mode, background set and op count, because the
 other kinds do not use these fields. A fixed-mode count of 0 is an error only
-on a loop-begin element, since only that element's count is used. Loop marks
-are read from march elements only. Elements after END are never read.
+on a loop-begin element, since only that element's count is used. A
+signature element is refused when any of its first ``op_count`` ops has the
+write, hammer or byte-mask bit, and ops past the count are not looked at.
+Loop marks are read from march elements only. Elements after END are never
+read.
 
 Each element that passes adds its cost to one accumulator per type present
 in the build:
 
 - a march element costs ``depth x ops_per_word`` for a type that takes part
-  in it (intra-word class against the type's organization, masked ops against
-  its write mask), and 0 otherwise. ``ops_per_word`` counts a hammer op as
+  in it, and 0 otherwise. Whether it takes part is decided by
+  ``cmb_pkg::elem_takes_part``, the same function the collars and contexts
+  call: an SRAM type by the intra-word class against its organization and by
+  masked ops against its write mask, and never in a signature element, and a
+  ROM type in signature elements only. ``ops_per_word`` counts a hammer op as
   max(1, hammer count). The depth is a constant, so this is a constant
   multiplier;
 - a delay element costs ``delay_count << delay_shift`` for every type.
@@ -75,7 +83,16 @@ ranking reads the totals.
 
 The result is each type's test cycles T[t]. A worked example is March C- on
 the spad type: 4,096 words times 10 ops gives 40,960 cycles. The same program
-gives 81,920 for cache and 2,560 for rf.
+gives 81,920 for cache and 2,560 for rf, and 0 for brom, which reads nothing
+under it. The ROM program (select 10) gives brom 2 x 8,192 = 16,384 cycles
+and every SRAM type 0.
+
+Beside the cycles, each present type has a take-part flag. It is cleared at
+START and set by the first march element that the type takes part in, in any
+iteration, since loop counts are left out here. A delay element sets no flag.
+The flag, not T[t], decides whether the type's memories are launched, because
+T[t] also holds the delays: under a program of delays alone every type has
+cycles but no type has its flag.
 
 Next, the types are ranked. A type's rank is the number of types with more
 cycles, or with equal cycles and a lower type number. Types absent from the
@@ -86,8 +103,34 @@ cycle, so the pass reads one element per cycle, and the whole pass takes
 about 17 cycles for March C-.
 
 The budget check runs beside the pass. It raises BUDGET_ERR when an enabled
-memory's type weight exceeds BUDGET. Program and budget errors are reported
-together in the same cycle when both apply.
+memory of a flagged type has a type weight above BUDGET. An enabled brom
+(weight 3) therefore never refuses March C-, even at BUDGET 1, while the ROM
+program at BUDGET 2 is refused. The flags settle two cycles before the pass
+drains, so the check is whole when the result is reported. Program and budget
+errors are reported together in the same cycle when both apply. After a
+program error the flags hold only the march elements ahead of the failing
+one, so BUDGET_ERR then counts the types of those elements (the
+specification does not say which types count for a program that is refused).
+
+Launch set and golden bit
+-------------------------
+
+When the check ends without an error, ``cmb_scheduler`` keeps the flags for
+the run. The launch set is MEM_ENABLE, taken at START, masked to the memories
+of flagged types, and only this set goes on the launcher's pending list. A
+memory outside it is never launched, so its group never reports it tested and
+it is in no session. When the set is empty (a program of delays alone, or
+one whose march elements no enabled type takes part in), the launcher finds
+nothing pending, and DONE is set a few cycles after the check with SESSIONS
+at 0 and no fail. Delay elements count in T[t] of every type as before, so
+every launched batch runs them.
+
+The golden-applies bit (``golden`` on every launch port) is PROG_SEL equal to
+10, the ROM signature program, taken at START and held until the next START.
+PROG_SEL cannot change while BUSY is set, but the bit is registered anyway so
+that it is stable for every batch of the run, ABORT included. The groups pass
+it to the ROM collars, which compare their signature with the golden value
+only when it is set.
 
 Batch forming
 -------------
@@ -297,10 +340,16 @@ Proofs
 
 The power budget and the launch rules are proved in SymbiYosys on two small
 builds, one group of four collars and two groups of two, with repair passes
-in. The program check and the backfill choice are free values there, which
-only adds behaviour. ``dv/formal/sched/README.rst`` lists the properties and
+in. The program check, the take-part flags and the backfill choice are free
+values there, which only adds behaviour, and the launch rules are stated
+against the enabled memories of flagged types. ``dv/formal/sched/README.rst`` lists the properties and
 tasks. Every property of the design, the facts that support the unbounded
-proofs included, is also a concurrent assertion in ``cmb_sched_checker``. The
+proofs included, is also a concurrent assertion in ``cmb_sched_checker``.
+The checker also works out the take-part flags on its own, from the elements
+the store returns up to END, and asserts that the scheduler's flags match
+them when the launches begin (``a_part_flags``), that no memory of an
+unflagged type is launched (``a_launch_takes_part``) and that ``golden``
+follows PROG_SEL at START (``a_golden``). The
 proof states the power account over registers of its harness, one sum for
 each release stage and group, and the checker states it as one sum over the
 launcher's stages (``a_account``).
@@ -312,8 +361,9 @@ launcher's stages (``a_account``).
      - strength
      - make target
    * - launch rules and bookkeeping (one launch per cycle, free contexts,
-       each memory once per START or re-test, enabled memories only, no
-       launch while held or idle, DONE only when nothing is owed)
+       each memory once per START or re-test, enabled memories of flagged
+       types only, no launch while held or idle, DONE only when nothing is
+       owed)
      - unbounded (abc pdr), and 24 cycles from reset (abc bmc3)
      - ``make formal``, and ``make formal-full`` for the bounded check
    * - power budget (``a_budget``, ``a_launch_fits``) and the launcher's
@@ -432,6 +482,16 @@ cycles before the launch, the check treats a context freed or a re-test owed
 in the last 16 cycles as both there and not there, and allows 16 cycles of
 slack, so it catches a share that is too large but not one that is too
 small.
+
+The testbench decides which memories must launch from the specification's
+take-part rule, over the program its own store holds, and fails a launch of
+any other memory. On the tb_rom build (``dv/unit/sched/tb_tb_rom.f``),
+``sched_rom_rom`` runs March C-, the ROM program, a user program with both
+kinds of element, a program of delays alone and a loop of signature elements
+with the ROMs disabled, and checks the budget below and at the heaviest ROM's
+weight under March C- and the ROM program. ``sched_rom_all`` adds random
+programs with signature elements, and the error cases include a signature
+element with a write, a hammer op or a masked op.
 
 The testbench also checks that the scheduler keeps going. After every event
 that can change what the launcher sees (a launch, a ``ctx_done`` with its
