@@ -34,6 +34,8 @@ collar/cmb_bg_gen.sv
 collar/cmb_compare.sv
 diag/cmb_fail_fifo.sv
 collar/cmb_collar.sv
+collar/cmb_misr.sv
+collar/cmb_rom_collar.sv
 fuse/cmb_chain_seg.sv
 fuse/cmb_fuse_pkg.sv
 fuse/cmb_fuse_walk.sv

@@ -173,10 +173,8 @@ module cmb_collar
   always_comb begin
     pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
 
-    pend_take = intra_runs(TYPE, pend_desc.intra, pend_desc.intra_invert);
-    if (pend_desc.has_mask && MASK_BYTES == 0) begin
-      pend_take = 1'b0;
-    end
+    pend_take = elem_takes_part(TYPE, pend_desc.intra, pend_desc.intra_invert, pend_desc.has_mask,
+                                pend_desc.signature);
     if (pend_desc.in_loop && pend_desc.iteration >= pend_own_count) begin
       pend_take = 1'b0;
     end

@@ -74,6 +74,7 @@ module cmb_group
   logic aborting;
   logic repair_mode;
   logic [PASS_W-1:0] max_passes;
+  logic golden;
 
   logic [NC-1:0] collar_busy;
   logic [NC-1:0] collar_fail;
@@ -180,11 +181,13 @@ module cmb_group
       aborting <= 1'b0;
       repair_mode <= 1'b0;
       max_passes <= '0;
+      golden <= 1'b0;
     end else begin
       clear <= launch.test_start;
       aborting <= launch.abort;
       repair_mode <= launch.repair_mode;
       max_passes <= launch.max_passes;
+      golden <= launch.golden;
       for (int unsigned c = 0; c < NC; c++) begin
         test_en[c] <= member[c] && ctx_test[select[c]];
         if (member[c] && ctx_done[select[c]]) begin
@@ -210,6 +213,7 @@ module cmb_group
     assign op_bus[c].aborting = aborting;
     assign op_bus[c].repair_mode = repair_mode;
     assign op_bus[c].max_passes = max_passes;
+    assign op_bus[c].golden = golden;
 
     assign collar_busy[c] = op_bus[c].busy;
     assign collar_fail[c] = op_bus[c].fail;
@@ -243,20 +247,39 @@ module cmb_group
     assign mem_rep_col_en[c] = mem_bus[c].rep_col_en;
     assign mem_rep_col_io[c] = mem_bus[c].rep_col_io;
 
-    cmb_collar #(
-        .TYPE(cmb_cfg_pkg::mem_type(GROUP, c))
-    ) u_collar (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .op          (op_bus[c].collar),
-        .func        (func_bus[c].slave),
-        .mem         (mem_bus[c].master),
-        .fail        (fail_bus[c].collar),
-        .test_mode   (mem_test[c]),
-        .chain_update(collar_chain_update[c]),
-        .chain_value (collar_chain_value[c]),
-        .repair_value(collar_repair_value[c])
-    );
+    // ROM types get the signature collar
+    if (is_rom(cmb_cfg_pkg::mem_type(GROUP, c))) begin : g_rom
+      cmb_rom_collar #(
+          .TYPE  (cmb_cfg_pkg::mem_type(GROUP, c)),
+          .GOLDEN(cmb_cfg_pkg::rom_golden(GROUP, c))
+      ) u_collar (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .op          (op_bus[c].collar),
+          .func        (func_bus[c].slave),
+          .mem         (mem_bus[c].master),
+          .fail        (fail_bus[c].collar),
+          .test_mode   (mem_test[c]),
+          .chain_update(collar_chain_update[c]),
+          .chain_value (collar_chain_value[c]),
+          .repair_value(collar_repair_value[c])
+      );
+    end else begin : g_sram
+      cmb_collar #(
+          .TYPE(cmb_cfg_pkg::mem_type(GROUP, c))
+      ) u_collar (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .op          (op_bus[c].collar),
+          .func        (func_bus[c].slave),
+          .mem         (mem_bus[c].master),
+          .fail        (fail_bus[c].collar),
+          .test_mode   (mem_test[c]),
+          .chain_update(collar_chain_update[c]),
+          .chain_value (collar_chain_value[c]),
+          .repair_value(collar_repair_value[c])
+      );
+    end
   end
 
   // Repair chain: commands and si are registered here because the chain

@@ -1,0 +1,400 @@
+// ROM collar. In functional mode the read port follows the chip's own bus and the
+// write port is held at 0. In test mode we walk our own depth as the SRAM collar
+// does, but every op is a read and every word read is compressed into a signature
+// register. When the launch ends we compare the signature with the instance's
+// golden value and, on a mismatch, set FAIL and queue one signature record.
+module cmb_rom_collar
+  import cmb_pkg::*;
+#(
+    parameter int unsigned              TYPE   = TYPE_RA,
+    parameter logic        [DATA_W-1:0] GOLDEN = '0
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+           cmb_op_if.collar   op,
+           cmb_mem_if.slave   func,
+           cmb_mem_if.master  mem,
+           cmb_fail_if.collar fail,
+    output logic              test_mode,
+    // A ROM has no spares and sits on no chain segment
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              chain_update,
+    input  repair_t           chain_value,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output repair_t           repair_value
+);
+
+  // Type constants
+  localparam mem_type_t MT = MEM_TYPES[TYPE];
+  localparam int unsigned WIDTH = MT.width;
+  localparam int unsigned DEPTH = MT.depth;
+  localparam int unsigned MUX = MT.mux;
+  localparam int unsigned LATENCY = MT.latency;
+  localparam logic [PASS_W-1:0] PASSES_MAX = '1;
+  localparam logic [DATA_W-1:0] POLY_FULL = sig_poly(TYPE);
+  localparam logic [DATA_W-1:0] SEED_FULL = sig_seed(TYPE);
+  localparam logic [WIDTH-1:0] POLY = POLY_FULL[WIDTH-1:0];
+  localparam logic [WIDTH-1:0] SEED = SEED_FULL[WIDTH-1:0];
+  localparam logic [WIDTH-1:0] GOLDEN_SIG = GOLDEN[WIDTH-1:0];
+
+  // Bits of the signature difference that a record carries
+  localparam int unsigned RECORD_DIFF_W = 32;
+
+  if (!is_rom(TYPE)) begin : g_bad_type
+    $error("cmb_rom_collar: TYPE must be a ROM type");
+  end
+
+  // Pending descriptor. A ROM reads only the walk, loop and signature fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t                           pend_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            pend_fresh;
+  logic        [       ITER_W-1:0] pend_own_count;
+  logic                            pend_take;
+
+  // Current pass
+  logic                            cur_take;
+
+  // Op register and generation. Every op is a read, so the write bit, source,
+  // mask and op index of the op word go unused.
+  logic                            op_accept;
+  logic                            pass_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_word_t                        op_q;
+  logic        [        ROW_W-1:0] walk_row;
+  logic        [        COL_W-1:0] walk_col;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            walk_active;
+  logic        [       ADDR_W-1:0] walk_addr;
+  logic                            issue;
+
+  // Macro input register and reads waiting for the macro
+  logic                            mac_rd_en;
+  logic        [       ADDR_W-1:0] mac_rd_addr;
+  logic        [        LATENCY:0] read_valid;
+  logic                            read_pending;
+
+  // Signature and verdict
+  logic        [        WIDTH-1:0] signature;
+  logic                            verdict_due;
+  logic        [        WIDTH-1:0] sig_diff;
+  logic        [RECORD_DIFF_W-1:0] record_diff;
+  logic                            verdict_fail;
+
+  // Signature record queue
+  diag_mode_e                      diag_mode;
+  logic                            record_push;
+  logic                            record_valid;
+  fail_entry_t                     record_entry;
+
+  // Results
+  logic                            busy;
+  logic                            pipe_busy;
+  logic                            test_mode_q;
+  logic                            test_en_q;
+  logic                            tested;
+  logic        [    SESSION_W-1:0] session;
+  logic                            pass_begin;
+  logic                            pass_end;
+  logic                            pass_open;
+  logic                            pass_aborted;
+  logic                            fail_sticky;
+  logic                            unrepairable;
+  logic        [       PASS_W-1:0] passes;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: descriptor double buffer and op register
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_fresh <= 1'b0;
+      pend_desc  <= '0;
+    end else begin
+      pend_fresh <= op.desc_valid;
+      if (op.desc_valid) begin
+        pend_desc <= op.desc;
+      end
+    end
+  end
+
+  // Take-part decision, once per pass from the pending descriptor
+  always_comb begin
+    pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
+
+    pend_take = elem_takes_part(TYPE, pend_desc.intra, pend_desc.intra_invert, pend_desc.has_mask,
+                                pend_desc.signature);
+    if (pend_desc.in_loop && pend_desc.iteration >= pend_own_count) begin
+      pend_take = 1'b0;
+    end
+  end
+
+  assign pass_start = op.test_en && op.op.valid && op.op.first;
+  assign op_accept  = op.test_en && op.op.valid && (op.op.first ? pend_take : cur_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_take <= 1'b0;
+    end else if (pass_start) begin
+      cur_take <= pend_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_q <= '0;
+    end else begin
+      if (op_accept) begin
+        op_q <= op.op;
+      end
+      op_q.valid <= op_accept;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: address
+
+  cmb_addr_gen #(
+      .DEPTH      (DEPTH),
+      .MUX        (MUX),
+      .ROW_TWIST  (MT.row_twist),
+      .COL_REVERSE(MT.col_reverse)
+  ) u_addr_gen (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .prep           (pend_fresh),
+      .prep_order     (pend_desc.order),
+      .prep_walk      (pend_desc.walk),
+      .prep_complement(pend_desc.complement),
+      .op_valid       (op_q.valid),
+      .op_first       (op_q.first),
+      .op_last        (op_q.last),
+      .active         (walk_active),
+      .addr           (walk_addr),
+      .row            (walk_row),
+      .col            (walk_col)
+  );
+
+  // A shallower collar idles at the barrier once its own walk is done
+  assign issue = op_q.valid && (op_q.first || walk_active);
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: macro input register and read latency
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mac_rd_addr <= '0;
+      read_valid  <= '0;
+    end else begin
+      if (issue) begin
+        mac_rd_addr <= walk_addr;
+      end
+      read_valid[0] <= issue;
+      for (int unsigned k = 1; k <= LATENCY; k++) begin
+        read_valid[k] <= read_valid[k-1];
+      end
+    end
+  end
+
+  assign mac_rd_en    = read_valid[0];
+  assign read_pending = |read_valid[LATENCY:1];
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: capture into the signature register
+
+  cmb_misr #(
+      .WIDTH(WIDTH),
+      .POLY (POLY),
+      .SEED (SEED)
+  ) u_misr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (pass_begin),
+      .clear    (op.clear),
+      .shift    (read_valid[LATENCY]),
+      .data     (mem.rd_data[WIDTH-1:0]),
+      .signature(signature)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pass end and verdict
+
+  // test_en falls with the last reads still in flight, so the pass ends once they are compressed
+  assign pass_begin = op.test_en && !test_en_q;
+  assign pass_end   = pass_open && !op.test_en && !pipe_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_open <= 1'b0;
+    end else if (pass_begin) begin
+      pass_open <= 1'b1;
+    end else if (pass_end) begin
+      pass_open <= 1'b0;
+    end
+  end
+
+  // The full-width difference is registered first, so the wide compare gets a cycle of its own
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_due <= 1'b0;
+    end else begin
+      verdict_due <= pass_end && op.golden && !pass_aborted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_end) begin
+      sig_diff <= signature ^ GOLDEN_SIG;
+    end
+  end
+
+  assign verdict_fail = verdict_due && (sig_diff != '0);
+  assign record_diff  = RECORD_DIFF_W'(sig_diff);
+
+  // ---------------------------------------------------------------------------
+  // Signature record queue, one entry
+
+  // Mode register at the collar end of the group's broadcast
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diag_mode <= DIAG_GONOGO;
+    end else begin
+      diag_mode <= fail.diag_mode;
+    end
+  end
+
+  assign record_push = verdict_fail && (diag_mode == DIAG_FIRST_FAIL || diag_mode == DIAG_FULL_LOG);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || op.clear) begin
+      record_valid <= 1'b0;
+    end else if (record_push) begin
+      record_valid <= 1'b1;
+    end else if (fail.pop) begin
+      record_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_push) begin
+      record_entry <= '{
+          session: session,
+          addr: record_diff[12:0],
+          elem: SIG_RECORD_ELEM,
+          iteration: '0,
+          op_index: '0,
+          syndrome: '{
+              low_bit: record_diff[20:13],
+              high_bit: record_diff[28:21],
+              count: {1'b0, record_diff[31:29]}
+          }
+      };
+    end
+  end
+
+  assign fail.valid     = record_valid;
+  assign fail.more      = 1'b0;
+  assign fail.entry     = record_entry;
+  assign fail.threshold = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Results
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_sticky  <= 1'b0;
+      pass_aborted <= 1'b0;
+      passes       <= '0;
+      unrepairable <= 1'b0;
+    end else if (op.clear) begin
+      fail_sticky  <= 1'b0;
+      pass_aborted <= 1'b0;
+      passes       <= '0;
+      unrepairable <= 1'b0;
+    end else if (pass_begin) begin
+      pass_aborted <= op.aborting;
+      if (passes != PASSES_MAX) begin
+        passes <= passes + PASS_W'(1);
+      end
+    end else begin
+      if (op.aborting && op.test_en) begin
+        pass_aborted <= 1'b1;
+      end
+      if (verdict_fail) begin
+        fail_sticky <= 1'b1;
+        if (op.repair_mode) begin
+          unrepairable <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Busy, mode and results
+
+  // Busy holds through the verdict, so the context's done follows FAIL and any record
+  assign pipe_busy = op_q.valid | mac_rd_en | read_pending;
+  assign busy = pipe_busy | pass_end | verdict_due;
+
+  // Take the macro at once, but give it back only with nothing in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_mode_q <= 1'b0;
+    end else if (op.test_en) begin
+      test_mode_q <= 1'b1;
+    end else if (!busy) begin
+      test_mode_q <= 1'b0;
+    end
+  end
+
+  assign test_mode = test_mode_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_en_q <= 1'b0;
+      tested    <= 1'b0;
+      session   <= '0;
+    end else begin
+      test_en_q <= op.test_en;
+      if (op.clear) begin
+        tested  <= 1'b0;
+        session <= '0;
+      end
+      if (op.test_en && !test_en_q) begin
+        tested  <= 1'b1;
+        session <= op.session;
+      end
+    end
+  end
+
+  assign repair_value           = '0;
+
+  assign op.busy                = busy;
+  assign op.fail                = fail_sticky;
+  assign op.retest              = 1'b0;
+  assign op.result.tested       = tested;
+  assign op.result.fail         = fail_sticky;
+  assign op.result.session      = session;
+  assign op.result.col_fail     = {{(DATA_W - WIDTH) {1'b0}}, signature};
+  assign op.result.repaired     = 1'b0;
+  assign op.result.unrepairable = unrepairable;
+  assign op.result.passes       = passes;
+  assign op.result.repair       = '0;
+
+  // ---------------------------------------------------------------------------
+  // Macro pins: reads only, and the write port and repair port at 0 in both modes
+
+  assign mem.rd_en              = test_mode ? mac_rd_en : func.rd_en;
+  assign mem.rd_addr            = test_mode ? mac_rd_addr : func.rd_addr;
+  assign mem.wr_en              = 1'b0;
+  assign mem.wr_addr            = '0;
+  assign mem.wr_data            = '0;
+  assign mem.wr_mask            = '0;
+
+  assign func.rd_data           = mem.rd_data;
+
+  assign mem.rep_row_en         = '0;
+  assign mem.rep_row            = '0;
+  assign mem.rep_col_en         = '0;
+  assign mem.rep_col_io         = '0;
+
+endmodule
