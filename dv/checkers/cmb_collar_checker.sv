@@ -41,7 +41,7 @@ module cmb_collar_checker
 );
 
   localparam int unsigned LATENCY = MEM_TYPES[TYPE].latency;
-  localparam bit SINGLE_PORT = MEM_TYPES[TYPE].two_port == 0;
+  localparam bit SINGLE_PORT = MEM_TYPES[TYPE].kind != MEM_1R1W;
 
   // Cycles from a read at the macro pins to its registered result
   localparam int unsigned READ_TO_RESULT = LATENCY + 3;

@@ -44,8 +44,12 @@ module cmb_cover_top
   logic [NUM_MEMS-1:0] read_fail;
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_fail_group
     for (genvar c = 0; c < NC; c++) begin : g_fail_collar
-      assign read_fail[g*NC+c] = g_group[g].u_group.g_collar[c].u_collar.result_valid
-          && g_group[g].u_group.g_collar[c].u_collar.result_fail;
+      if (is_rom(mem_type(g, c))) begin : g_rom
+        assign read_fail[g*NC+c] = 1'b0;
+      end else begin : g_sram
+        assign read_fail[g*NC+c] = g_group[g].u_group.g_collar[c].g_sram.u_collar.result_valid
+            && g_group[g].u_group.g_collar[c].g_sram.u_collar.result_fail;
+      end
     end
   end
 
