@@ -1,6 +1,7 @@
 cmb_access_checker.sv
 cmb_addr_gen_checker.sv
 cmb_collar_checker.sv
+cmb_rom_collar_checker.sv
 cmb_reset_seen.sv
 cmb_group_checker.sv
 cmb_seq_context_checker.sv

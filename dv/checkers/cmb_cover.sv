@@ -269,6 +269,36 @@ bind cmb_collar cmb_cover_collar #(
   .passes      (passes)
 );
 
+// ROM collars: verdicts, signature records and aborted passes
+module cmb_cover_rom_collar (
+  input logic clk,
+  input logic rst_n,
+  input logic verdict_due,
+  input logic verdict_fail,
+  input logic record_push,
+  input logic pass_end,
+  input logic pass_aborted
+);
+  c_rom_verdict_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_due && !verdict_fail);
+  c_rom_verdict_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fail);
+  c_rom_fail_record :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fail && record_push);
+  c_rom_aborted_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_end && pass_aborted);
+endmodule
+
+bind cmb_rom_collar cmb_cover_rom_collar u_cover (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .verdict_due (verdict_due),
+  .verdict_fail(verdict_fail),
+  .record_push (record_push),
+  .pass_end    (pass_end),
+  .pass_aborted(pass_aborted)
+);
+
 // Hammer counts as planned by a context's walker, and masked elements that the
 // walker drops for the types without a write mask (buf and tb). A batch holds one
 // type, so the collars of such a batch never see the pass.
