@@ -44,8 +44,12 @@ module cmb_cover_top
   logic [NUM_MEMS-1:0] read_fail;
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_fail_group
     for (genvar c = 0; c < NC; c++) begin : g_fail_collar
-      assign read_fail[g*NC+c] = g_group[g].u_group.g_collar[c].u_collar.result_valid
-          && g_group[g].u_group.g_collar[c].u_collar.result_fail;
+      if (is_rom(mem_type(g, c))) begin : g_rom
+        assign read_fail[g*NC+c] = 1'b0;
+      end else begin : g_sram
+        assign read_fail[g*NC+c] = g_group[g].u_group.g_collar[c].g_sram.u_collar.result_valid
+            && g_group[g].u_group.g_collar[c].g_sram.u_collar.result_fail;
+      end
     end
   end
 
@@ -263,6 +267,36 @@ bind cmb_collar cmb_cover_collar #(
   .pass_fail   (pass_fail),
   .soft_allowed(soft_allowed),
   .passes      (passes)
+);
+
+// ROM collars: verdicts, signature records and aborted passes
+module cmb_cover_rom_collar (
+  input logic clk,
+  input logic rst_n,
+  input logic verdict_due,
+  input logic verdict_fail,
+  input logic record_push,
+  input logic pass_end,
+  input logic pass_aborted
+);
+  c_rom_verdict_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_due && !verdict_fail);
+  c_rom_verdict_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fail);
+  c_rom_fail_record :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fail && record_push);
+  c_rom_aborted_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_end && pass_aborted);
+endmodule
+
+bind cmb_rom_collar cmb_cover_rom_collar u_cover (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .verdict_due (verdict_due),
+  .verdict_fail(verdict_fail),
+  .record_push (record_push),
+  .pass_end    (pass_end),
+  .pass_aborted(pass_aborted)
 );
 
 // Hammer counts as planned by a context's walker, and masked elements that the
