@@ -29,8 +29,9 @@ Ports
    * - ``op``
      - ``cmb_op_if.collar``
      - op word, descriptor, ``test_en``, session, clear, ``aborting``,
-       ``repair_mode`` and ``max_passes`` from the group; ``busy``, ``fail``,
-       ``retest`` and ``result`` back
+       ``repair_mode``, ``max_passes`` and ``golden`` from the group;
+       ``busy``, ``fail``, ``retest`` and ``result`` back (the SRAM collar
+       leaves ``golden`` unread)
    * - ``func``
      - ``cmb_mem_if.slave``
      - the chip's functional bus to this memory
@@ -166,7 +167,11 @@ type, whether it takes part. It sits out a pass when any of these hold:
   runs only where the class alone would skip it);
 - the descriptor has a masked op and the type has no write mask;
 - the pass is in a loop and its iteration is not below the type's own count,
-  ``loop_iterations`` of the loop count mode and count.
+  ``loop_iterations`` of the loop count mode and count;
+- the element is a signature element.
+
+All but the loop rule are one call of ``elem_takes_part`` in ``cmb_pkg``,
+which the contexts and the scheduler also use.
 
 The pass index j is computed at the same time: the fixed index, the iteration
 plus the index in loop mode, or the type's own count minus 1 in last-level
@@ -385,3 +390,206 @@ Assertions
 
 The collar has no unit testbench. The top-level tests run it, with these
 assertions on.
+
+ROM collar
+==========
+
+A ROM sits behind its own collar (``cmb_rom_collar``), which the group
+instantiates instead of ``cmb_collar`` for every type whose kind is ROM. There
+is no expected data to compare a ROM read with, so the collar compresses every
+word it reads into a signature register (``cmb_misr``) and compares the
+signature with the instance's golden value once the launch has ended. It keeps
+the SRAM collar's op register, descriptor double buffer, take-part decision,
+address generator and latency alignment, with the same names, and has no
+background generator, comparator, analyzer, repair register or chain segment.
+
+The collar takes two parameters: the type number and ``GOLDEN``, the
+instance's ``rom_golden(GROUP, c)`` from the build's ``cmb_cfg_pkg``. Its ports
+are those of the SRAM collar. ``chain_update`` and ``chain_value`` are unused,
+and ``repair_value`` and the macro's repair port are driven 0.
+
+Functional mode and the write port
+----------------------------------
+
+Only the read side has a mux. With ``test_mode`` low, ``rd_en`` and
+``rd_addr`` follow ``func`` combinationally, and ``func.rd_data`` is
+``mem.rd_data`` in both modes. ``wr_en``, ``wr_addr``, ``wr_data`` and
+``wr_mask`` are tied to 0 in both modes, so a functional write from the chip
+never reaches a ROM. ``test_mode`` is set and cleared exactly as in the SRAM
+collar.
+
+Pipeline
+--------
+
+The collar takes part in a pass when ``elem_takes_part`` says so, which for a
+ROM means the element is a signature element, and the iteration is below the
+type's own loop count. Every accepted op is a read, whatever its write bit,
+source and mask flag. Cycle 0 is the cycle in which the op word is at the
+collar input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+   * - 1 op register
+     - 0
+     - op word and take-part decision registered; descriptor double buffer
+   * - 2 address
+     - 1
+     - address generator output, with the type's scramble
+   * - 3 macro input register
+     - 2
+     - ``rd_en`` and ``rd_addr`` at the pins
+   * - macro
+     - 2 + L
+     - read data on ``mem.rd_data``
+   * - 4 capture
+     - 2 + L
+     - the low W bits of ``mem.rd_data`` are compressed into the signature
+       register at the end of the cycle
+
+We compress straight from the macro pins. The register's next state is one
+XOR of three terms per bit, about as deep as the SRAM collar's capture mux, so
+the signature register is the capture register and no extra word of flops is
+needed.
+
+Signature register
+------------------
+
+``cmb_misr`` is W bits wide, with W the ROM's word width, and takes the
+polynomial P = ``sig_poly(TYPE)`` and the seed ``sig_seed(TYPE)`` (W ones) as
+parameters. In each cycle with a read word d at the capture stage it computes
+``S' = ((S << 1) mod 2^W) ^ (S[W-1] ? P : 0) ^ d`` on the whole word. Its
+other operations are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - S becomes
+   * - ``test_en`` rises (launch)
+     - the seed
+   * - ``clear`` (START)
+     - 0
+   * - a read word at the capture stage
+     - the compressed value
+   * - reset
+     - 0
+
+A launch wins over ``clear`` in the same cycle. Neither can meet a read word,
+because ``clear`` comes only with nothing in flight and a launch's first read
+reaches the capture stage three cycles after ``test_en`` rises at the
+earliest. Holds and gaps between passes only delay reads, so they never change
+the signature.
+
+Verdict and record
+------------------
+
+The pass ends as in the SRAM collar, in the first cycle in which ``test_en``
+is low and stages 1 to 3 and the reads waiting out the latency are empty. The
+last read has then been compressed. In that cycle we register the full
+difference S XOR golden, and the flag that a verdict is due, which is set when
+``op.golden`` is high and the launch was not aborted. The wide compare then
+has a cycle of its own: in the next cycle a nonzero difference is the failing
+verdict. With the last op at the collar input in cycle t, the pass ends in
+cycle t + 3 + L, the verdict is taken in cycle t + 4 + L, and FAIL and the
+record are visible from cycle t + 5 + L.
+
+The abort flag is latched as in the SRAM collar, from ``aborting`` at the
+launch and while ``test_en`` is high. The group's ``aborting`` leads the fall
+of ``test_en`` after an ABORT by two cycles, so an ABORT during the walk
+always drops the verdict. An ABORT that comes after ``test_en`` has fallen
+leaves the verdict in place, which the specification allows.
+
+A failing verdict sets FAIL, which stays set until ``clear``, and in repair
+mode also UNREPAIRABLE. In first-fail and full-log modes it also puts one
+signature record into the collar's queue. The mode is registered at the
+collar, as in ``cmb_fail_fifo``. With D the low 32 bits of the difference
+(zero-extended for W below 32), the record is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - session
+     - the session of the launch
+   * - addr
+     - D[12:0]
+   * - elem
+     - ``SIG_RECORD_ELEM`` (63)
+   * - iteration, op index
+     - 0
+   * - syndrome low bit, high bit
+     - D[20:13], D[28:21]
+   * - syndrome count
+     - {0, D[31:29]}
+
+For example, a brom whose signature differs from its golden value only in
+bit 14 gives D = 0x4000, so the record has address 0 and lowest failing bit
+0x02.
+
+The queue holds one entry, because a ROM makes at most one verdict per launch
+and is never re-tested. ``valid`` is high while the entry is held, ``pop``
+empties it, and ``more`` and ``threshold`` are always 0. ``clear`` empties
+the queue, as it does the SRAM collar's.
+
+Busy and results
+----------------
+
+``busy`` is the OR of stages 1 to 3, the reads in the latency pipe, the pass
+end and the verdict cycle. It falls in the cycle in which FAIL and any record
+are visible, so the context's ``ctx_done`` always follows the verdict, and the
+record is in the queue (and so in the group's ``pending``) before ``busy``
+drops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value
+   * - ``result.tested``, ``result.session``, ``result.passes``
+     - as in the SRAM collar
+   * - ``result.fail``, ``fail``
+     - the verdict's sticky FAIL
+   * - ``result.col_fail``
+     - S, zero-extended, live
+   * - ``result.unrepairable``
+     - set by a failing verdict in repair mode
+   * - ``result.repaired``, ``retest``, ``result.repair``
+     - 0
+
+ROM assertions
+--------------
+
+``cmb_rom_collar_checker`` is bound to every ROM collar:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``a_no_write``
+     - the write port is 0 in every cycle
+   * - ``a_read_in_test``, ``a_read_from_issue``
+     - a test read reaches the pins only in test mode, once per issued op
+   * - ``a_queue_one``, ``a_no_overflow``, ``a_pop_valid``
+     - the queue never reports a second entry, is never pushed while full
+       without a pop, and is popped only when valid
+   * - ``a_record_mode``, ``a_record_verdict``
+     - a record only in first-fail or full-log mode, and only with a failing
+       verdict under ``golden`` without an abort
+   * - ``a_verdict_golden``, ``a_verdict_after_end``, ``a_one_verdict``
+     - a verdict only under ``golden`` without an abort, in the cycle after
+       the pass end, and at most once per launch
+   * - ``a_verdict_busy``
+     - ``busy`` covers the pass end and the verdict
+   * - ``a_fail_golden``
+     - FAIL rises only from a failing verdict under ``golden``
+   * - ``a_end_after_begin``, ``a_clear_idle``
+     - a pass end only after a launch, and ``clear`` only when idle
+
+Its cover points (``cmb_cover_rom_collar``) are a passing verdict, a failing
+verdict, a failing verdict with a record, and an aborted ROM pass.
