@@ -5,7 +5,7 @@
 
 #include "../cmb_model_int.h"
 
-enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8 };
+enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, BROM = 13, RA = 15, RB = 16 };
 
 static int failures;
 static int checks;
@@ -26,6 +26,7 @@ struct elem_spec {
   unsigned delay_count;
   int op_count;
   unsigned ops[8];
+  int signature;
 };
 
 #define W(src) (1u | ((unsigned)(src) << 1))
@@ -43,7 +44,7 @@ static void load_elem(int index, const struct elem_spec *spec)
              (uint32_t)spec->bg_mode << 14 | (uint32_t)spec->bg_index << 16 | (uint32_t)spec->intra << 26 |
              (uint32_t)spec->loop_begin << 28 | (uint32_t)spec->loop_end << 29 | (uint32_t)spec->loop_mode << 30;
   words[1] = (uint32_t)spec->loop_count | (uint32_t)spec->hammer << 8 | (uint32_t)spec->mask_pattern << 16 |
-             (uint32_t)spec->delay_shift << 20;
+             (uint32_t)spec->delay_shift << 20 | (uint32_t)spec->signature << 25;
   for (k = 0; k < 8; k++) {
     int bit = 64 + 5 * k;
     uint64_t op = spec->ops[k] & 31u;
@@ -294,7 +295,7 @@ static void test_check(void)
 static void test_streams(void)
 {
   static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160,
-                                                          2560,  20480, 2560,  1280};
+                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0};
   struct elem_spec spec;
   int write, addr, t, i, bad;
   uint32_t mask;
@@ -314,7 +315,7 @@ static void test_streams(void)
 
   /* Ops per word of every ROM program, from the specification's table */
   {
-    static const int columns[8] = {SPAD, CACHE, BUF, FIFO, RF, TD, TB, 13};
+    static const int columns[8] = {SPAD, CACHE, BUF, FIFO, RF, TD, TB, CMB_TYPE_W16};
     static const int per_word[9][8] = {
       {5, 5, 5, 5, 5, 5, 5, 5},
       {10, 10, 10, 10, 10, 10, 10, 10},
@@ -326,7 +327,7 @@ static void test_streams(void)
       {586, 266, 522, 10, 1034, 26, 42, 74},
       {16, 16, 16, 16, 37, 37, 37, 37},
     };
-    int select, column;
+    int select, column, type;
     char what[64];
 
     for (select = 1; select <= 9; select++) {
@@ -340,8 +341,21 @@ static void test_streams(void)
         expect_ll(what, cmb_stream_of(type)->total_ops, (long long)per_word[select - 1][column] * cmb_types[type].depth);
       }
     }
-    cmb_model_select_program(10);
-    expect_ll("select 10 refused", cmb_model_check_program(), 1);
+    cmb_model_select_program(CMB_PROG_ROM_SIG);
+    expect_ll("select 10 passes the program check", cmb_model_check_program(), 0);
+    for (type = 0; type < CMB_NUM_TYPES; type++) {
+      snprintf(what, sizeof(what), "select 10 ops per word on %s", cmb_types[type].name);
+      expect_ll(what, cmb_stream_of(type)->total_ops, cmb_is_rom(type) ? 2LL * cmb_types[type].depth : 0);
+      snprintf(what, sizeof(what), "select 10 launches %s", cmb_types[type].name);
+      expect_ll(what, cmb_model_type_launched(type), cmb_is_rom(type));
+    }
+    cmb_model_select_program(CMB_PROG_MARCH_CM);
+    for (type = 0; type < CMB_NUM_TYPES; type++) {
+      snprintf(what, sizeof(what), "March C- launches %s", cmb_types[type].name);
+      expect_ll(what, cmb_model_type_launched(type), !cmb_is_rom(type));
+    }
+    cmb_model_select_program(11);
+    expect_ll("select 11 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(15);
     expect_ll("select 15 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(CMB_PROG_MATS_PLUS);
@@ -1409,6 +1423,208 @@ static void test_ra_random(void)
   }
 }
 
+
+/* ROM types: the signature element's check, take-part and launch, the
+   signature register, the verdict and record, and each ROM fault */
+static void rom_word(int mem, int addr, uint32_t low, uint32_t high)
+{
+  svBitVecVal data[CMB_DATA_WORDS] = {0};
+
+  data[0] = low;
+  data[1] = high;
+  cmb_model_set_rom_word(mem, addr, data);
+}
+
+static uint32_t mem_read(int mem, int addr)
+{
+  svBitVecVal data[CMB_DATA_WORDS];
+
+  cmb_mem_read(mem, addr, data, 0);
+  return data[0];
+}
+
+static uint32_t signature_low(int mem)
+{
+  svBitVecVal data[CMB_DATA_WORDS];
+
+  cmb_model_signature(mem, data);
+  return data[0];
+}
+
+static void test_rom(void)
+{
+  struct elem_spec spec;
+  svBitVecVal golden[CMB_DATA_WORDS] = {0}, vector[CMB_DATA_WORDS];
+  cmb_word sig, zero;
+  uint32_t words[3], difference;
+  int op, addr, mem;
+
+  /* Program check of signature elements */
+  cmb_model_reset();
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 2, R(CMB_SRC_D), R(CMB_SRC_ND));
+  spec.signature = 1;
+  load_elem(0, &spec);
+  load_end(1);
+  expect_ll("signature reads pass", cmb_model_check_program(), 0);
+  spec.ops[1] = W(CMB_SRC_D);
+  load_elem(0, &spec);
+  expect_ll("signature write refused", cmb_model_check_program(), 1);
+  spec.ops[1] = R(CMB_SRC_D) | HAMMER;
+  load_elem(0, &spec);
+  expect_ll("signature hammer refused", cmb_model_check_program(), 1);
+  spec.ops[1] = R(CMB_SRC_D) | MASKED;
+  load_elem(0, &spec);
+  expect_ll("signature byte mask refused", cmb_model_check_program(), 1);
+  spec.op_count = 1;
+  load_elem(0, &spec);
+  expect_ll("op past the count not checked", cmb_model_check_program(), 0);
+  spec.signature = 0;
+  spec.ops[0] = W(CMB_SRC_D);
+  load_elem(0, &spec);
+  expect_ll("write outside a signature element passes", cmb_model_check_program(), 0);
+
+  /* Take part and launch */
+  cmb_model_reset();
+  cmb_model_set_collars(4);
+  cmb_model_add_memory(0, BROM);
+  cmb_model_add_memory(1, RA);
+  cmb_model_add_memory(2, TD);
+  cmb_model_add_memory(3, TB);
+  cmb_model_select_program(CMB_PROG_RAM);
+  memset(&spec, 0, sizeof(spec));
+  spec.kind = CMB_KIND_DELAY;
+  spec.delay_count = 10;
+  load_elem(0, &spec);
+  load_end(1);
+  cmb_model_predict();
+  expect_ll("delays alone launch nothing", cmb_model_sessions(), 0);
+  expect_ll("delays alone: td not tested", cmb_model_tested(2), 0);
+  expect_ll("delays alone: td passes", cmb_model_passes(2), 0);
+  expect_ll("delays alone: no schedule", cmb_model_schedule_bound(1), 0);
+
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  spec.signature = 1;
+  load_elem(0, &spec);
+  cmb_model_set_budget(2);
+  cmb_model_predict();
+  expect_ll("brom over the budget under a signature program", cmb_model_schedule_bound(2), -1);
+  cmb_model_set_enable(0, 0);
+  cmb_model_predict();
+  expect_ll("ra alone under a signature program", cmb_model_sessions(), 1);
+  expect_ll("ra tested", cmb_model_tested(1), 1);
+  expect_ll("td not tested", cmb_model_tested(2), 0);
+  expect_ll("ra ops", cmb_model_op_count(1), 48);
+  expect_ll("td ops", cmb_model_op_count(2), 0);
+  expect_ll("no verdict under the program RAM", cmb_model_rom_verdict(1), 0);
+  expect_ll("no fail under the program RAM", cmb_model_fail(1), 0);
+  expect_ll("ra signature launched", cmb_model_signature(1, vector), 1);
+  expect_ll("td has no signature", cmb_model_signature(2, vector), -1);
+
+  cmb_model_set_enable(0, 1);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  cmb_model_predict();
+  expect_ll("March C- with brom over the budget", cmb_model_sessions(), 2);
+  expect_ll("brom not tested under March C-", cmb_model_tested(0), 0);
+  expect_ll("brom signature under March C-", signature_low(0), 0);
+  expect_ll("schedule bound leaves out the ROMs", cmb_model_schedule_bound(1),
+            cmb_model_ops_per_memory(TD) + cmb_model_ops_per_memory(TB));
+
+  /* One step from the seed with a zero word: ones << 1 xor the taps 23, 22, 17, 0 */
+  cmb_word_ones(&sig, 24);
+  cmb_word_zero(&zero);
+  cmb_sig_step(&cmb_types[RA], &sig, &zero);
+  expect_ll("ra step from the seed", sig.w[0], 0xfffffeu ^ 0xc20001u);
+  cmb_word_ones(&sig, 40);
+  cmb_word_set_bit(&sig, 39, 0);
+  cmb_sig_step(&cmb_types[RB], &sig, &zero);
+  expect_ll("rb step without feedback, low", sig.w[0], 0xfffffffeu);
+  expect_ll("rb step without feedback, high", sig.w[1], 0xffu);
+
+  /* Verdict, record and repair under select 10 */
+  cmb_model_reset();
+  cmb_model_add_memory(0, RA);
+  for (addr = 0; addr < 48; addr++)
+    rom_word(0, addr, (uint32_t)(addr * 0x10203u + 0x5a5a5u) & 0xffffffu, 0);
+  cmb_model_select_program(CMB_PROG_ROM_SIG);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  cmb_model_predict();
+  cmb_model_rom_golden(0, golden);
+  expect_ll("fault-free signature is the golden", signature_low(0), golden[0]);
+  expect_ll("fault-free verdict", cmb_model_rom_verdict(0), 1);
+  expect_ll("fault-free log", cmb_model_log_count(0), 0);
+  cmb_model_col_fail(0, vector);
+  expect_ll("RESULT_COLFAIL shows the signature", vector[0], golden[0]);
+
+  cmb_model_add_fault(0, CMB_FAULT_ROM_BIT, 5, 3, 0, 0, !((5 * 0x10203u + 0x5a5a5u) >> 3 & 1), 0);
+  cmb_model_predict();
+  difference = signature_low(0) ^ golden[0];
+  expect_ll("stuck bit verdict", cmb_model_rom_verdict(0), 2);
+  expect_ll("stuck bit fail", cmb_model_fail(0), 1);
+  expect_ll("stuck bit reads", cmb_model_fail_read_count(0), 2);
+  expect_ll("one signature record", cmb_model_log_count(0), 1);
+  log_fields(0, 0, &op, words);
+  expect_ll("record at the pass end", op, 96);
+  expect_ll("record address", words[0] >> 18 & 0x1fffu, difference & 0x1fffu);
+  expect_ll("record element", words[1] & 0x3fu, 63);
+  expect_ll("record iteration and op", words[1] >> 6, 0);
+  expect_ll("record syndrome", words[2], difference >> 13);
+  expect_ll("record well formed", cmb_model_log_well_formed(words), 1);
+  cmb_model_set_diag_mode(CMB_DIAG_GONOGO);
+  expect_ll("no record in go/no-go", cmb_model_log_count(0), 0);
+  cmb_model_set_diag_mode(CMB_DIAG_FIRST_FAIL);
+  expect_ll("record in first-fail", cmb_model_log_count(0), 1);
+  cmb_model_set_repair_mode(1, 4);
+  cmb_model_predict();
+  expect_ll("failing ROM unrepairable", cmb_model_repair_result(0, vector), 2);
+  expect_ll("failing ROM runs once", cmb_model_passes(0), 1);
+  cmb_model_set_repair_mode(0, 1);
+
+  cmb_model_reset();
+  cmb_model_add_memory(0, RA);
+  cmb_model_select_program(CMB_PROG_ROM_SIG);
+  golden[0] ^= 1;
+  cmb_model_set_rom_golden(0, golden);
+  cmb_model_predict();
+  expect_ll("given golden decides", cmb_model_rom_verdict(0), 2);
+
+  /* ROM faults at the macro storage: ra is 2 columns, so column 1 holds the odd words */
+  cmb_model_reset();
+  mem = 0;
+  cmb_model_add_memory(mem, RA);
+  for (addr = 0; addr < 48; addr++)
+    rom_word(mem, addr, (uint32_t)addr << 8 | 0x00f0u, 0);
+  expect_ll("SRAM kind refused on a ROM", cmb_model_add_fault(mem, CMB_FAULT_STUCK_AT, 1, 0, 0, 0, 1, 0), -1);
+  expect_ll("column past the mux refused", cmb_model_add_fault(mem, CMB_FAULT_ROM_COLUMN, 2, 0, 0, 0, 1, 0), -1);
+  cmb_model_add_fault(mem, CMB_FAULT_ROM_BIT, 4, 0, 0, 0, 1, 0);
+  cmb_model_add_fault(mem, CMB_FAULT_ROM_COLUMN, 1, 23, 0, 0, 1, 0);
+  cmb_model_add_fault(mem, CMB_FAULT_ROM_DECODER, 10, 0, 11, 0, 0, 0);
+  cmb_model_add_fault(mem, CMB_FAULT_ROM_DECODER, 12, 0, 13, 0, 1, 0);
+  cmb_model_add_fault(mem, CMB_FAULT_ROM_DECODER, 14, 0, 16, 0, 2, 0);
+  cmb_model_add_fault(mem, CMB_FAULT_ROM_PREVIOUS, 20, 0, 30, 0, 0, 0);
+  cmb_mem_clear(mem);
+  expect_ll("stuck bit", mem_read(mem, 4), 0x04f1u);
+  expect_ll("stuck column on an odd word", mem_read(mem, 7), 0x8007f0u);
+  expect_ll("stuck column leaves even words", mem_read(mem, 6), 0x06f0u);
+  expect_ll("decoder reads the other word", mem_read(mem, 10), 0x800bf0u);
+  expect_ll("decoder AND", mem_read(mem, 12), 0x0cf0u & 0x800df0u);
+  expect_ll("decoder OR", mem_read(mem, 14), 0x0ef0u | 0x10f0u);
+  expect_ll("previous address not met", mem_read(mem, 20), 0x14f0u);
+  mem_read(mem, 30);
+  expect_ll("previous address met", mem_read(mem, 20), 0x1ef0u);
+  expect_ll("previous address once", mem_read(mem, 20), 0x14f0u);
+  cmb_model_get_rom_word(mem, 7, vector);
+  expect_ll("content is fault-free", vector[0], 0x07f0u);
+  cmb_model_select_program(CMB_PROG_ROM_SIG);
+  cmb_model_predict();
+  cmb_model_get_op(mem, 0, &op, &addr, vector, words);
+  expect_ll("ROM op is a read", op, 0);
+  expect_ll("ROM op data is the content", vector[0], (uint32_t)addr << 8 | 0xf0u);
+  cmb_model_get_op(mem, 95, &op, &addr, vector, words);
+  expect_ll("last ROM op at address 0", addr, 0);
+  expect_ll("ROM storage unchanged by the prediction", mem_read(mem, 5), 0x8005f0u);
+}
+
 int main(void)
 {
   test_walk();
@@ -1428,6 +1644,7 @@ int main(void)
   test_fuse();
   test_ra_cases();
   test_ra_random();
+  test_rom();
   cmb_model_reset();
 
   printf("%d checks, %d mismatches\n", checks, failures);
