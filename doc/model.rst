@@ -27,9 +27,10 @@ Structure
      - declarations shared by the sources
    * - ``cmb_types.c``
      - the memory-type table, typed in from the specification, a 16-bit
-       adjacent type for the fault simulator, and data-word helpers
+       adjacent type for the fault simulator, data-word helpers and the
+       signature register step
    * - ``cmb_prog.c``
-     - program RAM, the nine ROM programs, element decode and the START
+     - program RAM, the ten built-in programs, element decode and the START
        program check
    * - ``cmb_walk.c``
      - the address walk, the scramble and each type's pass list
@@ -81,8 +82,11 @@ room.
   end with such an element after their loop, which has to carry the loop's
   count fields again.
 - An element with loop index mode outside a loop runs as iteration 0.
-- A program select other than 0 to 9 holds no program, so the check refuses
+- A program select other than 0 to 10 holds no program, so the check refuses
   it for the missing END.
+- The signature flag (bit 57) is read on march elements only. The check
+  refuses a signature element with the write, hammer or byte-mask flag on any
+  of its first ``op count`` ops, and ops past the count are not looked at.
 - The ROM encodes ⇕ as order "either".
 
 Op at the pins
@@ -106,6 +110,9 @@ address, the data and a mask.
    * - any op on a type without a write mask
      - as above
      - 0
+
+On a ROM every op is a read, its data is the content word at its address
+(what a fault-free ROM returns) and its mask is 0.
 
 A masked read expects the source data in its enabled bytes and the inverse in
 the others. For example, ta (two bytes of 8 bits) reading D = 0 with mask
@@ -251,6 +258,10 @@ unknown kind, an address or bit outside the type, a coupling whose two cells
 are the same, a decoder fault from an address to itself, or a value or param
 outside the table. Fields that a kind does not use are ignored.
 
+Kinds 0 to 12 apply to SRAM types and kinds 13 to 16 to ROM types (see
+"ROMs" below). ``cmb_model_add_fault`` refuses a kind on a type of the other
+kind, and ``cmb_model_random_faults`` adds nothing there.
+
 Random faults
 ~~~~~~~~~~~~~
 
@@ -372,6 +383,197 @@ three records in full-log mode, at elements 1, 3 and 5 with op index 0, each
 with bit 13 as lowest and highest failing bit and a count of 1. In first-fail
 mode only the one at element 1 remains.
 
+ROMs
+----
+
+The ROM types brom, lrom, ra and rb sit in the type table with their kind,
+scramble, weight and signature polynomial, so the model has 17 types (and
+the fault simulator's 16-bit type after them, as number 17).
+
+Content
+~~~~~~~
+
+A ROM memory's storage holds its content, all zeros until the testbench
+gives one. ``cmb_model_load_rom`` reads a file with one hexadecimal word per
+line in address order, as ``dv/bin/gen_rom`` writes them
+(``dv/tests/cases/rom/tb_rom/mem<N>.hex``). Blank lines are skipped, and the
+file must hold exactly depth words, each no wider than the type, or the call
+returns -1 and the content stays as it was. ``cmb_model_set_rom_word`` sets
+one word. The content is read-only: ``cmb_mem_write`` on a ROM does nothing,
+and ``cmb_mem_clear`` puts the content back and forgets the previous read.
+The macro model reads a ROM through ``cmb_mem_read`` as it reads an SRAM,
+and gets the content with the ROM faults applied.
+
+Launch
+~~~~~~
+
+A memory takes part in an element by the rule of ``elem_takes_part`` in
+``cmb_pkg``: a ROM type in signature elements only, an SRAM type never in
+one. A type that takes part in no march element before END (loop counts
+left out) is not launched. Such a memory predicts no ops, zero passes, no
+fail and a zero signature, is in no session and does not count in the
+budget or in ``cmb_model_schedule_bound``. So a program of retention delays
+alone launches nothing and ``cmb_model_sessions`` gives 0, and a brom of
+weight 3 under March C- does not refuse a budget of 1.
+``cmb_model_tested`` gives the expected TESTED of an enabled memory.
+
+Signature prediction
+~~~~~~~~~~~~~~~~~~~~
+
+A launched ROM runs its op stream on a private copy of its storage with its
+fault list. The signature register starts at W ones, and every word that a
+read returns is compressed in op order with the step of the specification,
+``S' = (S << 1 mod 2^W) xor (S[W-1] ? P : 0) xor d``. Every read of every
+signature element of the launch goes into the same register, and retention
+delays change nothing. ``cmb_model_signature`` gives S, and
+``cmb_model_col_fail`` gives the same value for a ROM, since RESULT_COLFAIL
+shows the signature there. Reads that return another word than the content
+are kept as failing reads for information (``cmb_model_fail_read_count``),
+but only the verdict sets FAIL.
+
+The verdict is taken only under select 10. Its golden is the one that the
+testbench hands over from the build's ``rom_golden`` with
+``cmb_model_set_rom_golden``, or else the model's own, which is the
+signature of the fault-free content under the ROM program (every word read
+up, then down, in fast-column order). ``cmb_model_rom_golden`` gives the
+model's own value. ``cmb_model_rom_verdict`` is 0 for no verdict (another
+program, or not launched), 1 for a match and 2 for a mismatch. A mismatch
+sets FAIL and, in first-fail and full-log modes, adds one signature record:
+element 63, iteration 0, op index 0, the address field D[12:0] and the
+syndrome fields D[20:13], D[28:21] and D[31:29] of ``D = S xor golden``.
+Its op number is the ROM's op count, since the record is made when the pass
+ends. In repair mode a failing ROM is UNREPAIRABLE after its one pass.
+
+The model does not see ABORT, so the testbench drops the verdict and the
+record of an aborted launch itself.
+
+For example, a ra holding word ``0x10203 a + 0x5a5a5`` at address a, with
+bit 3 of word 5 stuck at the other value, returns a wrong word on two reads
+(one per element), and gives verdict 2 and one record under select 10
+(``make model-test``).
+
+ROM faults
+~~~~~~~~~~
+
+The specification leaves ROM fault models to the model. A ROM fault acts
+when a read returns data, so it is the same whether or not the word has
+been read before, except for the previous-address fault.
+
+.. list-table:: ROM fault kinds
+   :header-rows: 1
+
+   * - kind
+     - name
+     - addr, bit, aggr_addr
+     - value
+     - behaviour
+   * - 13
+     - stuck bit
+     - word, data bit
+     - stuck value
+     - that bit of that word always reads value
+   * - 14
+     - stuck column
+     - column select (0 to mux-1), data bit
+     - stuck value
+     - the bit reads value on every word whose physical column select is
+       addr, in every row
+   * - 15
+     - address decoder
+     - address a, unused, word b
+     - 0 word b, 1 AND, 2 OR
+     - a read of a returns word b, or the AND or the OR of words a and b
+   * - 16
+     - previous address
+     - address a, unused, address p
+     - unused
+     - a read of a directly after a read of p returns word p
+
+Stuck bits and stuck columns act on the words that a decoder or
+previous-address fault brings. The first previous-address fault that matches
+decides a read, then the first decoder fault on its address. "Directly
+after" means the memory's previous read since its storage was cleared,
+whatever the cycles between them. The ROM program reads a word after
+another only along its walk, so a previous-address fault is sensitized only
+where p comes just before or just after a in the walk.
+
+ROM fault simulator
+~~~~~~~~~~~~~~~~~~~
+
+``dv/model/test/rom_sim.c`` fills ra (24 bits, narrower than 32) and rb (40
+bits, wider) from a fixed seed and runs every ROM fault alone under
+select 10: every word, bit and value for stuck bits, every column select,
+IO and value for stuck columns, every ordered pair and mode for decoder
+faults, and every ordered pair for previous-address faults. It counts the
+faults that change at least one read word and checks that each of them
+changes the signature and gives verdict 2. ``make model-test`` prints:
+
+.. list-table:: ROM faults under select 10
+   :header-rows: 1
+
+   * - type
+     - kind
+     - faults
+     - change a read
+     - change the signature
+   * - ra
+     - stuck bit
+     - 2,304
+     - 1,152
+     - 1,152
+   * - ra
+     - stuck column
+     - 96
+     - 96
+     - 96
+   * - ra
+     - address decoder
+     - 6,768
+     - 6,762
+     - 6,762
+   * - ra
+     - previous address
+     - 2,256
+     - 94
+     - 94
+   * - rb
+     - stuck bit
+     - 3,840
+     - 1,920
+     - 1,920
+   * - rb
+     - stuck column
+     - 320
+     - 320
+     - 320
+   * - rb
+     - address decoder
+     - 6,768
+     - 6,768
+     - 6,768
+   * - rb
+     - previous address
+     - 2,256
+     - 94
+     - 94
+
+Half of the stuck bits hold the value the content has already. The six
+decoder faults of ra that change nothing are AND or OR modes on word pairs
+whose bits nest, and the 94 previous-address faults are the 47 neighbours in
+the walk, in each direction. A single wrong word cannot alias, because its
+two reads inject the same error 96 steps apart at most and the polynomials
+are maximal-length, so all the stuck-bit results follow from the step. The
+other kinds could alias in principle and none does on this content.
+
+The same program then reads ``rtl/cfg/tb_rom/cmb_cfg_pkg.sv``, takes the
+type of each memory from ``GROUP_TYPES`` and each ``N: golden =
+DATA_W'(W'hX);`` line, loads ``mem<N>.hex`` and checks that the model's own
+golden and its predicted signature both equal the generated one, with a
+passing verdict. ``dv/bin/gen_rom`` and the model are written apart, so this
+checks the polynomials, the walk and the scramble of every ROM type on both
+sides. A missing file, an unparsed line or a ROM without a golden fails the
+check.
+
 Fuse images
 ~~~~~~~~~~~
 
@@ -420,7 +622,7 @@ API
    * - ``void cmb_model_set_program_word(int elem, int word, int value)``
      - writes program RAM word 0 to 3 of element 0 to 31
    * - ``void cmb_model_select_program(int sel)``
-     - 0 program RAM, 1 to 9 the ROM programs
+     - 0 program RAM, 1 to 10 the built-in programs
    * - ``int cmb_model_check_program()``
      - 0 when START would run, 1 when it would be refused with PROG_ERR
    * - ``int cmb_model_add_fault(int mem, int kind, int addr, int bit_index, int aggr_addr, int aggr_bit, int value, int param)``
@@ -442,6 +644,22 @@ API
      - number of failing reads
    * - ``void cmb_model_get_fail_read(int mem, int number, output int op_index, output int addr, output bit [255:0] expected, output bit [255:0] actual)``
      - one of the first 16 failing reads, or op_index -1
+   * - ``int cmb_model_load_rom(int mem, string path)``
+     - loads a ROM's content from a hex file; the word count, or -1
+   * - ``int cmb_model_set_rom_word(int mem, int addr, input bit [255:0] data)``, ``void cmb_model_get_rom_word(int mem, int addr, output bit [255:0] data)``
+     - one content word (set returns -1 for no ROM or a bad address)
+   * - ``void cmb_model_set_rom_golden(int mem, input bit [255:0] golden)``
+     - the golden of the verdict, from ``rom_golden``
+   * - ``int cmb_model_rom_golden(int mem, output bit [255:0] golden)``
+     - the model's own golden; -1 for no ROM
+   * - ``int cmb_model_signature(int mem, output bit [255:0] signature)``
+     - the predicted signature; 1 launched, 0 not, -1 for no ROM
+   * - ``int cmb_model_rom_verdict(int mem)``
+     - 0 no verdict, 1 pass, 2 fail, -1 for no ROM
+   * - ``int cmb_model_tested(int mem)``
+     - 1 when the memory is enabled and launched
+   * - ``int cmb_model_type_launched(int mem_type)``
+     - 1 when the type takes part in a march element of the program
    * - ``longint cmb_model_ops_per_memory(int mem_type)``
      - op count of one memory of the type under the selected program
    * - ``longint cmb_model_schedule_bound(int budget)``
@@ -664,9 +882,16 @@ The fault simulator's own checks come first: the new fault kinds on short
 hand-worked op lists, and each class's list size against the document's
 counts, with no repeated, illegal or non-restricted entry.
 
-``run.sh`` then builds and runs the fault simulator (below), which prints a
-coverage line per program and type and ``TEST PASSED`` when nothing targeted
-is missed. ``make model-test`` runs both.
+- ROMs: the signature element's program check, the launch rule under a
+  delays-only program, a signature program and March C-, the budget and the
+  scheduling bound, one register step of ra and rb by hand, the verdict,
+  record, go/no-go, first-fail and repair results of a stuck bit, a given
+  golden, and each ROM fault kind at the macro storage.
+
+``run.sh`` then builds and runs the intra-word fault simulator (below), which
+prints a coverage line per program and type and ``TEST PASSED`` when nothing
+targeted is missed, and the ROM fault simulator and golden check (above).
+``make model-test`` runs all three in about 20 seconds.
 
 Intra-word fault simulator
 --------------------------

@@ -203,10 +203,11 @@ int cmb_word_first_fail(int type, const struct cmb_word_ops *ops, const struct c
   return found;
 }
 
-/* DPI */
+/* DPI; the intra-word classes are SRAM faults, so a ROM type has none */
 int cmb_model_word_fault_count(int mem_type, int fault_class)
 {
-  if (mem_type < 0 || mem_type >= CMB_NUM_TYPES || fault_class < 0 || fault_class >= CMB_WC_CLASSES)
+  if (mem_type < 0 || mem_type >= CMB_NUM_TYPES || cmb_is_rom(mem_type) || fault_class < 0 ||
+      fault_class >= CMB_WC_CLASSES)
     return -1;
   return cmb_word_fault_count(&cmb_types[mem_type], fault_class);
 }

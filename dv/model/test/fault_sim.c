@@ -199,6 +199,7 @@ static void test_dpi(void)
   check("class count on td over DPI", cmb_model_word_fault_count(TD, CMB_WC_CRCFDST), 32);
   check("unknown class", cmb_model_word_fault_count(TD, CMB_WC_CLASSES), -1);
   check("w16 is not a chip type", cmb_model_word_fault_count(W16, CMB_WC_SAF), -1);
+  check("a ROM type has no intra-word faults", cmb_model_word_fault_count(15, CMB_WC_SAF), -1);
   check("fault 3 of uCFdst on td",
         cmb_model_word_fault(TD, CMB_WC_UCFDST, 3, 9, &kind, &bit, &aggr_addr, &aggr_bit, &value, &param), 0);
   check("kind", kind, CMB_FAULT_DISTURB_CPL);
