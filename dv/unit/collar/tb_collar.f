@@ -11,6 +11,9 @@
 ../../../rtl/collar/cmb_compare.sv
 ../../../rtl/diag/cmb_fail_fifo.sv
 ../../../rtl/collar/cmb_collar.sv
+../../../rtl/collar/cmb_misr.sv
+../../../rtl/collar/cmb_rom_collar.sv
 ../../checkers/cmb_addr_gen_checker.sv
 ../../checkers/cmb_collar_checker.sv
+../../checkers/cmb_rom_collar_checker.sv
 tb_collar_take_part.sv
