@@ -150,10 +150,21 @@ which types the batch contains. For a pass, a type takes part when all of
 these hold:
 
 - the type is in the batch;
-- ``cmb_pkg::intra_runs`` allows the element's intra-word class and class
-  invert bit on the type's organization;
-- the element has no op with the byte-mask flag, or the type has a write mask;
+- ``cmb_pkg::elem_takes_part`` accepts the element for the type;
 - outside a loop, or the iteration is below the type's own count.
+
+``elem_takes_part`` is the one rule that the collars, the contexts and the
+scheduler's pass at START all call, so the three can never disagree. It takes
+the element's intra-word class and class invert bit, whether any op has the
+byte-mask flag, and the signature flag. A ROM type takes part exactly in the
+signature elements. An SRAM type never takes part in a signature element, and
+otherwise takes part when the class allows its organization and it has a
+write mask or the element has no masked op. For example, under the built-in
+ROM program (select 10) a batch of ra ROMs runs both elements at 48 steps
+each. An SRAM memory takes part in no element of that program, so the
+scheduler does not launch it at all. Under a user program that mixes the two
+kinds of element, the walker drops the signature passes of an SRAM batch and
+the other passes of a ROM batch, at no issue cycle.
 
 The take-part flags are registered with the element, so the decisions of the
 planning cycle (keep or drop, push, loop again) start from flops. For a
@@ -163,7 +174,8 @@ which is safe because ``in_loop`` and the iteration settle at least two cycles
 before a response can arrive. The loop set-up cycle adds the count check of
 iteration 0, and when the walker goes back to the loop-begin element it
 computes the flags of the next iteration in the same cycle. None of this adds
-a cycle to the walk.
+a cycle to the walk. The signature flag is one more input to the same per-type
+flags, so the issuer and its pop path see no new logic.
 
 The barrier is the depth of the deepest type that takes part. Because the
 depths are constants, the "deeper than" relation between types is fixed at
@@ -189,7 +201,9 @@ ops on either side is exactly the delay.
 Descriptors
 ~~~~~~~~~~~
 
-Each march pass gets one descriptor. A descriptor may only go out after the
+Each march pass gets one descriptor. It carries the element's signature flag
+beside the other element fields, so that a collar can make its own take-part
+decision. A descriptor may only go out after the
 first op of the pass before it, and the pass's own first op may only go out
 two or more cycles after its descriptor. The issuer sends the descriptor of
 the oldest queued march pass that has none as soon as the earlier pass has
@@ -398,8 +412,9 @@ The bound checker ``cmb_group_checker`` watches the program port handshake,
 launches (free context, no collar shared with a running batch), the busy and
 done timing, the descriptor rule, the ``first`` and ``last`` marks, the step
 count of every pass against a barrier that the checker computes on its own
-from the descriptor and the type table, equal step lengths within a pass, one
-op per cycle inside a pass unless held or aborted, and no op while held. The
+from the descriptor and the type table (through ``elem_takes_part``), equal
+step lengths within a pass, one op per cycle inside a pass unless held or
+aborted, no op while held, and only plain reads in a signature pass. The
 number of ops per step (with hammer repeats) is not known to the checker and
 is checked by the top-level tests against the reference model.
 
@@ -412,3 +427,8 @@ A third, ``cmb_group_hold_checker``, is bound to ``cmb_group``. While one
 context holds on its own queue threshold, it checks that every other context
 whose own hold sources are low issues an op in every cycle of its pass
 (``top_one_context_hold``).
+
+A fourth, ``cmb_group_signature_checker``, is also bound to ``cmb_group``. It
+checks at the macro pins that an SRAM collar issues no read or write for an op
+of a signature pass, two cycles after the op word reaches it (its op register
+and its macro input register), and that a ROM collar never drives a write.
