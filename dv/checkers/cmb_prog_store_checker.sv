@@ -21,7 +21,8 @@ module cmb_prog_store_checker
   input logic [NUM_GROUPS-1:0]                 group_gnt,
   input logic [NUM_GROUPS-1:0]                 group_rsp_valid,
   input logic [CTX_W-1:0]                      rsp_tag,
-  input kind_e                                 rsp_kind
+  input kind_e                                 rsp_kind,
+  input logic                                  rsp_signature
 );
 
   localparam int unsigned NUM_PORTS = NUM_GROUPS + 1;
@@ -85,6 +86,12 @@ module cmb_prog_store_checker
       port_gnt[p] && prog_sel == PROG_RAM && port_index[p] >= ELEM_IDX_W'(PROG_RAM_ELEMS)
       |-> ##LATENCY rsp_kind == KIND_END);
 
+    // Only the ROM signature program holds signature elements, and every march element of it is one
+    signature_rom_program :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_gnt[p] && prog_sel != PROG_RAM && prog_sel <= PROG_SEL_W'(NUM_ROM_PROGS)
+      |-> ##LATENCY rsp_signature == ((prog_sel == PROG_ROM_SIG) && (rsp_kind == KIND_MARCH)));
+
     unknown_program :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_gnt[p] && prog_sel > PROG_SEL_W'(NUM_ROM_PROGS)
@@ -129,5 +136,6 @@ bind cmb_prog_store cmb_prog_store_checker u_checker (
   .group_gnt      (group_gnt),
   .group_rsp_valid(group_rsp_valid),
   .rsp_tag        (rsp_tag),
-  .rsp_kind       (rsp_elem.kind)
+  .rsp_kind       (rsp_elem.kind),
+  .rsp_signature  (rsp_elem.signature)
 );
