@@ -29,6 +29,7 @@
 `include "tests/cmb_tb_tests_program_random.svh"
 `include "tests/cmb_tb_tests_program_refused.svh"
 `include "tests/cmb_tb_tests_program_edges.svh"
+`include "tests/cmb_tb_tests_rom_control.svh"
 
 // Dispatch
 // Each test gets a process of its own. Verilator inlines every task into its
@@ -132,6 +133,15 @@
 `CMB_TEST("program_edges",         test_program_edges(test_seed))
 `CMB_TEST("program_index_wrap",    test_program_index_wrap(test_seed))
 `CMB_TEST("program_pause_end",     test_program_pause_end(test_seed))
+`CMB_TEST("rom_mixed",             test_rom_mixed(test_seed))
+`CMB_TEST("rom_budget",            test_rom_budget(test_seed))
+`CMB_TEST("rom_delays",            test_rom_delays(test_seed))
+`CMB_TEST("rom_abort",             test_rom_abort(test_seed))
+`CMB_TEST("rom_pause",             test_rom_pause(test_seed))
+`CMB_TEST("rom_log_hold",          test_rom_log_hold(test_seed))
+`CMB_TEST("rom_reset",             test_rom_reset(test_seed))
+`CMB_TEST("rom_trst",              test_rom_trst(test_seed))
+`CMB_TEST("rom_refused",           test_rom_refused(test_seed))
 
 `undef CMB_TEST
 

@@ -1,0 +1,759 @@
+// ROM collars under commands, resets, mixed programs and refused programs
+
+// Signature polynomials of the ROM types, typed from the specification's table
+// rather than taken from the package, so that a wrong tap there shows up here
+function automatic bit [DATA_W-1:0] spec_sig_poly(input int unsigned type_id);
+  bit [DATA_W-1:0] poly;
+  poly = DATA_W'(1);
+  case (type_id)
+    TYPE_BROM: begin
+      poly[22] = 1'b1;
+      poly[2]  = 1'b1;
+      poly[1]  = 1'b1;
+    end
+    TYPE_LROM: begin
+      poly[79] = 1'b1;
+      poly[43] = 1'b1;
+      poly[42] = 1'b1;
+    end
+    TYPE_RA: begin
+      poly[23] = 1'b1;
+      poly[22] = 1'b1;
+      poly[17] = 1'b1;
+    end
+    TYPE_RB: begin
+      poly[38] = 1'b1;
+      poly[21] = 1'b1;
+      poly[19] = 1'b1;
+    end
+    default: poly = '0;
+  endcase
+  return poly;
+endfunction
+
+function automatic bit [DATA_W-1:0] word_mask(input int unsigned type_id);
+  int unsigned width;
+  width = MEM_TYPES[type_id].width;
+  return (width >= DATA_W) ? '1 : ((DATA_W'(1) << width) - DATA_W'(1));
+endfunction
+
+function automatic bit [DATA_W-1:0] spec_sig_step(input int unsigned type_id,
+                                                  input bit [DATA_W-1:0] state,
+                                                  input bit [DATA_W-1:0] word);
+  bit [DATA_W-1:0] next;
+  int unsigned     width;
+  width = MEM_TYPES[type_id].width;
+  next  = (state << 1) & word_mask(type_id);
+  if (state[width-1]) next ^= spec_sig_poly(type_id);
+  return next ^ (word & word_mask(type_id));
+endfunction
+
+function automatic logic [NUM_MEMS-1:0] rom_set();
+  logic [NUM_MEMS-1:0] roms;
+  roms = '0;
+  for (int m = 0; m < NUM_MEMS; m++) roms[m] = is_rom(type_of(m));
+  return roms;
+endfunction
+
+function automatic logic [DATA_W-1:0] golden_of(input int mem);
+  return rom_golden(mem / NUM_COLLARS, mem % NUM_COLLARS);
+endfunction
+
+// Each ROM's reads as the pins see them, compressed by the specification's
+// rule. The register starts from the seed when mem_test rises, which is the
+// ROM's launch, so after an ABORT it holds exactly the words that were read.
+bit     [DATA_W-1:0] pin_signature [NUM_MEMS];
+int                  pin_reads     [NUM_MEMS];
+int                  pin_issued    [NUM_MEMS];
+int                  pin_launches  [NUM_MEMS];
+bit                  pin_held_read = 1'b0;
+bit                  pin_quiet     = 1'b0;
+longint              pin_due       [NUM_MEMS][$];
+logic                pin_test_last [NUM_MEMS];
+
+function automatic void pin_clear();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    pin_signature[m] = '0;
+    pin_reads[m]     = 0;
+    pin_issued[m]    = 0;
+    pin_launches[m]  = 0;
+    pin_due[m].delete();
+  end
+  pin_held_read = 1'b0;
+endfunction
+
+initial pin_clear();
+
+always @(posedge clk) begin
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int unsigned type_id;
+    type_id = type_of(m);
+    if (!rst_n) begin
+      pin_due[m].delete();
+      pin_test_last[m] = 1'b0;
+      continue;
+    end
+    if (mem_test[m] === 1'b1 && pin_test_last[m] !== 1'b1) begin
+      pin_launches[m]++;
+      if (is_rom(type_id)) pin_signature[m] = sig_seed(type_id);
+    end
+    pin_test_last[m] = mem_test[m];
+    if (mem_test[m] === 1'b1 && mem_rd_en[m] === 1'b1) begin
+      pin_issued[m]++;
+      if (pin_quiet) pin_held_read = 1'b1;
+      if (is_rom(type_id)) pin_due[m].push_back(cycle + MEM_TYPES[type_id].latency);
+    end
+    while (pin_due[m].size() > 0 && pin_due[m][0] <= cycle) begin
+      if (pin_due[m][0] == cycle) begin
+        pin_signature[m] = spec_sig_step(type_id, pin_signature[m], mem_rd_data[m]);
+        pin_reads[m]++;
+      end
+      void'(pin_due[m].pop_front());
+    end
+  end
+end
+
+// Signature that the model predicts for a ROM under the program set up last
+function automatic bit [DATA_W-1:0] model_signature(input int mem);
+  bit [DATA_W-1:0] signature;
+  if (cmb_model_signature(mem, signature) < 0) fail($sformatf("model: mem %0d is not a ROM", mem));
+  return signature;
+endfunction
+
+// ROM results after a run: TESTED as launched, FAIL only by the verdict of the
+// ROM program, and the signature register in RESULT_COLFAIL. With aborted set
+// the register must hold the words read at the pins up to the stop.
+task automatic rom_results(input logic [NUM_MEMS-1:0] launched, input bit verdict,
+                           input bit aborted, input string what);
+  logic [31:0]       result;
+  logic [DATA_W-1:0] signature;
+  bit   [DATA_W-1:0] expected;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (!is_rom(type_of(m))) continue;
+    read_result(m, result, signature);
+    if (launched[m] && pin_launches[m] != 1) begin
+      fail($sformatf("%s: ROM %0d launched %0d times", what, m, pin_launches[m]));
+    end
+    if (!launched[m] && pin_launches[m] != 0) begin
+      fail($sformatf("%s: ROM %0d entered test mode %0d times, expected never", what, m,
+                     pin_launches[m]));
+    end
+    if (!launched[m]) begin
+      if (result !== '0 || signature !== '0) begin
+        fail($sformatf("%s: ROM %0d not launched, RESULT_STATUS %h signature %h", what, m, result,
+                       signature));
+      end
+      continue;
+    end
+    if (aborted) begin
+      expected = pin_signature[m];
+    end else begin
+      expected = model_signature(m);
+      if (pin_signature[m] != expected) begin
+        fail($sformatf("%s: ROM %0d pins give signature %h after %0d reads, model %h", what, m,
+                       pin_signature[m], pin_reads[m], expected));
+      end
+    end
+    if (signature !== DATA_W'(expected)) begin
+      fail($sformatf("%s: ROM %0d RESULT_COLFAIL %h, expected %h", what, m, signature, expected));
+    end
+    if ((signature & ~word_mask(type_of(m))) !== '0) begin
+      fail($sformatf("%s: ROM %0d signature bits above its width: %h", what, m, signature));
+    end
+    if (result[0] !== 1'b1 || result[7:4] !== 4'd1) begin
+      fail($sformatf("%s: ROM %0d RESULT_STATUS %h, expected TESTED and one pass", what, m, result));
+    end
+    if (result[1] !== (verdict && !aborted && expected != golden_of(m))) begin
+      fail($sformatf("%s: ROM %0d FAIL %b, signature %h, golden %h, verdict %s", what, m, result[1],
+                     signature, golden_of(m), verdict && !aborted ? "taken" : "not taken"));
+    end
+    if (result[3:2] !== 2'b00) begin
+      fail($sformatf("%s: ROM %0d REPAIRED or UNREPAIRABLE set: %h", what, m, result));
+    end
+  end
+endtask
+
+// No record from a ROM in the log, and no more records than the SRAMs give
+task automatic rom_no_records(input string what);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (!is_rom(type_of(m))) continue;
+    foreach (diag_seen[m][r]) begin
+      fail($sformatf("%s: ROM %0d logged %s", what, m, record_text(diag_seen[m][r])));
+    end
+  end
+endtask
+
+// Log emptied into diag_seen, with the count checked on the way
+task automatic rom_take_log(input string what);
+  logic [31:0] value;
+  diag_forget();
+  diag_status_read(value);
+  if (value[5:0] != 0) diag_pop(int'(value[5:0]));
+endtask
+
+task automatic rom_start(input int prog_sel, input logic [NUM_MEMS-1:0] launched,
+                         input logic [NUM_MEMS-1:0] enables, input diag_mode_e mode,
+                         input int budget = 16'hFFFF);
+  model_setup(prog_sel);
+  cmb_model_set_collars(NUM_COLLARS);
+  for (int m = 0; m < NUM_MEMS; m++) cmb_model_set_enable(m, int'(enables[m]));
+  cmb_model_set_budget(budget);
+  cmb_model_set_diag_mode(int'(mode));
+  predict_and_arm(launched, 1'b0);
+  host_setup(prog_sel, enables, budget);
+  set_diag_mode(mode);
+  clear_irq();
+  diag_forget();
+  pin_clear();
+  budget_peak = 0;
+  reg_write(REG_CTRL, CMD_START);
+endtask
+
+// Waits until memory mem has issued count reads at the pins
+task automatic rom_wait_reads(input int mem, input int count, input string what);
+  for (int tries = 0; tries < 200000 && pin_issued[mem] < count; tries++) @(posedge clk);
+  if (pin_issued[mem] < count) fail($sformatf("%s: mem %0d stopped at read %0d of %0d", what, mem,
+                                              pin_issued[mem], count));
+endtask
+
+function automatic int first_of_type(input int unsigned type_id);
+  for (int m = 0; m < NUM_MEMS; m++) if (type_of(m) == type_id) return m;
+  return -1;
+endfunction
+
+// Cycles from the call of a CTRL write to its effect, measured once
+int control_lead = -1;
+
+task automatic control_calibrate();
+  longint called;
+  called = cycle;
+  reg_write(REG_IRQ_EN, 32'h7);
+  control_lead = int'(cycle - called);
+endtask
+
+// A user program of March C- with signature elements between its elements
+function automatic void build_mixed_program(input int seed);
+  elem_t elem;
+  program_clear();
+  program_add(march_elem(ORDER_EITHER, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+
+  // ⇑(r) before any SRAM read
+  elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
+  elem.signature = 1'b1;
+  program_add(elem);
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D),
+                         op_w(SRC_ND)));
+
+  // Two reads per address, fast row with complement, data source ignored
+  elem = march_elem(ORDER_DOWN, WALK_FAST_ROW, 1'b1, BG_CHECKER, 1, 2, op_r(SRC_ND),
+                    op_r(SRC_P));
+  elem.signature = 1'b1;
+  program_add(elem);
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_ND),
+                         op_w(SRC_D)));
+  program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D),
+                         op_w(SRC_ND)));
+
+  // A signature element in a fixed loop of its own
+  elem = march_elem(seed % 2 ? ORDER_DOWN : ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1,
+                    op_r(SRC_NP));
+  elem.signature  = 1'b1;
+  elem.loop_begin = 1'b1;
+  elem.loop_end   = 1'b1;
+  elem.loop_count = 8'd2;
+  program_add(elem);
+  program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_ND),
+                         op_w(SRC_D)));
+  program_add(march_elem(ORDER_EITHER, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
+  program_add(end_elem());
+endfunction
+
+// March C- and signature elements in one user program: each memory takes
+// part in its own elements only, and a ROM gives no verdict and no record
+// although its signature is not the golden one
+task automatic test_rom_mixed(input int seed);
+  logic [31:0] status;
+  power_up();
+  func_random = 1'b1;
+  build_mixed_program(seed);
+  rom_start(0, ALL_MEMS, ALL_MEMS, DIAG_FULL_LOG);
+  wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
+  check_results(ALL_MEMS, 1'b0, "mixed program");
+  rom_results(ALL_MEMS, 1'b0, 1'b0, "mixed program");
+  rom_take_log("mixed program");
+  rom_no_records("mixed program");
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "mixed program");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (is_rom(type_of(m)) && model_signature(m) == golden_of(m)) begin
+      fail($sformatf("mixed program: ROM %0d signature equals the golden one, the test shows nothing",
+                     m));
+    end
+  end
+  if (status[ST_PASS] !== 1'b1 || status[ST_FAIL] !== 1'b0) begin
+    fail($sformatf("mixed program: STATUS %h, expected PASS", status));
+  end
+
+  // In first-fail mode too, with the ROM program's own two elements in RAM
+  program_clear();
+  begin
+    elem_t elem;
+    program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+    elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
+    elem.signature = 1'b1;
+    program_add(elem);
+    program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
+    elem.order = ORDER_DOWN;
+    program_add(elem);
+    program_add(end_elem());
+  end
+  rom_start(0, ALL_MEMS, ALL_MEMS, DIAG_FIRST_FAIL);
+  wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
+  check_results(ALL_MEMS, 1'b0, "ROM program from program RAM");
+  rom_results(ALL_MEMS, 1'b0, 1'b0, "ROM program from program RAM");
+  rom_take_log("ROM program from program RAM");
+  rom_no_records("ROM program from program RAM");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (is_rom(type_of(m)) && model_signature(m) != golden_of(m)) begin
+      fail($sformatf("ROM program from program RAM: ROM %0d model signature %h, golden %h", m,
+                     model_signature(m), golden_of(m)));
+    end
+  end
+  clear_irq();
+endtask
+
+// Under March C- the ROMs are never launched and their weight does not count;
+// under the ROM program the same budget is refused
+task automatic test_rom_budget(input int seed);
+  logic [31:0]         status;
+  logic [NUM_MEMS-1:0] roms;
+  logic [NUM_MEMS-1:0] srams;
+  int                  sram_heaviest;
+  int                  rom_lightest;
+  int                  budget;
+  power_up();
+  func_random = 1'b1;
+  roms  = rom_set();
+  srams = ~roms;
+  sram_heaviest = 0;
+  rom_lightest  = 1 << 16;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int weight;
+    weight = int'(MEM_TYPES[type_of(m)].weight);
+    if (roms[m] && weight < rom_lightest) rom_lightest = weight;
+    if (!roms[m] && weight > sram_heaviest) sram_heaviest = weight;
+  end
+
+  // Heaviest SRAM weight, below the brom and lrom weights
+  budget = sram_heaviest;
+  $display("budget %0d, brom weight %0d, lrom weight %0d", budget, MEM_TYPES[TYPE_BROM].weight,
+           MEM_TYPES[TYPE_LROM].weight);
+  if (budget >= int'(MEM_TYPES[TYPE_BROM].weight)) fail("build leaves no budget below a ROM weight");
+  rom_start(2, srams, ALL_MEMS, DIAG_GO_NOGO, budget);
+  wait_done(4 * model_total_ops(srams) + 20000, status);
+  check_results(srams, 1'b0, "March C- with ROMs enabled");
+  rom_results('0, 1'b0, 1'b0, "March C- with ROMs enabled");
+  reg_expect(REG_SESSIONS, 32'(cmb_model_sessions()), '1, "March C- with ROMs enabled: SESSIONS");
+  reg_expect(REG_ERROR, 32'h0, '1, "March C- with ROMs enabled: ERROR");
+  clear_irq();
+
+  // The same budget under the ROM program
+  model_setup(PROG_ROM_SIG);
+  predict_and_arm('0, 1'b0);
+  pin_clear();
+  host_setup(PROG_ROM_SIG, ALL_MEMS, budget);
+  expect_start_error(ERR_BUDGET, "ROM program at a budget below the brom weight");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (pin_launches[m] != 0) fail($sformatf("refused ROM program: mem %0d entered test mode", m));
+  end
+
+  // A budget between the two ROM weights is still refused, the largest passes
+  reg_write(REG_BUDGET, 32'(MEM_TYPES[TYPE_LROM].weight - 1));
+  budget_shadow = int'(MEM_TYPES[TYPE_LROM].weight) - 1;
+  expect_start_error(ERR_BUDGET, "ROM program at a budget below the lrom weight");
+  rom_start(PROG_ROM_SIG, roms, ALL_MEMS, DIAG_FIRST_FAIL, int'(MEM_TYPES[TYPE_LROM].weight));
+  wait_done(4 * model_total_ops(roms) + 20000, status);
+  check_results(roms, 1'b0, "ROM program at the lrom weight");
+  rom_results(roms, 1'b1, 1'b0, "ROM program at the lrom weight");
+  reg_expect(REG_SESSIONS, 32'(cmb_model_sessions()), '1, "ROM program: SESSIONS");
+  clear_irq();
+
+  // ROMs alone under March C-, SRAMs alone under the ROM program: nothing launches
+  rom_start(2, '0, roms, DIAG_GO_NOGO, 1);
+  wait_done(2000, status);
+  check_results('0, 1'b0, "March C- with only ROMs enabled");
+  rom_results('0, 1'b0, 1'b0, "March C- with only ROMs enabled");
+  reg_expect(REG_STATUS, 32'h92, 32'h3FF, "March C- with only ROMs enabled: STATUS");
+  reg_expect(REG_SESSIONS, 32'h0, '1, "March C- with only ROMs enabled: SESSIONS");
+  clear_irq();
+  rom_start(PROG_ROM_SIG, '0, srams, DIAG_GO_NOGO, 1);
+  wait_done(2000, status);
+  check_results('0, 1'b0, "ROM program with only SRAMs enabled");
+  reg_expect(REG_STATUS, 32'h92, 32'h3FF, "ROM program with only SRAMs enabled: STATUS");
+  reg_expect(REG_SESSIONS, 32'h0, '1, "ROM program with only SRAMs enabled: SESSIONS");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (pin_launches[m] != 0) fail($sformatf("ROM program on SRAMs: mem %0d entered test mode", m));
+  end
+  clear_irq();
+endtask
+
+// Retention delays alone launch nothing
+task automatic test_rom_delays(input int seed);
+  logic [31:0] status;
+  logic [31:0] result;
+  logic [DATA_W-1:0] vector;
+  power_up();
+  program_clear();
+  program_add(delay_elem(200 + seed % 50, 0));
+  program_add(delay_elem(30, 3));
+  program_add(end_elem());
+  model_setup(0);
+  if (cmb_model_check_program() != 0) fail("delays only: model refuses the program");
+  rom_start(0, '0, ALL_MEMS, DIAG_FULL_LOG);
+  wait_done(2000, status);
+  check_results('0, 1'b0, "delays only");
+  reg_expect(REG_STATUS, 32'h92, 32'h3FF, "delays only: STATUS");
+  reg_expect(REG_SESSIONS, 32'h0, '1, "delays only: SESSIONS");
+  reg_expect(REG_ERROR, 32'h0, '1, "delays only: ERROR");
+  reg_expect(REG_LOG_STATUS, 32'h100, 32'h33F, "delays only: LOG_STATUS");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    read_result(m, result, vector);
+    if (result !== '0 || vector !== '0) begin
+      fail($sformatf("delays only: mem %0d RESULT_STATUS %h COLFAIL %h", m, result, vector));
+    end
+    if (pin_launches[m] != 0) fail($sformatf("delays only: mem %0d entered test mode", m));
+  end
+  clear_irq();
+endtask
+
+// ABORT at neighbouring cycles of one ROM pass, with the ROM program's
+// verdict pending on every ROM still reading
+task automatic rom_abort_at(input int mem, input int reads, input string what);
+  logic [31:0]         status;
+  logic [NUM_MEMS-1:0] roms;
+  roms = rom_set();
+  rom_start(PROG_ROM_SIG, roms, ALL_MEMS, DIAG_FULL_LOG);
+  rom_wait_reads(mem, reads - control_lead, what);
+  reg_write(REG_CTRL, CMD_ABORT);
+  wait_done(20000, status);
+  repeat (10) @(posedge clk);
+  $display("%s: stopped at %0d reads of mem %0d", what, pin_reads[mem], mem);
+  if (pin_reads[mem] >= 2 * int'(MEM_TYPES[type_of(mem)].depth)) begin
+    fail($sformatf("%s: ABORT landed after the last read of mem %0d", what, mem));
+  end
+  check_results(roms, 1'b1, what);
+  rom_results(roms, 1'b1, 1'b1, what);
+  rom_take_log(what);
+  rom_no_records(what);
+  reg_expect(REG_STATUS, 32'h8A, 32'h3FF, {what, ": STATUS"});
+  reg_expect(REG_GROUP_FAIL, 32'h0, '1, {what, ": GROUP_FAIL"});
+  clear_irq();
+endtask
+
+task automatic test_rom_abort(input int seed);
+  logic [31:0] status;
+  int          brom;
+  int          lrom;
+  int          small;
+  power_up();
+  func_random = 1'b1;
+  control_calibrate();
+  brom  = first_of_type(TYPE_BROM);
+  lrom  = first_of_type(TYPE_LROM);
+  small = first_of_type(seed % 2 ? TYPE_RA : TYPE_RB);
+
+  // In the ascending element of brom, then a few cycles further on, in both
+  // elements of lrom, and early in a small ROM's pass
+  for (int k = 0; k < 4; k++) begin
+    rom_abort_at(brom, 3000 + 97 * (seed % 16) + k, $sformatf("ABORT at brom read %0d", 3000 + k));
+  end
+  rom_abort_at(brom, 8192 + 500 + seed % 100, "ABORT in the descending element of brom");
+  rom_abort_at(lrom, 1536 + 7 * (seed % 64), "ABORT in the descending element of lrom");
+  rom_abort_at(lrom, 1000 + seed % 64, "ABORT in the ascending element of lrom");
+  rom_abort_at(small, 20 + seed % 40, "ABORT early in a small ROM");
+
+  // PAUSE, then ABORT while paused
+  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
+  rom_wait_reads(brom, 6000, "PAUSE before ABORT");
+  reg_write(REG_CTRL, CMD_PAUSE);
+  wait_status(ST_PAUSED, 1'b1, 5000, status, 1);
+  reg_write(REG_CTRL, CMD_ABORT);
+  wait_done(20000, status);
+  check_results(rom_set(), 1'b1, "ROM program aborted while paused");
+  rom_results(rom_set(), 1'b1, 1'b1, "ROM program aborted while paused");
+  rom_take_log("ROM program aborted while paused");
+  rom_no_records("ROM program aborted while paused");
+  clear_irq();
+
+  // A whole run after the aborts
+  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
+  wait_done(4 * model_total_ops(rom_set()) + 20000, status);
+  check_results(rom_set(), 1'b0, "ROM program after ABORT");
+  rom_results(rom_set(), 1'b1, 1'b0, "ROM program after ABORT");
+  rom_take_log("ROM program after ABORT");
+  rom_no_records("ROM program after ABORT");
+  if (status[ST_PASS] !== 1'b1) fail($sformatf("ROM program after ABORT: STATUS %h", status));
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (is_rom(type_of(m)) && model_signature(m) != golden_of(m)) begin
+      fail($sformatf("ROM program: ROM %0d model signature %h, golden %h", m, model_signature(m),
+                     golden_of(m)));
+    end
+  end
+  clear_irq();
+endtask
+
+// PAUSE and RESUME at several points of the ROM passes: no read while paused,
+// and the signature of the whole run is the golden one
+task automatic test_rom_pause(input int seed);
+  logic [31:0] status;
+  int          brom;
+  int          lrom;
+  int          held [NUM_MEMS];
+  int          points [4];
+  power_up();
+  func_random = 1'b1;
+  brom = first_of_type(TYPE_BROM);
+  lrom = first_of_type(TYPE_LROM);
+  points = '{40 + seed % 30, 2000 + seed % 300, 8192 + seed % 7, 14000 + seed % 500};
+  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FIRST_FAIL);
+  foreach (points[p]) begin
+    rom_wait_reads(brom, points[p], "PAUSE point");
+    reg_write(REG_CTRL, CMD_PAUSE);
+    wait_status(ST_PAUSED, 1'b1, 5000, status, 1);
+    repeat (10) @(posedge clk);
+    for (int m = 0; m < NUM_MEMS; m++) held[m] = pin_reads[m];
+    pin_quiet = 1'b1;
+    repeat (150 + $urandom_range(200)) @(posedge clk);
+    pin_quiet = 1'b0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (pin_reads[m] != held[m]) fail($sformatf("mem %0d read while paused", m));
+    end
+    if (pin_held_read) fail("a ROM read issued while paused");
+    $display("paused at brom read %0d, lrom read %0d", held[brom], held[lrom]);
+    reg_write(REG_CTRL, CMD_RESUME);
+  end
+  wait_done(4 * model_total_ops(rom_set()) + 20000, status);
+  check_results(rom_set(), 1'b0, "ROM program with pauses");
+  rom_results(rom_set(), 1'b1, 1'b0, "ROM program with pauses");
+  rom_take_log("ROM program with pauses");
+  rom_no_records("ROM program with pauses");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (is_rom(type_of(m)) && pin_signature[m] != golden_of(m)) begin
+      fail($sformatf("ROM program with pauses: ROM %0d signature %h, golden %h", m,
+                     pin_signature[m], golden_of(m)));
+    end
+  end
+  clear_irq();
+endtask
+
+// Full-log mode with SRAMs failing while the ROMs read: the log fills and
+// holds every context, ROM passes included, and the signatures do not change
+task automatic test_rom_log_hold(input int seed);
+  elem_t       elem;
+  logic [31:0] status;
+  int          brom;
+  int          held_at;
+  power_up();
+  brom = first_of_type(TYPE_BROM);
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+  elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
+  elem.signature = 1'b1;
+  program_add(elem);
+
+  // Every read fails, so the log fills again and again
+  elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_ND), op_r(SRC_ND));
+  elem.loop_begin = 1'b1;
+  elem.loop_end   = 1'b1;
+  elem.loop_count = 8'(3 + seed % 3);
+  program_add(elem);
+  elem = march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
+  elem.signature = 1'b1;
+  program_add(elem);
+  program_add(end_elem());
+
+  model_setup(0);
+  cmb_model_set_diag_mode(int'(DIAG_FULL_LOG));
+  predict_and_arm(ALL_MEMS, 1'b1);
+  host_setup(0, ALL_MEMS);
+  set_diag_mode(DIAG_FULL_LOG);
+  clear_irq();
+  diag_forget();
+  pin_clear();
+  reg_write(REG_CTRL, CMD_START);
+
+  // The first fill comes while brom reads its ascending element
+  wait_status(ST_LOG_FULL, 1'b1, 20000, status, 5);
+  held_at = pin_issued[brom];
+  $display("log full at brom read %0d", held_at);
+  if (held_at == 0 || held_at >= int'(MEM_TYPES[TYPE_BROM].depth)) begin
+    fail($sformatf("log full at brom read %0d, not in its pass", held_at));
+  end
+  repeat (100) @(posedge clk);
+  held_at = pin_issued[brom];
+  repeat (200) @(posedge clk);
+  if (pin_issued[brom] != held_at) fail("brom read on while the log was full");
+  diag_drain(4 * model_total_ops(ALL_MEMS) + 400000, 1'b0, "ROM passes held by a full log");
+  check_results(ALL_MEMS, 1'b0, "ROM passes held by a full log");
+  rom_results(ALL_MEMS, 1'b0, 1'b0, "ROM passes held by a full log");
+  rom_no_records("ROM passes held by a full log");
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "ROM passes held by a full log");
+  if (diag_fills < 2) fail($sformatf("ROM passes held by a full log: %0d fills", diag_fills));
+  clear_irq();
+endtask
+
+// System reset in the middle of the ROM passes, an APB access in the first
+// cycle after it, then a whole run
+task automatic test_rom_reset(input int seed);
+  logic [31:0]       status;
+  logic [31:0]       data;
+  logic [31:0]       result;
+  logic [DATA_W-1:0] vector;
+  logic              error;
+  int                brom;
+  power_up();
+  func_random = 1'b1;
+  brom = first_of_type(TYPE_BROM);
+  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
+  rom_wait_reads(brom, 1000 + 613 * (seed % 20), "system reset point");
+
+  rst_n = 1'b0;
+  repeat (2) @(posedge clk);
+  if (mem_test !== '0) fail($sformatf("mem_test %b in system reset", mem_test));
+  repeat (8) @(posedge clk);
+
+  // Release, with an APB read and write landing in the first cycle after it
+  apb.idle_max = 0;
+  fork
+    begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    begin
+      apb.read(REG_ID, data, error);
+      if (error !== 1'b0 || data !== ID_VALUE) begin
+        fail($sformatf("APB read in the first cycle after reset: %h error %b", data, error));
+      end
+      apb.write(REG_PROG_SEL, 32'(PROG_ROM_SIG), error);
+      if (error !== 1'b0) fail("APB write right after reset refused");
+    end
+  join
+  wait_repair_ready();
+  reg_expect(REG_STATUS, 32'h80, '1, "STATUS after reset");
+  reg_expect(REG_PROG_SEL, 32'(PROG_ROM_SIG), '1, "PROG_SEL written right after reset");
+  reg_expect(REG_LOG_STATUS, 32'h100, '1, "LOG_STATUS after reset");
+  reg_expect(REG_SESSIONS, 32'h0, '1, "SESSIONS after reset");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    read_result(m, result, vector);
+    if (result !== '0 || vector !== '0) begin
+      fail($sformatf("after reset: mem %0d RESULT_STATUS %h COLFAIL %h", m, result, vector));
+    end
+  end
+
+  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
+  wait_done(4 * model_total_ops(rom_set()) + 20000, status);
+  check_results(rom_set(), 1'b0, "ROM program after system reset");
+  rom_results(rom_set(), 1'b1, 1'b0, "ROM program after system reset");
+  rom_take_log("ROM program after system reset");
+  rom_no_records("ROM program after system reset");
+  if (status[ST_PASS] !== 1'b1) fail($sformatf("ROM program after system reset: STATUS %h", status));
+  clear_irq();
+endtask
+
+// TRST alone in the middle of the ROM passes: they go on and pass
+task automatic test_rom_trst(input int seed);
+  logic [31:0] status;
+  int          brom;
+  int          before;
+  power_up();
+  func_random = 1'b1;
+  brom = first_of_type(TYPE_BROM);
+  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
+  rom_wait_reads(brom, 2000 + 500 * (seed % 10), "TRST point");
+  before = pin_issued[brom];
+  jtag.pulse_trst(30.0);
+  jtag.select_regacc();
+  use_jtag = 1'b1;
+  reg_expect(REG_ID, ID_VALUE, '1, "ID right after TRST");
+  reg_expect(REG_STATUS, 32'h1, 32'h1, "STATUS.BUSY after TRST");
+  use_jtag = 1'b0;
+  if (pin_issued[brom] == before) fail("brom stopped reading at TRST");
+  wait_done(4 * model_total_ops(rom_set()) + 20000, status);
+  check_results(rom_set(), 1'b0, "ROM program across TRST");
+  rom_results(rom_set(), 1'b1, 1'b0, "ROM program across TRST");
+  rom_take_log("ROM program across TRST");
+  rom_no_records("ROM program across TRST");
+  if (status[ST_PASS] !== 1'b1) fail($sformatf("ROM program across TRST: STATUS %h", status));
+  clear_irq();
+endtask
+
+// Signature elements that the program check refuses, and one it accepts
+task automatic rom_bad_signature(input int op_count, input int position, input op_t bad,
+                                 input string what);
+  elem_t elem;
+  logic [31:0] result;
+  logic [DATA_W-1:0] vector;
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_w(SRC_D), op_r(SRC_D)));
+  elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, op_count, op_r(SRC_D),
+                    op_r(SRC_ND), op_r(SRC_D), op_r(SRC_ND), op_r(SRC_D), op_r(SRC_D),
+                    op_r(SRC_D), op_r(SRC_D));
+  elem.ops[position] = bad;
+  elem.hammer_count  = 8'd3;
+  elem.mask_pattern  = 4'h5;
+  elem.signature     = 1'b1;
+  program_add(elem);
+  program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
+  program_add(end_elem());
+  model_setup(0);
+  if (cmb_model_check_program() == 0) fail($sformatf("%s: model accepts the program", what));
+  predict_and_arm('0, 1'b0);
+  pin_clear();
+  host_program(0);
+  reg_write(REG_MEM_EN, 32'(ALL_MEMS));
+  reg_write(REG_BUDGET, 32'hFFFF);
+  budget_shadow = 16'hFFFF;
+  expect_start_error(ERR_PROG, what);
+  repeat (50) @(posedge clk);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (pin_launches[m] != 0) fail($sformatf("%s: mem %0d entered test mode", what, m));
+    read_result(m, result, vector);
+    if (result !== '0 || vector !== '0) begin
+      fail($sformatf("%s: mem %0d RESULT_STATUS %h COLFAIL %h", what, m, result, vector));
+    end
+  end
+  reg_expect(REG_STATUS, 32'h0, 32'h3F, {what, ": STATUS"});
+endtask
+
+task automatic test_rom_refused(input int seed);
+  logic [31:0] status;
+  elem_t       elem;
+  int          count;
+  power_up();
+  count = 2 + seed % 6;
+  rom_bad_signature(count, seed % count, op_w(SRC_D), "write op in a signature element");
+  rom_bad_signature(count, (seed + 1) % count, op_r(SRC_D, 1'b1),
+                    "hammer op in a signature element");
+  rom_bad_signature(count, (seed + 2) % count, op_r(SRC_ND, 1'b0, 1'b1),
+                    "byte-mask op in a signature element");
+  rom_bad_signature(1, 0, op_w(SRC_ND, 1'b1, 1'b1), "write, hammer and mask in a signature element");
+  rom_bad_signature(8, 7, op_r(SRC_P, 1'b0, 1'b1), "byte-mask op as the eighth op");
+
+  // The same ops past the op count are not checked, so the program runs
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_w(SRC_D), op_r(SRC_D)));
+  elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D), op_w(SRC_D),
+                    op_r(SRC_D, 1'b1), op_r(SRC_D, 1'b0, 1'b1));
+  elem.signature    = 1'b1;
+  elem.hammer_count = 8'd3;
+  program_add(elem);
+  program_add(end_elem());
+  model_setup(0);
+  if (cmb_model_check_program() != 0) fail("unused ops of a signature element: model refuses");
+  rom_start(0, ALL_MEMS, ALL_MEMS, DIAG_FULL_LOG);
+  wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
+  check_results(ALL_MEMS, 1'b0, "unused ops of a signature element");
+  rom_results(ALL_MEMS, 1'b0, 1'b0, "unused ops of a signature element");
+  rom_take_log("unused ops of a signature element");
+  rom_no_records("unused ops of a signature element");
+  clear_irq();
+endtask
