@@ -1,5 +1,18 @@
 // Test bodies and helpers, included in tb_top
 
+// Dispatch, also used by the files below that register their own tests
+// Each test gets a process of its own. Verilator inlines every task into its
+// caller, and one process holding all the tests outgrew its C++ compile.
+`define CMB_TEST(NAME, CALL) \
+  initial begin \
+    if (plusarg_test() == NAME) begin \
+      test_claims++; \
+      wait (test_go); \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
 `include "tests/cmb_tb_host.svh"
 `include "tests/cmb_tb_tests_march.svh"
 `include "tests/cmb_tb_tests_control.svh"
@@ -29,20 +42,8 @@
 `include "tests/cmb_tb_tests_program_random.svh"
 `include "tests/cmb_tb_tests_program_refused.svh"
 `include "tests/cmb_tb_tests_program_edges.svh"
+`include "tests/cmb_tb_tests_rom.svh"
 `include "tests/cmb_tb_tests_rom_control.svh"
-
-// Dispatch
-// Each test gets a process of its own. Verilator inlines every task into its
-// caller, and one process holding all the tests outgrew its C++ compile.
-`define CMB_TEST(NAME, CALL) \
-  initial begin \
-    if (plusarg_test() == NAME) begin \
-      test_claims++; \
-      wait (test_go); \
-      CALL; \
-      finish_test(); \
-    end \
-  end
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))
@@ -133,15 +134,6 @@
 `CMB_TEST("program_edges",         test_program_edges(test_seed))
 `CMB_TEST("program_index_wrap",    test_program_index_wrap(test_seed))
 `CMB_TEST("program_pause_end",     test_program_pause_end(test_seed))
-`CMB_TEST("rom_mixed",             test_rom_mixed(test_seed))
-`CMB_TEST("rom_budget",            test_rom_budget(test_seed))
-`CMB_TEST("rom_delays",            test_rom_delays(test_seed))
-`CMB_TEST("rom_abort",             test_rom_abort(test_seed))
-`CMB_TEST("rom_pause",             test_rom_pause(test_seed))
-`CMB_TEST("rom_log_hold",          test_rom_log_hold(test_seed))
-`CMB_TEST("rom_reset",             test_rom_reset(test_seed))
-`CMB_TEST("rom_trst",              test_rom_trst(test_seed))
-`CMB_TEST("rom_refused",           test_rom_refused(test_seed))
 
 `undef CMB_TEST
 

@@ -757,3 +757,13 @@ task automatic test_rom_refused(input int seed);
   rom_no_records("unused ops of a signature element");
   clear_irq();
 endtask
+
+`CMB_TEST("rom_mixed",    test_rom_mixed(test_seed))
+`CMB_TEST("rom_budget",   test_rom_budget(test_seed))
+`CMB_TEST("rom_delays",   test_rom_delays(test_seed))
+`CMB_TEST("rom_abort",    test_rom_abort(test_seed))
+`CMB_TEST("rom_pause",    test_rom_pause(test_seed))
+`CMB_TEST("rom_log_hold", test_rom_log_hold(test_seed))
+`CMB_TEST("rom_reset",    test_rom_reset(test_seed))
+`CMB_TEST("rom_trst",     test_rom_trst(test_seed))
+`CMB_TEST("rom_refused",  test_rom_refused(test_seed))
