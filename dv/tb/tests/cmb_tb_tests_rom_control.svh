@@ -348,7 +348,7 @@ task automatic test_rom_budget(input int seed);
   $display("budget %0d, brom weight %0d, lrom weight %0d", budget, MEM_TYPES[TYPE_BROM].weight,
            MEM_TYPES[TYPE_LROM].weight);
   if (budget >= int'(MEM_TYPES[TYPE_BROM].weight)) fail("build leaves no budget below a ROM weight");
-  rom_start(2, srams, ALL_MEMS, DIAG_GO_NOGO, budget);
+  rom_start(2, srams, ALL_MEMS, DIAG_GONOGO, budget);
   wait_done(4 * model_total_ops(srams) + 20000, status);
   check_results(srams, 1'b0, "March C- with ROMs enabled");
   rom_results('0, 1'b0, 1'b0, "March C- with ROMs enabled");
@@ -378,14 +378,14 @@ task automatic test_rom_budget(input int seed);
   clear_irq();
 
   // ROMs alone under March C-, SRAMs alone under the ROM program: nothing launches
-  rom_start(2, '0, roms, DIAG_GO_NOGO, 1);
+  rom_start(2, '0, roms, DIAG_GONOGO, 1);
   wait_done(2000, status);
   check_results('0, 1'b0, "March C- with only ROMs enabled");
   rom_results('0, 1'b0, 1'b0, "March C- with only ROMs enabled");
   reg_expect(REG_STATUS, 32'h92, 32'h3FF, "March C- with only ROMs enabled: STATUS");
   reg_expect(REG_SESSIONS, 32'h0, '1, "March C- with only ROMs enabled: SESSIONS");
   clear_irq();
-  rom_start(PROG_ROM_SIG, '0, srams, DIAG_GO_NOGO, 1);
+  rom_start(PROG_ROM_SIG, '0, srams, DIAG_GONOGO, 1);
   wait_done(2000, status);
   check_results('0, 1'b0, "ROM program with only SRAMs enabled");
   reg_expect(REG_STATUS, 32'h92, 32'h3FF, "ROM program with only SRAMs enabled: STATUS");
@@ -453,13 +453,13 @@ task automatic test_rom_abort(input int seed);
   logic [31:0] status;
   int          brom;
   int          lrom;
-  int          small;
+  int          small_rom;
   power_up();
   func_random = 1'b1;
   control_calibrate();
   brom  = first_of_type(TYPE_BROM);
   lrom  = first_of_type(TYPE_LROM);
-  small = first_of_type(seed % 2 ? TYPE_RA : TYPE_RB);
+  small_rom = first_of_type(seed % 2 ? TYPE_RA : TYPE_RB);
 
   // In the ascending element of brom, then a few cycles further on, in both
   // elements of lrom, and early in a small ROM's pass
@@ -469,7 +469,7 @@ task automatic test_rom_abort(input int seed);
   rom_abort_at(brom, 8192 + 500 + seed % 100, "ABORT in the descending element of brom");
   rom_abort_at(lrom, 1536 + 7 * (seed % 64), "ABORT in the descending element of lrom");
   rom_abort_at(lrom, 1000 + seed % 64, "ABORT in the ascending element of lrom");
-  rom_abort_at(small, 20 + seed % 40, "ABORT early in a small ROM");
+  rom_abort_at(small_rom, 20 + seed % 40, "ABORT early in a small_rom ROM");
 
   // PAUSE, then ABORT while paused
   rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
@@ -663,20 +663,20 @@ endtask
 task automatic test_rom_trst(input int seed);
   logic [31:0] status;
   int          brom;
-  int          before;
+  int          issued_before;
   power_up();
   func_random = 1'b1;
   brom = first_of_type(TYPE_BROM);
   rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
   rom_wait_reads(brom, 2000 + 500 * (seed % 10), "TRST point");
-  before = pin_issued[brom];
+  issued_before = pin_issued[brom];
   jtag.pulse_trst(30.0);
   jtag.select_regacc();
   use_jtag = 1'b1;
   reg_expect(REG_ID, ID_VALUE, '1, "ID right after TRST");
   reg_expect(REG_STATUS, 32'h1, 32'h1, "STATUS.BUSY after TRST");
   use_jtag = 1'b0;
-  if (pin_issued[brom] == before) fail("brom stopped reading at TRST");
+  if (pin_issued[brom] == issued_before) fail("brom stopped reading at TRST");
   wait_done(4 * model_total_ops(rom_set()) + 20000, status);
   check_results(rom_set(), 1'b0, "ROM program across TRST");
   rom_results(rom_set(), 1'b1, 1'b0, "ROM program across TRST");
