@@ -177,7 +177,7 @@ endtask
 task automatic rom_no_records(input string what);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!is_rom(type_of(m))) continue;
-    foreach (diag_seen[m][r]) begin
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
       fail($sformatf("%s: ROM %0d logged %s", what, m, record_text(diag_seen[m][r])));
     end
   end
@@ -616,10 +616,13 @@ task automatic test_rom_reset(input int seed);
   rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
   rom_wait_reads(brom, 1000 + 613 * (seed % 20), "system reset point");
 
+  // Functional mode from the first edge with reset asserted
+  @(negedge clk);
   rst_n = 1'b0;
-  repeat (2) @(posedge clk);
-  if (mem_test !== '0) fail($sformatf("mem_test %b in system reset", mem_test));
-  repeat (8) @(posedge clk);
+  @(posedge clk);
+  #0.2;
+  if (mem_test !== '0) fail($sformatf("mem_test %b after the first edge in system reset", mem_test));
+  repeat (9) @(posedge clk);
 
   // Release, with an APB read and write landing in the first cycle after it
   apb.idle_max = 0;
