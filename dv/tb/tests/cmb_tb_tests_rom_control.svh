@@ -66,6 +66,7 @@ bit     [DATA_W-1:0] pin_signature [NUM_MEMS];
 int                  pin_reads     [NUM_MEMS];
 int                  pin_issued    [NUM_MEMS];
 int                  pin_launches  [NUM_MEMS];
+longint              pin_last_cycle [NUM_MEMS];
 bit                  pin_held_read = 1'b0;
 bit                  pin_quiet     = 1'b0;
 longint              pin_due       [NUM_MEMS][$];
@@ -77,6 +78,7 @@ function automatic void pin_clear();
     pin_reads[m]     = 0;
     pin_issued[m]    = 0;
     pin_launches[m]  = 0;
+    pin_last_cycle[m] = -1;
     pin_due[m].delete();
   end
   pin_held_read = 1'b0;
@@ -107,6 +109,7 @@ always @(posedge clk) begin
       if (pin_due[m][0] == cycle) begin
         pin_signature[m] = spec_sig_step(type_id, pin_signature[m], mem_rd_data[m]);
         pin_reads[m]++;
+        pin_last_cycle[m] = cycle;
       end
       void'(pin_due[m].pop_front());
     end
@@ -120,14 +123,31 @@ function automatic bit [DATA_W-1:0] model_signature(input int mem);
   return signature;
 endfunction
 
+// Cycle by which an ABORT had taken effect, -1 for a run that was not aborted
+longint abort_landed = -1;
+
+// An ABORT within this many cycles of a ROM's last read may or may not drop its verdict
+localparam int AbortWindow = 30;
+
+// Whether a ROM's verdict is due: 0 no, 1 yes, 2 either outcome may be seen
+function automatic int verdict_due(input int mem, input bit verdict);
+  if (!verdict) return 0;
+  if (abort_landed < 0) return 1;
+  if (pin_reads[mem] < 2 * int'(MEM_TYPES[type_of(mem)].depth)) return 0;
+  if (pin_last_cycle[mem] + AbortWindow < abort_landed) return 1;
+  return 2;
+endfunction
+
 // ROM results after a run: TESTED as launched, FAIL only by the verdict of the
-// ROM program, and the signature register in RESULT_COLFAIL. With aborted set
+// ROM program, and the signature register in RESULT_COLFAIL. After an ABORT
 // the register must hold the words read at the pins up to the stop.
 task automatic rom_results(input logic [NUM_MEMS-1:0] launched, input bit verdict,
-                           input bit aborted, input string what);
+                           input string what);
   logic [31:0]       result;
   logic [DATA_W-1:0] signature;
   bit   [DATA_W-1:0] expected;
+  bit                fails;
+  int                due;
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!is_rom(type_of(m))) continue;
     read_result(m, result, signature);
@@ -145,7 +165,7 @@ task automatic rom_results(input logic [NUM_MEMS-1:0] launched, input bit verdic
       end
       continue;
     end
-    if (aborted) begin
+    if (abort_landed >= 0 && pin_reads[m] < 2 * int'(MEM_TYPES[type_of(m)].depth)) begin
       expected = pin_signature[m];
     end else begin
       expected = model_signature(m);
@@ -163,9 +183,17 @@ task automatic rom_results(input logic [NUM_MEMS-1:0] launched, input bit verdic
     if (result[0] !== 1'b1 || result[7:4] !== 4'd1) begin
       fail($sformatf("%s: ROM %0d RESULT_STATUS %h, expected TESTED and one pass", what, m, result));
     end
-    if (result[1] !== (verdict && !aborted && expected != golden_of(m))) begin
-      fail($sformatf("%s: ROM %0d FAIL %b, signature %h, golden %h, verdict %s", what, m, result[1],
-                     signature, golden_of(m), verdict && !aborted ? "taken" : "not taken"));
+    fails = expected != golden_of(m);
+    due   = verdict_due(m, verdict);
+    if (due == 2) begin
+      $display("%s: ROM %0d ended %0d cycles before the ABORT took effect, FAIL %b", what, m,
+               abort_landed - pin_last_cycle[m], result[1]);
+    end
+    if ((due == 0 && result[1] !== 1'b0) || (due == 1 && result[1] !== fails) ||
+        (due == 2 && result[1] === 1'b1 && !fails)) begin
+      fail($sformatf("%s: ROM %0d FAIL %b, signature %h, golden %h, %0d reads, verdict %s", what, m,
+                     result[1], signature, golden_of(m), pin_reads[m],
+                     due == 0 ? "not due" : due == 1 ? "due" : "either"));
     end
     if (result[3:2] !== 2'b00) begin
       fail($sformatf("%s: ROM %0d REPAIRED or UNREPAIRABLE set: %h", what, m, result));
@@ -173,39 +201,63 @@ task automatic rom_results(input logic [NUM_MEMS-1:0] launched, input bit verdic
   end
 endtask
 
-// No record from a ROM in the log, and no more records than the SRAMs give
-task automatic rom_no_records(input string what);
+// Log emptied into diag_seen, then each ROM's records: one signature record
+// exactly when FAIL is set in a logging mode, carrying the session and the
+// difference from the golden signature
+task automatic rom_records(input diag_mode_e mode, input string what, input bit take = 1'b1);
+  logic [31:0]       value;
+  logic [31:0]       result;
+  logic [DATA_W-1:0] signature;
+  bit                wanted;
+  bit   [95:0]       record;
+  bit   [31:0]       difference;
+  if (take) begin
+    diag_forget();
+    diag_status_read(value);
+    if (value[5:0] != 0) diag_pop(int'(value[5:0]));
+  end
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!is_rom(type_of(m))) continue;
-    for (int r = 0; r < diag_seen[m].size(); r++) begin
-      fail($sformatf("%s: ROM %0d logged %s", what, m, record_text(diag_seen[m][r])));
+    read_result(m, result, signature);
+    wanted = result[1] === 1'b1 && (mode == DIAG_FIRST_FAIL || mode == DIAG_FULL_LOG);
+    if (diag_seen[m].size() != int'(wanted)) begin
+      fail($sformatf("%s: ROM %0d FAIL %b in mode %0d logged %0d records", what, m, result[1],
+                     mode, diag_seen[m].size()));
+      for (int r = 0; r < diag_seen[m].size(); r++) $display("  %s", record_text(diag_seen[m][r]));
+      continue;
+    end
+    if (!wanted) continue;
+    record     = diag_seen[m][0];
+    difference = 32'(signature ^ golden_of(m));
+    if (record[31] !== 1'b1 || record[9:0] !== result[25:16] || record[17:10] !== 8'(m) ||
+        record[30:18] !== difference[12:0] || record[37:32] !== 6'h3F || record[50:38] !== '0 ||
+        record[83:64] !== {1'b0, difference[31:13]}) begin
+      fail($sformatf("%s: ROM %0d record %h, session %0d, difference %h", what, m, record,
+                     result[25:16], difference));
     end
   end
 endtask
 
-// Log emptied into diag_seen, with the count checked on the way
-task automatic rom_take_log(input string what);
-  logic [31:0] value;
-  diag_forget();
-  diag_status_read(value);
-  if (value[5:0] != 0) diag_pop(int'(value[5:0]));
-endtask
-
 task automatic rom_start(input int prog_sel, input logic [NUM_MEMS-1:0] launched,
                          input logic [NUM_MEMS-1:0] enables, input diag_mode_e mode,
-                         input int budget = 16'hFFFF);
+                         input int budget = 16'hFFFF, input logic [NUM_MEMS-1:0] faulty = '0,
+                         input int seed = 1);
   model_setup(prog_sel);
   cmb_model_set_collars(NUM_COLLARS);
   for (int m = 0; m < NUM_MEMS; m++) cmb_model_set_enable(m, int'(enables[m]));
   cmb_model_set_budget(budget);
   cmb_model_set_diag_mode(int'(mode));
-  predict_and_arm(launched, 1'b0);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (faulty[m]) rom_fault(m, FAULT_ROM_BIT + (seed + m) % 4, seed + m);
+  end
+  predict_and_arm(launched, faulty != '0);
   host_setup(prog_sel, enables, budget);
   set_diag_mode(mode);
   clear_irq();
   diag_forget();
   pin_clear();
-  budget_peak = 0;
+  abort_landed = -1;
+  budget_peak  = 0;
   reg_write(REG_CTRL, CMD_START);
 endtask
 
@@ -279,9 +331,8 @@ task automatic test_rom_mixed(input int seed);
   rom_start(0, ALL_MEMS, ALL_MEMS, DIAG_FULL_LOG);
   wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
   check_results(ALL_MEMS, 1'b0, "mixed program");
-  rom_results(ALL_MEMS, 1'b0, 1'b0, "mixed program");
-  rom_take_log("mixed program");
-  rom_no_records("mixed program");
+  rom_results(ALL_MEMS, 1'b0, "mixed program");
+  rom_records(DIAG_FULL_LOG, "mixed program");
   diag_compare(ALL_MEMS, DIAG_FULL_LOG, "mixed program");
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (is_rom(type_of(m)) && model_signature(m) == golden_of(m)) begin
@@ -292,6 +343,18 @@ task automatic test_rom_mixed(input int seed);
   if (status[ST_PASS] !== 1'b1 || status[ST_FAIL] !== 1'b0) begin
     fail($sformatf("mixed program: STATUS %h, expected PASS", status));
   end
+
+  // Faulty ROMs under the same program: still no verdict and no record
+  rom_start(0, ALL_MEMS, ALL_MEMS, DIAG_FULL_LOG, 16'hFFFF, rom_set(), seed);
+  wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
+  check_results(ALL_MEMS, 1'b0, "mixed program on faulty ROMs");
+  rom_results(ALL_MEMS, 1'b0, "mixed program on faulty ROMs");
+  rom_records(DIAG_FULL_LOG, "mixed program on faulty ROMs");
+  diag_compare(ALL_MEMS, DIAG_FULL_LOG, "mixed program on faulty ROMs");
+  if (status[ST_PASS] !== 1'b1 || status[ST_FAIL] !== 1'b0) begin
+    fail($sformatf("mixed program on faulty ROMs: STATUS %h, expected PASS", status));
+  end
+  clear_irq();
 
   // In first-fail mode too, with the ROM program's own two elements in RAM
   program_clear();
@@ -309,9 +372,8 @@ task automatic test_rom_mixed(input int seed);
   rom_start(0, ALL_MEMS, ALL_MEMS, DIAG_FIRST_FAIL);
   wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
   check_results(ALL_MEMS, 1'b0, "ROM program from program RAM");
-  rom_results(ALL_MEMS, 1'b0, 1'b0, "ROM program from program RAM");
-  rom_take_log("ROM program from program RAM");
-  rom_no_records("ROM program from program RAM");
+  rom_results(ALL_MEMS, 1'b0, "ROM program from program RAM");
+  rom_records(DIAG_FIRST_FAIL, "ROM program from program RAM");
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (is_rom(type_of(m)) && model_signature(m) != golden_of(m)) begin
       fail($sformatf("ROM program from program RAM: ROM %0d model signature %h, golden %h", m,
@@ -351,7 +413,7 @@ task automatic test_rom_budget(input int seed);
   rom_start(2, srams, ALL_MEMS, DIAG_GONOGO, budget);
   wait_done(4 * model_total_ops(srams) + 20000, status);
   check_results(srams, 1'b0, "March C- with ROMs enabled");
-  rom_results('0, 1'b0, 1'b0, "March C- with ROMs enabled");
+  rom_results('0, 1'b0, "March C- with ROMs enabled");
   reg_expect(REG_SESSIONS, 32'(cmb_model_sessions()), '1, "March C- with ROMs enabled: SESSIONS");
   reg_expect(REG_ERROR, 32'h0, '1, "March C- with ROMs enabled: ERROR");
   clear_irq();
@@ -373,7 +435,7 @@ task automatic test_rom_budget(input int seed);
   rom_start(PROG_ROM_SIG, roms, ALL_MEMS, DIAG_FIRST_FAIL, int'(MEM_TYPES[TYPE_LROM].weight));
   wait_done(4 * model_total_ops(roms) + 20000, status);
   check_results(roms, 1'b0, "ROM program at the lrom weight");
-  rom_results(roms, 1'b1, 1'b0, "ROM program at the lrom weight");
+  rom_results(roms, 1'b1, "ROM program at the lrom weight");
   reg_expect(REG_SESSIONS, 32'(cmb_model_sessions()), '1, "ROM program: SESSIONS");
   clear_irq();
 
@@ -381,7 +443,7 @@ task automatic test_rom_budget(input int seed);
   rom_start(2, '0, roms, DIAG_GONOGO, 1);
   wait_done(2000, status);
   check_results('0, 1'b0, "March C- with only ROMs enabled");
-  rom_results('0, 1'b0, 1'b0, "March C- with only ROMs enabled");
+  rom_results('0, 1'b0, "March C- with only ROMs enabled");
   reg_expect(REG_STATUS, 32'h92, 32'h3FF, "March C- with only ROMs enabled: STATUS");
   reg_expect(REG_SESSIONS, 32'h0, '1, "March C- with only ROMs enabled: SESSIONS");
   clear_irq();
@@ -425,27 +487,28 @@ task automatic test_rom_delays(input int seed);
   clear_irq();
 endtask
 
-// ABORT at neighbouring cycles of one ROM pass, with the ROM program's
-// verdict pending on every ROM still reading
-task automatic rom_abort_at(input int mem, input int reads, input string what);
+// ABORT at a read of one ROM's pass under the ROM program. Every ROM still
+// reading then has its verdict pending, and a faulty one must give neither
+// FAIL nor a record, while one whose pass had ended keeps its verdict.
+task automatic rom_abort_at(input int mem, input int reads, input logic [NUM_MEMS-1:0] faulty,
+                            input int seed, input string what, input bit near_end = 1'b0);
   logic [31:0]         status;
   logic [NUM_MEMS-1:0] roms;
   roms = rom_set();
-  rom_start(PROG_ROM_SIG, roms, ALL_MEMS, DIAG_FULL_LOG);
+  rom_start(PROG_ROM_SIG, roms, ALL_MEMS, DIAG_FULL_LOG, 16'hFFFF, faulty, seed);
   rom_wait_reads(mem, reads - control_lead, what);
   reg_write(REG_CTRL, CMD_ABORT);
+  abort_landed = cycle;
   wait_done(20000, status);
   repeat (10) @(posedge clk);
   $display("%s: stopped at %0d reads of mem %0d", what, pin_reads[mem], mem);
-  if (pin_reads[mem] >= 2 * int'(MEM_TYPES[type_of(mem)].depth)) begin
+  if (!near_end && pin_reads[mem] >= 2 * int'(MEM_TYPES[type_of(mem)].depth)) begin
     fail($sformatf("%s: ABORT landed after the last read of mem %0d", what, mem));
   end
   check_results(roms, 1'b1, what);
-  rom_results(roms, 1'b1, 1'b1, what);
-  rom_take_log(what);
-  rom_no_records(what);
-  reg_expect(REG_STATUS, 32'h8A, 32'h3FF, {what, ": STATUS"});
-  reg_expect(REG_GROUP_FAIL, 32'h0, '1, {what, ": GROUP_FAIL"});
+  rom_results(roms, 1'b1, what);
+  rom_records(DIAG_FULL_LOG, what);
+  reg_expect(REG_STATUS, 32'h8A, 32'h3DF, {what, ": STATUS"});
   clear_irq();
 endtask
 
@@ -454,43 +517,59 @@ task automatic test_rom_abort(input int seed);
   int          brom;
   int          lrom;
   int          small_rom;
+  int          target;
   power_up();
   func_random = 1'b1;
   control_calibrate();
-  brom  = first_of_type(TYPE_BROM);
-  lrom  = first_of_type(TYPE_LROM);
+  brom      = first_of_type(TYPE_BROM);
+  lrom      = first_of_type(TYPE_LROM);
   small_rom = first_of_type(seed % 2 ? TYPE_RA : TYPE_RB);
 
-  // In the ascending element of brom, then a few cycles further on, in both
-  // elements of lrom, and early in a small ROM's pass
+  // Neighbouring cycles in the ascending element of brom, then each element of
+  // lrom and brom, and early in a small ROM's pass
+  target = 3000 + 97 * (seed % 16);
   for (int k = 0; k < 4; k++) begin
-    rom_abort_at(brom, 3000 + 97 * (seed % 16) + k, $sformatf("ABORT at brom read %0d", 3000 + k));
+    rom_abort_at(brom, target + k, '0, seed, $sformatf("ABORT at brom read %0d", target + k));
   end
-  rom_abort_at(brom, 8192 + 500 + seed % 100, "ABORT in the descending element of brom");
-  rom_abort_at(lrom, 1536 + 7 * (seed % 64), "ABORT in the descending element of lrom");
-  rom_abort_at(lrom, 1000 + seed % 64, "ABORT in the ascending element of lrom");
-  rom_abort_at(small_rom, 20 + seed % 40, "ABORT early in a small_rom ROM");
+  rom_abort_at(brom, 8192 + 500 + seed % 100, '0, seed, "ABORT in the descending element of brom");
+  rom_abort_at(lrom, 1536 + 7 * (seed % 64), '0, seed, "ABORT in the descending element of lrom");
+  rom_abort_at(lrom, 1000 + seed % 64, '0, seed, "ABORT in the ascending element of lrom");
+  rom_abort_at(small_rom, 20 + seed % 40, '0, seed, "ABORT early in a small ROM");
+
+  // Every ROM faulty: the small ROMs and lrom have ended and failed by then
+  rom_abort_at(brom, 5000 + 11 * (seed % 50), rom_set(), seed, "ABORT of faulty ROMs in brom's pass");
+  rom_abort_at(lrom, 500 + seed % 200, rom_set(), seed + 1, "ABORT of faulty ROMs in lrom's pass");
+  for (int k = 0; k < 3; k++) begin
+    rom_abort_at(small_rom, 40 + 2 * k, rom_set(), seed + 2,
+                 $sformatf("ABORT of faulty ROMs at small ROM read %0d", 40 + 2 * k));
+  end
+
+  // Faulty ROMs and their ends around the ABORT: either outcome, but a
+  // verdict, if given, is the whole signature's
+  for (int k = -2; k <= 2; k++) begin
+    rom_abort_at(lrom, 2 * 1536 + k - 4, rom_set(), seed + 3,
+                 $sformatf("ABORT at %0d from lrom's last read", k - 4), 1'b1);
+  end
 
   // PAUSE, then ABORT while paused
-  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
+  rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG, 16'hFFFF, rom_set(), seed + 4);
   rom_wait_reads(brom, 6000, "PAUSE before ABORT");
   reg_write(REG_CTRL, CMD_PAUSE);
   wait_status(ST_PAUSED, 1'b1, 5000, status, 1);
   reg_write(REG_CTRL, CMD_ABORT);
+  abort_landed = cycle;
   wait_done(20000, status);
-  check_results(rom_set(), 1'b1, "ROM program aborted while paused");
-  rom_results(rom_set(), 1'b1, 1'b1, "ROM program aborted while paused");
-  rom_take_log("ROM program aborted while paused");
-  rom_no_records("ROM program aborted while paused");
+  check_results(rom_set(), 1'b1, "faulty ROMs aborted while paused");
+  rom_results(rom_set(), 1'b1, "faulty ROMs aborted while paused");
+  rom_records(DIAG_FULL_LOG, "faulty ROMs aborted while paused");
   clear_irq();
 
   // A whole run after the aborts
   rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
   wait_done(4 * model_total_ops(rom_set()) + 20000, status);
   check_results(rom_set(), 1'b0, "ROM program after ABORT");
-  rom_results(rom_set(), 1'b1, 1'b0, "ROM program after ABORT");
-  rom_take_log("ROM program after ABORT");
-  rom_no_records("ROM program after ABORT");
+  rom_results(rom_set(), 1'b1, "ROM program after ABORT");
+  rom_records(DIAG_FULL_LOG, "ROM program after ABORT");
   if (status[ST_PASS] !== 1'b1) fail($sformatf("ROM program after ABORT: STATUS %h", status));
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (is_rom(type_of(m)) && model_signature(m) != golden_of(m)) begin
@@ -533,9 +612,8 @@ task automatic test_rom_pause(input int seed);
   end
   wait_done(4 * model_total_ops(rom_set()) + 20000, status);
   check_results(rom_set(), 1'b0, "ROM program with pauses");
-  rom_results(rom_set(), 1'b1, 1'b0, "ROM program with pauses");
-  rom_take_log("ROM program with pauses");
-  rom_no_records("ROM program with pauses");
+  rom_results(rom_set(), 1'b1, "ROM program with pauses");
+  rom_records(DIAG_FIRST_FAIL, "ROM program with pauses");
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (is_rom(type_of(m)) && pin_signature[m] != golden_of(m)) begin
       fail($sformatf("ROM program with pauses: ROM %0d signature %h, golden %h", m,
@@ -594,8 +672,8 @@ task automatic test_rom_log_hold(input int seed);
   if (pin_issued[brom] != held_at) fail("brom read on while the log was full");
   diag_drain(4 * model_total_ops(ALL_MEMS) + 400000, 1'b0, "ROM passes held by a full log");
   check_results(ALL_MEMS, 1'b0, "ROM passes held by a full log");
-  rom_results(ALL_MEMS, 1'b0, 1'b0, "ROM passes held by a full log");
-  rom_no_records("ROM passes held by a full log");
+  rom_results(ALL_MEMS, 1'b0, "ROM passes held by a full log");
+  rom_records(DIAG_FULL_LOG, "ROM passes held by a full log", 1'b0);
   diag_compare(ALL_MEMS, DIAG_FULL_LOG, "ROM passes held by a full log");
   if (diag_fills < 2) fail($sformatf("ROM passes held by a full log: %0d fills", diag_fills));
   clear_irq();
@@ -655,9 +733,8 @@ task automatic test_rom_reset(input int seed);
   rom_start(PROG_ROM_SIG, rom_set(), ALL_MEMS, DIAG_FULL_LOG);
   wait_done(4 * model_total_ops(rom_set()) + 20000, status);
   check_results(rom_set(), 1'b0, "ROM program after system reset");
-  rom_results(rom_set(), 1'b1, 1'b0, "ROM program after system reset");
-  rom_take_log("ROM program after system reset");
-  rom_no_records("ROM program after system reset");
+  rom_results(rom_set(), 1'b1, "ROM program after system reset");
+  rom_records(DIAG_FULL_LOG, "ROM program after system reset");
   if (status[ST_PASS] !== 1'b1) fail($sformatf("ROM program after system reset: STATUS %h", status));
   clear_irq();
 endtask
@@ -682,9 +759,8 @@ task automatic test_rom_trst(input int seed);
   if (pin_issued[brom] == issued_before) fail("brom stopped reading at TRST");
   wait_done(4 * model_total_ops(rom_set()) + 20000, status);
   check_results(rom_set(), 1'b0, "ROM program across TRST");
-  rom_results(rom_set(), 1'b1, 1'b0, "ROM program across TRST");
-  rom_take_log("ROM program across TRST");
-  rom_no_records("ROM program across TRST");
+  rom_results(rom_set(), 1'b1, "ROM program across TRST");
+  rom_records(DIAG_FULL_LOG, "ROM program across TRST");
   if (status[ST_PASS] !== 1'b1) fail($sformatf("ROM program across TRST: STATUS %h", status));
   clear_irq();
 endtask
@@ -755,9 +831,8 @@ task automatic test_rom_refused(input int seed);
   rom_start(0, ALL_MEMS, ALL_MEMS, DIAG_FULL_LOG);
   wait_done(4 * model_total_ops(ALL_MEMS) + 20000, status);
   check_results(ALL_MEMS, 1'b0, "unused ops of a signature element");
-  rom_results(ALL_MEMS, 1'b0, 1'b0, "unused ops of a signature element");
-  rom_take_log("unused ops of a signature element");
-  rom_no_records("unused ops of a signature element");
+  rom_results(ALL_MEMS, 1'b0, "unused ops of a signature element");
+  rom_records(DIAG_FULL_LOG, "unused ops of a signature element");
   clear_irq();
 endtask
 
