@@ -44,8 +44,12 @@ module cmb_cover_top
   logic [NUM_MEMS-1:0] read_fail;
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_fail_group
     for (genvar c = 0; c < NC; c++) begin : g_fail_collar
-      assign read_fail[g*NC+c] = g_group[g].u_group.g_collar[c].u_collar.result_valid
-          && g_group[g].u_group.g_collar[c].u_collar.result_fail;
+      if (is_rom(mem_type(g, c))) begin : g_rom
+        assign read_fail[g*NC+c] = 1'b0;
+      end else begin : g_sram
+        assign read_fail[g*NC+c] = g_group[g].u_group.g_collar[c].g_sram.u_collar.result_valid
+            && g_group[g].u_group.g_collar[c].g_sram.u_collar.result_fail;
+      end
     end
   end
 
@@ -265,6 +269,36 @@ bind cmb_collar cmb_cover_collar #(
   .passes      (passes)
 );
 
+// ROM collars: verdicts, signature records and aborted passes
+module cmb_cover_rom_collar (
+  input logic clk,
+  input logic rst_n,
+  input logic verdict_due,
+  input logic verdict_fail,
+  input logic record_push,
+  input logic pass_end,
+  input logic pass_aborted
+);
+  c_rom_verdict_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_due && !verdict_fail);
+  c_rom_verdict_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fail);
+  c_rom_fail_record :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fail && record_push);
+  c_rom_aborted_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_end && pass_aborted);
+endmodule
+
+bind cmb_rom_collar cmb_cover_rom_collar u_cover (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .verdict_due (verdict_due),
+  .verdict_fail(verdict_fail),
+  .record_push (record_push),
+  .pass_end    (pass_end),
+  .pass_aborted(pass_aborted)
+);
+
 // Hammer counts as planned by a context's walker, and masked elements that the
 // walker drops for the types without a write mask (buf and tb). A batch holds one
 // type, so the collars of such a batch never see the pass.
@@ -276,8 +310,23 @@ module cmb_cover_context
   input logic                 planned,
   input logic                 hammer,
   input logic [          7:0] hammer_count,
-  input logic [NUM_TYPES-1:0] mask_sat_out
+  input logic                 masked_arrival,
+  input logic [NUM_TYPES-1:0] counted,
+  input intra_e               intra,
+  input logic                 intra_invert,
+  input logic                 signature
 );
+  // Types that would take part but for the element's byte-mask flag
+  logic [NUM_TYPES-1:0] mask_sat_out;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TYPES; t++) begin
+      mask_sat_out[t] = masked_arrival && counted[t]
+          && elem_takes_part(t, intra, intra_invert, 1'b0, signature)
+          && !elem_takes_part(t, intra, intra_invert, 1'b1, signature);
+    end
+  end
+
   c_hammer_count_0 :
   cover property (@(posedge clk) disable iff (!rst_n) planned && hammer && hammer_count == 8'd0);
   c_hammer_count_3 :
@@ -298,9 +347,12 @@ bind cmb_seq_walker cmb_cover_context u_cover (
                             work_elem.ops[3].hammer, work_elem.ops[2].hammer,
                             work_elem.ops[1].hammer, work_elem.ops[0].hammer}) != '0),
   .hammer_count(work_elem.hammer_count),
-  .mask_sat_out(present & in_count & fresh_runs
-                & {NUM_TYPES{!launch && !prefetching && arrival.kind == KIND_MARCH && fresh_mask
-                             && ((walk_state == WALK_WAIT && elem_valid) || walk_state == WALK_REPLAY)}})
+  .masked_arrival(!launch && !prefetching && arrival.kind == KIND_MARCH && fresh_mask
+                  && ((walk_state == WALK_WAIT && elem_valid) || walk_state == WALK_REPLAY)),
+  .counted     (present & in_count),
+  .intra       (arrival.intra),
+  .intra_invert(arrival.intra_invert),
+  .signature   (arrival.signature)
 );
 
 // Refused commands and errors
