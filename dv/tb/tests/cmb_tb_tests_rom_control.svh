@@ -289,7 +289,7 @@ function automatic void build_mixed_program(input int seed);
   program_clear();
   program_add(march_elem(ORDER_EITHER, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
 
-  // ⇑(r) before any SRAM read
+  // An ascending read before any SRAM read
   elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
   elem.signature = 1'b1;
   program_add(elem);
@@ -536,7 +536,7 @@ task automatic test_rom_abort(input int seed);
   rom_abort_at(lrom, 1000 + seed % 64, '0, seed, "ABORT in the ascending element of lrom");
   rom_abort_at(small_rom, 20 + seed % 40, '0, seed, "ABORT early in a small ROM");
 
-  // Every ROM faulty: the small ROMs and lrom have ended and failed by then
+  // Every ROM faulty: one whose pass ended before the ABORT keeps its failing verdict
   rom_abort_at(brom, 5000 + 11 * (seed % 50), rom_set(), seed, "ABORT of faulty ROMs in brom's pass");
   rom_abort_at(lrom, 500 + seed % 200, rom_set(), seed + 1, "ABORT of faulty ROMs in lrom's pass");
   for (int k = 0; k < 3; k++) begin
@@ -702,7 +702,7 @@ task automatic test_rom_reset(input int seed);
   if (mem_test !== '0) fail($sformatf("mem_test %b after the first edge in system reset", mem_test));
   repeat (9) @(posedge clk);
 
-  // Release, with an APB read and write landing in the first cycle after it
+  // Release, with an APB read landing in the first cycle after it and a write behind it
   apb.idle_max = 0;
   fork
     begin
