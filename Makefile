@@ -3,7 +3,7 @@
 BUILDS ?= chip tb_one tb_mix tb_deep tb_quad tb_rom pnr
 
 # Units whose mutants run in CI: those whose own tests pass
-MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar diag fuse ra top
+MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar rom diag fuse ra top
 SEED   ?= 1
 COVERAGE_JOBS ?= $(shell nproc)
 
