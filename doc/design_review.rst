@@ -202,3 +202,70 @@ the plan.
      - TRST resets the TAP controller directly and asynchronously, recorded
        as a reset-crossing exception.
      - ``access_trst_shift_ir``
+
+ROM signature test
+------------------
+
+The plan's ROM signature test was reviewed in the same way before its design
+work, with the requirements, the plan and the released specification. Rows L2
+to L5 are its findings. Row L1 belongs to the two-port inter-port test, which
+is not built yet (doc/known_issues.rst).
+
+.. list-table:: Findings on the ROM signature test
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L2
+     - A RAM program with March C- and one up(r) signature element on a build
+       with a ROM gives a signature that differs from the golden of the
+       built-in ROM program, so a good ROM fails, logs a record and is marked
+       unrepairable. A program of delays only launches a ROM that reads
+       nothing and fails on the seed.
+     - medium
+     - A golden-applies bit on the launch, set only under the built-in ROM
+       program. A memory is launched only when its type takes part in a march
+       element, and the budget check counts only those memories.
+     - ``top_rom_ctl_mixed`` (March C- and signature elements in one user
+       program: no verdict, no record, the signature as the model computes);
+       ``top_rom_ctl_delays`` (nothing launched, DONE, PASS, SESSIONS 0);
+       ``top_rom_ctl_budget`` (enabled ROMs under March C- at a budget below a
+       ROM's weight are not launched and START is not refused, while the ROM
+       program at that budget gives BUDGET_ERR); ``sched_rom_rom`` and
+       ``sched_rom_all`` in the scheduler testbench
+   * - L3
+     - ABORT at read 5,000 of 16,384 of the ROM program: the ROM collar sees
+       its pass end, compares a partial signature with the golden, sets FAIL
+       and queues a record.
+     - medium
+     - The ROM collar latches the abort and gives no verdict and no record for
+       an aborted pass. The signature stays readable.
+     - ``top_rom_ctl_abort`` (ABORT swept across a ROM pass, then a full run
+       that passes)
+   * - L4
+     - An 80-bit ROM folded to 32 bits before compression: content {16'h0, x,
+       x} folds every word to 0, so decoder and previous-address faults leave
+       the signature unchanged, and two flipped bits at one position of two
+       slices cancel. The fault simulator ran only on ROMs narrower than 32
+       bits.
+     - medium
+     - The signature register is as wide as the word, with a primitive
+       polynomial of that degree per width, compared in full. The fault
+       simulator also runs on a ROM type wider than 32 bits.
+     - ``make model-test`` (every modeled ROM fault on ra, 24 bits, and rb,
+       40 bits); ``top_rom_faults_*`` (decoder and previous-address faults
+       on the 80-bit lrom among them)
+   * - L5
+     - Storing the signature difference in free record bits widens the fail
+       entry of every collar by up to 25 bits, about 58,000 flops on a chip
+       build with no ROM.
+     - minor
+     - The signature record is marked by element index 63 and carries 32 bits
+       of the difference in its address and syndrome fields, so the stored
+       entry keeps its width.
+     - ``top_rom_faults_first`` and ``top_rom_faults_full`` (each record
+       against the model's); the fail entry is unchanged in ``cmb_pkg``
