@@ -18,7 +18,9 @@ with one test type in each group (ta, tb, tc, td). We need it for the
 walker's launch into a context that still fetches its first element. After
 the START check the program store serves the groups in turn, and it takes
 four groups or more for the last prefetches to land at or after the first
-launch. ``dv/tb/tb_chip.f`` holds the whole chip table (8 groups of 24
+launch. ``dv/tb/tb_rom.f`` builds it around ``tb_rom``, two groups with
+both full-size ROM types (brom and lrom), the small ROM types ra (twice) and
+rb, and the test SRAM types ta to td. ``dv/tb/tb_chip.f`` holds the whole chip table (8 groups of 24
 collars). Each list pulls in the build's RTL list, the bound checkers of
 ``dv/checkers``, the testbench and the model sources. The chip build takes up to about 8 GB in the
 four-state simulator and runs only in ``make chip-sim``, outside CI.
@@ -715,6 +717,105 @@ with ``cmb_top`` started from a random two-state state.
        RESUME
      -
 
+ROM tests
+~~~~~~~~~
+
+The ROM tests run on ``tb_rom``. The macro model serves a ROM from the
+model's storage, which ``model_setup`` loads from the build's content files
+in ``dv/tests/cases/rom/tb_rom`` (``+ROM_DIR``, added by the test runner),
+and applies the model's ROM faults to each read. Any write enable on a ROM
+is an error in both modes. The op monitor checks each ROM's read stream
+against the model and compresses the read data it sees at the pins into a
+signature of its own. Every ROM result check then compares RESULT_COLFAIL
+with the model's signature and with the pin-side one, FAIL with the model's
+verdict, and TESTED with the specification's launch rule. The model's own
+golden under select 10 is checked against the build's ``rom_golden``, which
+``dv/bin/gen_rom`` wrote independently.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``rom_program``
+     - select 10 at budget 4 (brom and lrom in separate sessions) and at a
+       random budget: good ROMs pass with the golden signature, SESSIONS as
+       the model predicts, SRAMs not launched
+     -
+   * - ``rom_faults_gonogo``, ``rom_faults_first``, ``rom_faults_full``
+     - each ROM fault kind (stuck bit, stuck column, decoder, previous
+       address) on every ROM with one good ROM beside: FAIL, the signature
+       and exactly one signature record per failing ROM as the model gives,
+       its difference field against RESULT_COLFAIL XOR golden
+     - L4, L5
+   * - ``rom_log_full``
+     - SRAM elements failing nearly every read between the two signature
+       elements of a user program, in full-log mode: 672 records over 13
+       log fills with CONTINUE, no ROM verdict or record, and every
+       signature unchanged by the holds
+     -
+   * - ``rom_latency``
+     - ra (latency 1) and rb (latency 3) failing in one run with overlapping
+       op windows in one group
+     -
+   * - ``rom_descending``
+     - the descending element on the 1,536-word lrom, fault-free, with a
+       decoder fault, a previous-address fault and both, op by op
+     - L4
+   * - ``rom_efficiency``
+     - select 10 alone on brom and on lrom, CYCLES against 2 x depth
+     -
+   * - ``rom_repair``
+     - repair mode: a failing ROM is UNREPAIRABLE after one pass and is not
+       re-tested, a good one is neither REPAIRED nor UNREPAIRABLE
+     -
+   * - ``rom_ctl_mixed``
+     - user programs mixing March C- and signature elements (also in a loop,
+       fast row with complement), good and faulty ROMs, go/no-go and
+       first-fail: each memory takes part in its own elements only, no ROM
+       verdict or record, signatures as the model computes
+     - L2
+   * - ``rom_ctl_budget``
+     - March C- with every ROM enabled at a budget below the ROM weights: no
+       ROM launched, TESTED 0, START accepted; the same budget under select
+       10 gives BUDGET_ERR
+     - L2
+   * - ``rom_ctl_delays``
+     - a program of retention delays only: nothing launched, DONE, PASS and
+       SESSIONS 0
+     - L2
+   * - ``rom_ctl_abort``
+     - ABORT swept across ROM passes (both elements, every ROM, faulty
+       ROMs near their last reads) and PAUSE then ABORT, then a full run:
+       no verdict or record for an aborted pass, a verdict near the end
+       only as the whole signature's
+     - L3
+   * - ``rom_ctl_pause``
+     - PAUSE and RESUME in mid-pass give the signatures of a run without
+       them
+     -
+   * - ``rom_ctl_log_hold``
+     - the log fills while brom reads its ascending element, holds and
+       CONTINUE leave the signatures unchanged
+     -
+   * - ``rom_ctl_reset``, ``rom_ctl_trst``
+     - system reset in mid-pass (functional mode from the first edge in
+       reset, an APB read in the first cycle after it), then a full run;
+       TRST alone does not stop a ROM pass
+     -
+   * - ``rom_ctl_refused``
+     - user programs with a signature element holding a write, a hammer op
+       or a byte-mask op: PROG_ERR, nothing launched
+     -
+
+A batch holds memories of one type, so ra and rb cannot share one batch.
+``rom_latency`` runs them side by side in one group instead. With five ROMs
+and a 32-entry log, a signature record cannot meet a full log in
+``tb_rom``, so ``rom_log_full`` and ``rom_ctl_log_hold`` check the
+signatures across log-full holds and ``rom_faults_*`` check the records.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -740,6 +841,12 @@ Figures
 and reads CYCLES. The requirement is met when CYCLES is at most the model's
 op count (``cmb_model_ops_per_memory``) plus 0.5% of it plus 63 cycles of
 fill. Each memory prints one line starting ``FIGURE issue-efficiency``.
+
+``rom_efficiency`` runs select 10 alone on brom and on lrom and prints one
+line starting ``FIGURE rom-efficiency`` each. The limit is the op count (2 x
+depth) plus 0.5% of it plus 63 cycles. With the RTL of this tree brom takes
+16,426 cycles for 16,384 ops (fill 42) and lrom 3,115 for 3,072 (fill 43)
+(``top_rom_efficiency``).
 
 ``word_efficiency`` runs each ROM program alone on every memory of a chip
 type (buf, rf and fifo in ``tb_mix``), and select 4 also alone on each B = 4
@@ -1284,6 +1391,11 @@ reached it in any test of the coverage run.
    * - ``c_read_latency_1_3``, ``c_fail_latency_1_3``
      - a latency-1 and a latency-3 collar read in the same cycle, and both
        compare a failing read in the same cycle
+   * - ``c_rom_verdict_pass``, ``c_rom_verdict_fail``,
+       ``c_rom_fail_record``, ``c_rom_aborted_pass``
+     - a ROM collar gives a passing verdict, a failing verdict, a failing
+       verdict with a signature record queued, and ends an aborted pass with
+       no verdict
    * - ``c_down_complement_buf``, ``c_down_complement_tb``
      - a descending pass with address complement on depth 1,536 (buf) and
        depth 40 (tb)
