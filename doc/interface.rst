@@ -1067,7 +1067,9 @@ elements after it are never checked or run.
 It is refused with BUDGET_ERR when the weight of an enabled memory's type
 exceeds BUDGET. Only memories of the types that take part in at least one
 march element of the program count here (see "Element passes"), so an
-enabled ROM under March C- never refuses START, whatever its weight.
+enabled ROM under March C- never refuses START, whatever its weight. Both errors are reported together when both apply. For a program that the
+check refuses, BUDGET_ERR counts the types of the march elements ahead of the
+first refused element.
 
 Built-in programs
 ~~~~~~~~~~~~~~~~~
