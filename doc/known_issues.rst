@@ -202,6 +202,44 @@ Tests and coverage
        cores), and ``.ci/run`` on more than two cores runs lint beside
        ``make test``
 
+ROM signature test
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - The chip table holds no ROM, so ROMs are tested only on the tb_rom
+       build, and its synthesis (``make synth BUILD=tb_rom``) is the only
+       one with ROM collars
+     - the chip table is the requirements' memory list, which has no ROM
+   * - Latency-1 and latency-3 ROMs never share one batch
+     - a batch holds memories of one type, so ``top_rom_latency`` runs ra
+       (latency 1) and rb (latency 3) side by side in one group, in two
+       batches with overlapping reads
+   * - A signature record never meets a full log on tb_rom
+     - a ROM gives a verdict only under select 10, where no SRAM is launched,
+       and tb_rom has five ROMs against a 32-entry log; the log-full tests
+       check that holds leave the signatures unchanged, and the
+       ``top_rom_faults_*`` tests check the records
+   * - An ABORT within a few cycles of a ROM's last read may leave its
+       verdict or drop it
+     - the specification allows either outcome there, so ``top_rom_ctl_abort``
+       accepts either, and checks that a verdict given is the whole
+       signature's
+   * - The reference model does not model ABORT
+     - the testbench drops the verdict and record of an aborted ROM pass
+       itself, from the specification's rule
+   * - The walker sizes a loop by the widest type of its batch even when that
+       type sits the loop out
+     - batches hold one type, so no shipped case pays for it; a batch of
+       mixed types would spend one empty iteration of walker fetches
+   * - The two-port inter-port test, the transparent periodic in-field test,
+       ECC-aware testing and the TCAM test are not built
+     - the later features come one at a time, and the ROM signature test is
+       the first
+
 Fuse, chip build and sign-off
 -----------------------------
 
@@ -238,12 +276,14 @@ Fuse, chip build and sign-off
        same cycle behaviour, and has not been done
    * - The chip-size release runs (``make chip-sim``, ``make synth-split``,
        ``make synth-boxed``, ``make synth-join`` and ``make synth`` with
-       ``BUILD=chip``) ran before the last two RTL fixes
+       ``BUILD=chip``) ran before the last two RTL fixes of release 1.0 and
+       before the ROM signature test
      - the fixes (the end-of-run ABORT taken from the register block's
-       decode, the collar's saturating loop index) change a few gates; they
-       are tested in CI and ``make pnr`` and the tb_one and tb_mix syntheses
-       ran on the released tree, but the chip-size runs take 15 to 50
-       minutes and up to 16 GB each and were not repeated
+       decode, the collar's saturating loop index) change a few gates, and
+       the ROM signature test widens the scheduler's per-type tables to 17
+       types and moves the take-part decision into one function; all of it
+       is tested in CI, but the chip-size runs take 15 to 50 minutes and up
+       to 16 GB each and were not repeated
    * - Joined timing is taken as written: on tb_mix it shows -77.9 ps inside
        a sequencer context of group 1, where the group's own run finds
        256.6 ps
