@@ -1634,8 +1634,9 @@ threshold compresses exactly the same words as one that does not.
 
 An ABORT accepted while a ROM's pass has not ended drops the verdict: FAIL
 stays 0 and no record is made, and S keeps the words compressed up to the
-stop. For a pass whose last read was issued within a few cycles of the ABORT,
-either outcome may be seen: no verdict, or the full verdict. A system reset
+stop. For a pass whose last read was issued within 30 cycles of the cycle in
+which the ABORT is accepted, either outcome may be seen: no verdict, or the
+full verdict. A system reset
 clears S and the verdict, and no record of the stopped pass is ever logged.
 
 Repair passes
