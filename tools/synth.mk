@@ -33,8 +33,13 @@ SYN_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 SYN_KEEP = cmb_tap cmb_jtag_bridge cmb_apb_slave cmb_regs cmb_prog_store \
            cmb_reg_arbiter cmb_results_window cmb_prog_rom cmb_scheduler \
            cmb_sched_plan cmb_sched_launch cmb_group cmb_group_seq cmb_seq_context \
-           cmb_collar cmb_rom_collar cmb_misr cmb_addr_gen cmb_bg_gen cmb_compare cmb_ra \
-           cmb_fail_fifo cmb_fail_collect cmb_diag_log cmb_repair_reg cmb_fuse_ctrl
+           cmb_collar cmb_addr_gen cmb_bg_gen cmb_compare cmb_ra \
+           cmb_fail_fifo cmb_fail_collect cmb_diag_log cmb_repair_reg cmb_fuse_ctrl \
+           $(SYN_ROM_KEEP)
+
+# The ROM collar is elaborated only in builds with ROMs, whose instance tables
+# hold golden signatures, and synthesis refuses to keep a module it did not build
+SYN_ROM_KEEP = $(if $(shell grep -s -l "golden = DATA_W'" rtl/cfg/$(BUILD)/cmb_cfg_pkg.sv),cmb_rom_collar cmb_misr)
 
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
