@@ -2029,6 +2029,13 @@ minutes and 161 CPU minutes (147.9 user, 13.0 system): ``make test`` 1,170 s
 with ``make lint`` (1,156 s) and ``make formal`` (860 s) beside it, ``make
 elab`` 21 s, ``make coverage`` 13 s and ``make mutants`` 133 s.
 
+With the ROM signature test (35 top-level ROM tests, four scheduler tests on
+tb_rom and twelve more mutant rows), an eight-core run on an otherwise idle
+machine took 17.1 minutes (1,025 s) and 134 CPU minutes (122.8 user, 11.1
+system): ``make test`` 928 s with ``make lint`` (807 s) and ``make formal``
+(543 s) beside it, ``make elab`` 10 s, ``make coverage`` 9 s and ``make
+mutants`` 77 s.
+
 Scheduler tests and mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
