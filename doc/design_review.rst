@@ -145,7 +145,7 @@ the plan.
      - The flop estimate of 350,000 is short of the real count.
      - minor
      - Estimate raised to about 500,000.
-     - measured at 584,338 flops, over the raised estimate, in the chip
+     - measured at 585,766 flops, over the raised estimate, in the chip
        synthesized in parts (``make synth-split BUILD=chip``, syn/README.rst);
        the fail queues hold 137,408 of them. The whole build
        (``make synth BUILD=chip``) has not finished a run.
@@ -268,4 +268,6 @@ is not built yet (doc/known_issues.rst).
        of the difference in its address and syndrome fields, so the stored
        entry keeps its width.
      - ``top_rom_faults_first`` and ``top_rom_faults_full`` (each record
-       against the model's); the fail entry is unchanged in ``cmb_pkg``
+       against the model's); the fail entry is unchanged in ``cmb_pkg``,
+       and the chip build in parts has 585,766 flops against 584,338 before
+       the ROM test (``make synth-split BUILD=chip``)

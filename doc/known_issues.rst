@@ -268,16 +268,33 @@ Fuse, chip build and sign-off
        miss, and each meets in its group's own run by 247 ps or more. The
        build in parts (``make synth-split``) and the joined netlist (``make
        synth-join``) meet and stay the method of record (syn/README.rst)
+   * - The chip build in parts misses the clock in one group with the ROM
+       signature test: ``make synth-split BUILD=chip`` gives -44.7 ps (TNS
+       -3,170 ps) at the slot queue of group 7's fourth sequencer context,
+       on the pop path below, while groups 0 to 6 meet by 38.2 to 144.9 ps
+       and the top by 239.3 ps
+     - the context's own RTL is unchanged, its slots carry one more bit
+       (the descriptor's signature flag), and groups 4 to 6, with the same
+       collars, meet by 97.4 ps or more; the pop fans out to every slot bit
+       and synthesis times that net almost unbuffered, so small changes move
+       this path by tens of picoseconds from group to group. With a fan-out
+       limit of 16 every part meets by 141.1 ps (``make synth-split
+       BUILD=chip SYN_MAX_FANOUT=16``), and the layout estimate of group 7
+       meets by 41 ps. Registering the end-of-repeat, end-of-op and
+       end-of-step flags a cycle ahead was tried and gave -216.7 ps in that
+       group, because the next head's select then loads ``slot_valid``; it
+       was not kept. A queue whose pop moves a head pointer instead of every
+       slot would remove the fan-out
    * - The sequencer context's pop decision runs from ``op_index`` through
        the head-op select and the last-op compare to every slot bit, 15
        stages
-     - it meets in every group run and in layout; registering ``last_op``
-       and the head op's hammer bit a cycle ahead would shorten it with the
-       same cycle behaviour, and has not been done
-   * - The chip-size release runs (``make chip-sim``, ``make synth-split``,
-       ``make synth-boxed``, ``make synth-join`` and ``make synth`` with
-       ``BUILD=chip``) ran before the last two RTL fixes of release 1.0 and
-       before the ROM signature test
+     - registering ``last_op`` and the head op's hammer bit a cycle ahead
+       was tried and did not shorten it (above); the pop's fan-out to the
+       slot queue is the larger part of the path
+   * - The chip-size release runs (``make chip-sim``, ``make synth-join``,
+       ``make synth-unit`` and ``make synth`` with ``BUILD=chip``) ran before
+       the last two RTL fixes of release 1.0 and before the ROM signature
+       test; ``make synth-split`` and ``make synth-boxed`` ran on this tree
      - the fixes (the end-of-run ABORT taken from the register block's
        decode, the collar's saturating loop index) change a few gates, and
        the ROM signature test widens the scheduler's per-type tables to 17
@@ -300,8 +317,8 @@ Fuse, chip build and sign-off
      - the depth follows from the hold loop and each entry keeps the
        session captured at the fail (doc/diag.rst); measured by ``make
        synth-split BUILD=chip``
-   * - The chip build has 584,338 flops against the review's raised
-       estimate of about 500,000 (R13)
+   * - The chip build has 585,766 flops against the review's raised
+       estimate of about 500,000 (R13); release 1.0 had 584,338
      - the collars hold 89% of them: their own pipeline registers, the
        fail queues and the analyzers (syn/README.rst, ``make synth-split
        BUILD=chip``)
