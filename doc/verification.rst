@@ -2034,7 +2034,12 @@ tb_rom and twelve more mutant rows), an eight-core run on an otherwise idle
 machine took 17.1 minutes (1,025 s) and 134 CPU minutes (122.8 user, 11.1
 system): ``make test`` 928 s with ``make lint`` (807 s) and ``make formal``
 (543 s) beside it, ``make elab`` 10 s, ``make coverage`` 9 s and ``make
-mutants`` 77 s.
+mutants`` 77 s. On two cores (``taskset -c 0,1``) the same tree took 56.9
+minutes (3,413 s) and 107 CPU minutes (97.5 user, 9.9 system): ``make
+lint`` 361 s, ``make elab`` 13 s, ``make test`` 2,651 s, ``make coverage``
+7 s, ``make formal`` 120 s and ``make mutants`` 257 s. Synthesis runs and
+four-state tests used the other six cores of the machine during part of
+that run.
 
 Scheduler tests and mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
