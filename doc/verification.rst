@@ -2034,9 +2034,8 @@ tb_rom and twelve more mutant rows), an eight-core run on an otherwise idle
 machine took 13.8 minutes (825 s) and 106 CPU minutes (97.4 user, 8.9
 system): ``make test`` 728 s with ``make lint`` (632 s) and ``make formal``
 (389 s) beside it, ``make elab`` 12 s, ``make coverage`` 6 s and ``make
-mutants`` 76 s. An earlier eight-core run of the same tests, with the
-mutant table's four moved lines and the repair-pass proof's type number not
-yet corrected, took 17.1 minutes and 134 CPU minutes. On two cores (``taskset -c 0,1``) the same tree took 56.9
+mutants`` 76 s. An earlier eight-core run of the same RTL and tests took
+17.1 minutes and 134 CPU minutes. On two cores (``taskset -c 0,1``) the same tree took 56.9
 minutes (3,413 s) and 107 CPU minutes (97.5 user, 9.9 system): ``make
 lint`` 361 s, ``make elab`` 13 s, ``make test`` 2,651 s, ``make coverage``
 7 s, ``make formal`` 120 s and ``make mutants`` 257 s. Synthesis runs and
