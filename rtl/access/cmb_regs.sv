@@ -580,6 +580,7 @@ module cmb_regs
     log_words[0][0+:ELEM_IDX_W] = diag.head.entry.elem;
     log_words[0][6+:ITER_W] = diag.head.entry.iteration;
     log_words[0][18:16] = diag.head.entry.op_index;
+    log_words[0][19] = diag.head.entry.paired;
     log_words[1][0+:IO_W] = diag.head.entry.syndrome.low_bit;
     log_words[1][8+:IO_W] = diag.head.entry.syndrome.high_bit;
     log_words[1][16+:SYND_COUNT_W] = diag.head.entry.syndrome.count;

@@ -425,6 +425,7 @@ module cmb_collar
           elem: result_log.elem,
           iteration: result_log.iteration,
           op_index: result_log.op_index,
+          paired: 1'b0,
           syndrome: result_syndrome
       };
 

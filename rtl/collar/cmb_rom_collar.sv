@@ -282,6 +282,7 @@ module cmb_rom_collar
           elem: SIG_RECORD_ELEM,
           iteration: '0,
           op_index: '0,
+          paired: 1'b0,
           syndrome: '{
               low_bit: record_diff[20:13],
               high_bit: record_diff[28:21],

@@ -61,6 +61,7 @@ package cmb_pkg;
     int unsigned latency;
     org_e        org;
     int unsigned weight;
+    int unsigned pair_weight;
     int unsigned mask_bytes;
     int unsigned byte_bits;
     int unsigned row_twist;
@@ -87,18 +88,21 @@ package cmb_pkg;
   localparam int unsigned TYPE_LROM = 14;
   localparam int unsigned TYPE_RA = 15;
   localparam int unsigned TYPE_RB = 16;
-  localparam int unsigned NUM_TYPES = 17;
+  localparam int unsigned TYPE_TE = 17;
+  localparam int unsigned NUM_TYPES = 18;
   localparam int unsigned TYPE_W = 5;
 
   // Type fa is read only by the analysis proofs. It lies past NUM_TYPES, so no build
   // and no per-type table of the scheduler or fuse walk counts it.
-  localparam int unsigned TYPE_FA = 17;
+  localparam int unsigned TYPE_FA = 18;
   localparam int unsigned NUM_FORMAL_TYPES = 1;
 
   // Memory-type table (chip types, small test types, the layout build's
   // types, whose shapes are those of the ASAP7 platform macros, the ROM types,
-  // then type fa). A ROM's sig_taps holds the three middle taps of its
-  // signature polynomial, x^width + x^a + x^b + x^c + 1, as {a, b, c} in bytes 2 to 0.
+  // the scrambled two-port test type, then type fa). A two-port type's
+  // pair_weight is charged instead of its weight in a program with paired
+  // writes. A ROM's sig_taps holds the three middle taps of its signature
+  // polynomial, x^width + x^a + x^b + x^c + 1, as {a, b, c} in bytes 2 to 0.
   localparam mem_type_t MEM_TYPES[NUM_TYPES+NUM_FORMAL_TYPES] = '{
       '{
           depth: 4096,
@@ -111,6 +115,7 @@ package cmb_pkg;
           latency: 2,
           org: ORG_INTERLEAVED,
           weight: 8,
+          pair_weight: 8,
           mask_bytes: 16,
           byte_bits: 9,
           row_twist: 1,
@@ -129,6 +134,7 @@ package cmb_pkg;
           latency: 3,
           org: ORG_INTERLEAVED,
           weight: 6,
+          pair_weight: 6,
           mask_bytes: 8,
           byte_bits: 8,
           row_twist: 0,
@@ -147,6 +153,7 @@ package cmb_pkg;
           latency: 2,
           org: ORG_INTERLEAVED,
           weight: 6,
+          pair_weight: 6,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 1,
@@ -165,6 +172,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_SUBARRAY,
           weight: 4,
+          pair_weight: 8,
           mask_bytes: 8,
           byte_bits: 9,
           row_twist: 0,
@@ -183,6 +191,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 3,
+          pair_weight: 3,
           mask_bytes: 32,
           byte_bits: 8,
           row_twist: 0,
@@ -201,6 +210,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_INTERLEAVED,
           weight: 2,
+          pair_weight: 2,
           mask_bytes: 2,
           byte_bits: 8,
           row_twist: 1,
@@ -219,6 +229,7 @@ package cmb_pkg;
           latency: 3,
           org: ORG_ADJACENT,
           weight: 1,
+          pair_weight: 1,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 1,
@@ -237,6 +248,7 @@ package cmb_pkg;
           latency: 2,
           org: ORG_SUBARRAY,
           weight: 1,
+          pair_weight: 2,
           mask_bytes: 2,
           byte_bits: 6,
           row_twist: 0,
@@ -255,6 +267,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 1,
+          pair_weight: 1,
           mask_bytes: 4,
           byte_bits: 1,
           row_twist: 0,
@@ -273,6 +286,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 1,
+          pair_weight: 1,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 0,
@@ -291,6 +305,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 2,
+          pair_weight: 2,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 0,
@@ -309,6 +324,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 3,
+          pair_weight: 3,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 0,
@@ -327,6 +343,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 2,
+          pair_weight: 4,
           mask_bytes: 8,
           byte_bits: 8,
           row_twist: 0,
@@ -345,6 +362,7 @@ package cmb_pkg;
           latency: 2,
           org: ORG_ADJACENT,
           weight: 3,
+          pair_weight: 3,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 0,
@@ -363,6 +381,7 @@ package cmb_pkg;
           latency: 3,
           org: ORG_ADJACENT,
           weight: 4,
+          pair_weight: 4,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 1,
@@ -381,6 +400,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 1,
+          pair_weight: 1,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 1,
@@ -399,12 +419,32 @@ package cmb_pkg;
           latency: 3,
           org: ORG_ADJACENT,
           weight: 1,
+          pair_weight: 1,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 0,
           col_reverse: 1,
           odd_mirror: 0,
           sig_taps: 32'h261513
+      },
+      '{
+          depth: 48,
+          width: 10,
+          kind: MEM_1R1W,
+          mux: 4,
+          rows: 12,
+          spare_rows: 1,
+          spare_cols: 1,
+          latency: 2,
+          org: ORG_INTERLEAVED,
+          weight: 1,
+          pair_weight: 2,
+          mask_bytes: 2,
+          byte_bits: 5,
+          row_twist: 1,
+          col_reverse: 1,
+          odd_mirror: 0,
+          sig_taps: 0
       },
       '{
           depth: 8,
@@ -417,6 +457,7 @@ package cmb_pkg;
           latency: 1,
           org: ORG_ADJACENT,
           weight: 1,
+          pair_weight: 1,
           mask_bytes: 0,
           byte_bits: 0,
           row_twist: 0,
@@ -452,6 +493,15 @@ package cmb_pkg;
     SRC_P  = 2'd2,
     SRC_NP = 2'd3
   } src_e;
+
+  // Paired read of a two-port write, at a physical neighbour of the written cell
+  typedef enum logic [2:0] {
+    PAIR_OFF      = 3'd0,
+    PAIR_COL_NEXT = 3'd1,
+    PAIR_COL_PREV = 3'd2,
+    PAIR_ROW_NEXT = 3'd3,
+    PAIR_ROW_PREV = 3'd4
+  } pair_e;
 
   typedef enum logic [3:0] {
     BG_SOLID      = 4'd0,
@@ -498,7 +548,9 @@ package cmb_pkg;
   typedef struct packed {
     logic [23:0]           delay_count;
     op_t [MAX_OPS-1:0]     ops;
-    logic [5:0]            reserved;
+    logic                  reserved;
+    src_e                  pair_src;
+    pair_e                 pair;
     logic                  signature;
     logic                  intra_invert;
     logic [3:0]            delay_shift;
@@ -551,6 +603,8 @@ package cmb_pkg;
     logic                  has_mask;
     logic [3:0]            mask_pattern;
     logic                  signature;
+    pair_e                 pair;
+    src_e                  pair_src;
   } desc_t;
 
   // Compressed syndrome of one failing read
@@ -568,6 +622,7 @@ package cmb_pkg;
     logic [ELEM_IDX_W-1:0] elem;
     logic [ITER_W-1:0]     iteration;
     logic [2:0]            op_index;
+    logic                  paired;
     syndrome_t             syndrome;
   } fail_entry_t;
 
@@ -623,7 +678,8 @@ package cmb_pkg;
   localparam logic [PROG_SEL_W-1:0] PROG_CM_CCFST = 4'd8;
   localparam logic [PROG_SEL_W-1:0] PROG_LR_CRCFDST = 4'd9;
   localparam logic [PROG_SEL_W-1:0] PROG_ROM_SIG = 4'd10;
-  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_ROM_SIG;
+  localparam logic [PROG_SEL_W-1:0] PROG_TWO_PORT = 4'd11;
+  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TWO_PORT;
 
   // A ROM's signature record carries an element index that no program reaches
   localparam logic [ELEM_IDX_W-1:0] SIG_RECORD_ELEM = '1;
@@ -705,6 +761,20 @@ package cmb_pkg;
     return !signature && intra_runs(
         type_id, intra, invert
     ) && ((MEM_TYPES[type_id].mask_bytes != 0) || !has_mask);
+  endfunction
+
+  function automatic logic is_two_port(input int unsigned type_id);
+    return MEM_TYPES[type_id].kind == MEM_1R1W;
+  endfunction
+
+  // Whether a collar of the type issues a paired read beside each write of an element
+  function automatic logic pairs_reads(input int unsigned type_id, input pair_e pair);
+    return is_two_port(type_id) && (pair != PAIR_OFF);
+  endfunction
+
+  // Budget weight of a memory of the type, with or without paired writes in the program
+  function automatic int unsigned type_weight(input int unsigned type_id, input logic paired);
+    return paired ? MEM_TYPES[type_id].pair_weight : MEM_TYPES[type_id].weight;
   endfunction
 
   // Signature register polynomial without its x^width term, and its seed at launch
