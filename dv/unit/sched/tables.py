@@ -14,7 +14,7 @@ def type_table():
     """Depth and weight of every type."""
     text = (ROOT / "rtl" / "pkg" / "cmb_pkg.sv").read_text()
     depths = [int(d) for d in re.findall(r"depth:\s*(\d+)", text)]
-    weights = [int(w) for w in re.findall(r"weight:\s*(\d+)", text)]
+    weights = [int(w) for w in re.findall(r"(?<!_)weight:\s*(\d+)", text)]
     return depths[:len(TYPE_NAMES)], weights[:len(TYPE_NAMES)]
 
 
