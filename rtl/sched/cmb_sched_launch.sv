@@ -3,7 +3,8 @@
 // budget, or a shorter one that would end within a quarter of the top type's
 // cycles after the earliest running batch, and launch as many of its pending
 // memories as fit, in memory-number order. Power is taken at launch and given
-// back a few cycles after ctx_done.
+// back a few cycles after ctx_done. A type flagged by the program check as
+// paired is charged its paired weight everywhere.
 module cmb_sched_launch
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -17,6 +18,7 @@ module cmb_sched_launch
     input  logic [   NUM_MEMS-1:0]                   retest,
     input  logic [   BUDGET_W-1:0]                   budget,
     input  logic [  NUM_TYPES-1:0][     CYCLE_W-1:0] type_cycles,
+    input  logic [  NUM_TYPES-1:0]                   type_paired,
     input  logic [  NUM_TYPES-1:0][      TYPE_W-1:0] rank_type,
     input  logic [    CYCLE_W-1:0]                   now,
     input  logic [ NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_busy,
@@ -55,28 +57,31 @@ module cmb_sched_launch
     return masks;
   endfunction
 
-  function automatic logic [NUM_TYPES-1:0][BUDGET_W-1:0] type_weights();
+  function automatic logic [NUM_TYPES-1:0][BUDGET_W-1:0] type_weights(input logic paired);
     logic [NUM_TYPES-1:0][BUDGET_W-1:0] weights;
     for (int t = 0; t < NUM_TYPES; t++) begin
-      weights[t] = BUDGET_W'(MEM_TYPES[t].weight);
+      weights[t] = BUDGET_W'(type_weight(t, paired));
     end
     return weights;
   endfunction
 
   localparam logic [NUM_GROUPS-1:0][NUM_TYPES-1:0][NC-1:0] TYPE_MASK = type_masks();
   // Weight of k memories of each type, for k up to a whole group
-  function automatic logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] type_multiples();
+  function automatic logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] type_multiples(input logic paired);
     logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] multiples;
     for (int t = 0; t < NUM_TYPES; t++) begin
       for (int k = 0; k <= NC; k++) begin
-        multiples[t][k] = BUDGET_W'(k * MEM_TYPES[t].weight);
+        multiples[t][k] = BUDGET_W'(k * type_weight(t, paired));
       end
     end
     return multiples;
   endfunction
 
-  localparam logic [NUM_TYPES-1:0][BUDGET_W-1:0] WEIGHT = type_weights();
-  localparam logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] MULTIPLE = type_multiples();
+  // Plain and paired copies, so the flag only steers a mux of constants
+  localparam logic [NUM_TYPES-1:0][BUDGET_W-1:0] WEIGHT = type_weights(1'b0);
+  localparam logic [NUM_TYPES-1:0][BUDGET_W-1:0] PAIR_WEIGHT = type_weights(1'b1);
+  localparam logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] MULTIPLE = type_multiples(1'b0);
+  localparam logic [NUM_TYPES-1:0][NC:0][BUDGET_W-1:0] PAIR_MULTIPLE = type_multiples(1'b1);
 
   // a < b, compared in byte chunks side by side rather than along one 40-bit chain
   function automatic logic below(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
@@ -163,6 +168,7 @@ module cmb_sched_launch
   logic          [ NUM_TYPES-1:0][  NUM_GROUPS-1:0] cand;
   logic          [ NUM_TYPES-1:0]                   fits;
   logic          [ NUM_TYPES-1:0]                   short_enough;
+  logic          [ NUM_TYPES-1:0]                   paired_ranked;
   logic          [  SETTLE_W-1:0]                   settle;
   logic                                             backfill_ok;
 
@@ -193,8 +199,10 @@ module cmb_sched_launch
   logic                                             pick_valid;
   logic          [   GROUP_W-1:0]                   pick_group;
   logic          [    TYPE_W-1:0]                   pick_type;
+  logic                                             pick_paired;
   logic          [   GROUP_W-1:0]                   sel_group;
   logic          [    TYPE_W-1:0]                   sel_type;
+  logic                                             sel_paired;
   logic          [        NC-1:0]                   batch_pending;
   logic          [   CYCLE_W-1:0]                   batch_cycles;
   logic          [        NC-1:0]                   batch_collars;
@@ -256,7 +264,7 @@ module cmb_sched_launch
       for (int g = 0; g < NUM_GROUPS; g++) begin
         cand_now[t][g] = ((pending[g*NC+:NC] & TYPE_MASK[g][t]) != '0) && (ctx_free[g] != '0);
       end
-      fits_now[t] = (WEIGHT[t] <= free_budget);
+      fits_now[t] = ((type_paired[t] ? PAIR_WEIGHT[t] : WEIGHT[t]) <= free_budget);
       short_now[t] = (type_cycles[t] == '0) ||
           (!reach[t][CYCLE_W] && !below(limit, reach[t][CYCLE_W-1:0]));
     end
@@ -268,11 +276,13 @@ module cmb_sched_launch
       cand <= '0;
       fits <= '0;
       short_enough <= '0;
+      paired_ranked <= '0;
     end else begin
       for (int r = 0; r < NUM_TYPES; r++) begin
         cand[r] <= cand_now[rank_type[r]];
         fits[r] <= fits_now[rank_type[r]];
         short_enough[r] <= short_now[rank_type[r]];
+        paired_ranked[r] <= type_paired[rank_type[r]];
       end
     end
   end
@@ -397,12 +407,14 @@ module cmb_sched_launch
 
     pick_valid = (row_open != '0);
     pick_group = '0;
-    pick_type  = '0;
-    top_type   = '0;
+    pick_type = '0;
+    pick_paired = 1'b0;
+    top_type = '0;
     for (int r = 0; r < NUM_TYPES; r++) begin
       if (row_first[r]) begin
-        pick_type  = pick_type | rank_type[r];
-        pick_group = pick_group | lowest_group(cand[r]);
+        pick_type   = pick_type | rank_type[r];
+        pick_paired = pick_paired | paired_ranked[r];
+        pick_group  = pick_group | lowest_group(cand[r]);
       end
       if (row_top[r]) begin
         top_type = top_type | rank_type[r];
@@ -441,6 +453,7 @@ module cmb_sched_launch
       settle <= '0;
       sel_group <= '0;
       sel_type <= '0;
+      sel_paired <= 1'b0;
       batch_pending <= '0;
       batch_cycles <= '0;
       batch_collars <= '0;
@@ -492,6 +505,7 @@ module cmb_sched_launch
         LS_CHOOSE: begin
           sel_group <= pick_group;
           sel_type <= pick_type;
+          sel_paired <= pick_paired;
           state <= (pick_valid && !hold) ? LS_FORM : LS_WAIT;
         end
 
@@ -501,7 +515,8 @@ module cmb_sched_launch
           batch_pending <= pending[sel_group*NC+:NC] & TYPE_MASK[sel_group][sel_type];
           batch_cycles  <= type_cycles[sel_type];
           for (int k = 0; k <= NC; k++) begin
-            count_fits[k] <= (MULTIPLE[sel_type][k] <= budget_next);
+            count_fits[k] <= ((sel_paired ? PAIR_MULTIPLE[sel_type][k] : MULTIPLE[sel_type][k]) <=
+                              budget_next);
           end
           state <= LS_SELECT;
         end
@@ -518,7 +533,8 @@ module cmb_sched_launch
         end
 
         LS_WEIGH: begin
-          batch_weight <= MULTIPLE[sel_type][chosen_upto[NC-1]];
+          batch_weight <= sel_paired ? PAIR_MULTIPLE[sel_type][chosen_upto[NC-1]] :
+              MULTIPLE[sel_type][chosen_upto[NC-1]];
           batch_end <= end_high[HIGH_W] ? CYCLES_MAX : {end_high[HIGH_W-1:0], end_low[LOW_W-1:0]};
           state <= LS_LAUNCH;
         end

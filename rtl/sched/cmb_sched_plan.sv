@@ -2,7 +2,8 @@
 // selected program from the store with up to FETCH_CREDITS reads in flight,
 // check every element, and add each element's cost into one accumulator per
 // memory type of the build, flagging the types that take part in any march
-// element. A loop body is summed on its own and multiplied by each type's
+// element and the two-port types that take part in a paired element with a
+// write, which are charged their paired weight. A loop body is summed on its own and multiplied by each type's
 // iteration count with a shift-and-add; the types are then ranked by test
 // cycles for the batch chooser.
 module cmb_sched_plan
@@ -20,6 +21,7 @@ module cmb_sched_plan
     output logic                                              budget_err,
     output logic                 [NUM_TYPES-1:0][CYCLE_W-1:0] type_cycles,
     output logic                 [NUM_TYPES-1:0]              type_part,
+    output logic                 [NUM_TYPES-1:0]              type_paired,
     output logic                 [NUM_TYPES-1:0][ TYPE_W-1:0] rank_type
 );
 
@@ -74,6 +76,7 @@ module cmb_sched_plan
     logic        intra_invert;
     logic        has_mask;
     logic        signature;
+    logic        paired_write;
     logic [3:0]  plain_ops;
     logic [3:0]  hammer_ops;
     logic [7:0]  hammer_count;
@@ -86,8 +89,13 @@ module cmb_sched_plan
   function automatic elem_info_t decode(input elem_t elem);
     elem_info_t info;
     logic       sig_bad;
+    logic       any_write;
+    logic       masked_write;
+    logic       pair_bad;
     info = '0;
     sig_bad = 1'b0;
+    any_write = 1'b0;
+    masked_write = 1'b0;
     info.is_march = (elem.kind == KIND_MARCH);
     info.is_delay = (elem.kind == KIND_DELAY);
     info.is_end = (elem.kind == KIND_END);
@@ -105,6 +113,8 @@ module cmb_sched_plan
         if (k < int'(elem.op_count)) begin
           info.has_mask = info.has_mask | elem.ops[k].mask;
           sig_bad = sig_bad | elem.ops[k].write | elem.ops[k].hammer | elem.ops[k].mask;
+          any_write = any_write | elem.ops[k].write;
+          masked_write = masked_write | (elem.ops[k].write & elem.ops[k].mask);
           if (elem.ops[k].hammer) begin
             info.hammer_ops = info.hammer_ops + 4'd1;
           end else begin
@@ -112,9 +122,15 @@ module cmb_sched_plan
           end
         end
       end
+
+      // Paired reads: no reserved relation, no complement, no masked write, no signature
+      pair_bad = (elem.pair != PAIR_OFF) &&
+          (elem.complement || masked_write || elem.signature || (3'(elem.pair) > 3'(PAIR_ROW_PREV)));
+      info.paired_write = (elem.pair != PAIR_OFF) && any_write;
+
       if ((elem.order == ORDER_RSVD) || (elem.bg_mode == BGM_RSVD) || (elem.intra == INTRA_RSVD) ||
           (elem.loop_mode == LOOP_RSVD) || (elem.bg_set > BG_CRCFDST) || (elem.op_count == 4'd0) ||
-          (elem.op_count > 4'(MAX_OPS)) || (elem.signature && sig_bad) ||
+          (elem.op_count > 4'(MAX_OPS)) || (elem.signature && sig_bad) || pair_bad ||
           (elem.loop_begin && (elem.loop_mode == LOOP_FIXED) && (elem.loop_count == 8'd0))) begin
         info.bad = 1'b1;
       end
@@ -187,6 +203,7 @@ module cmb_sched_plan
   logic                                        a_intra_invert;
   logic                                        a_has_mask;
   logic                                        a_signature;
+  logic                                        a_paired_write;
   loop_mode_e                                  a_loop_mode;
   logic        [           7:0]                a_loop_count;
   logic                                        b_valid;
@@ -204,6 +221,7 @@ module cmb_sched_plan
   logic        [ NUM_TYPES-1:0][  CYCLE_W-1:0] total;
   logic        [ NUM_TYPES-1:0]                type_multiply;
   logic        [ NUM_TYPES-1:0]                part;
+  logic        [ NUM_TYPES-1:0]                paired;
 
   // Budget check
   logic        [  NUM_MEMS-1:0]                enable_q;
@@ -357,6 +375,7 @@ module cmb_sched_plan
       a_intra_invert <= head.intra_invert;
       a_has_mask <= head.has_mask;
       a_signature <= head.signature;
+      a_paired_write <= head.paired_write;
       a_loop_mode <= head.loop_mode;
       a_loop_count <= head.loop_count;
     end
@@ -383,9 +402,11 @@ module cmb_sched_plan
   for (genvar t = 0; t < NUM_TYPES; t++) begin : g_type
     if (TYPE_PRESENT[t]) begin : g_present
       localparam logic [CYCLE_W-1:0] DEPTH = CYCLE_W'(MEM_TYPES[t].depth);
+      localparam logic TWO_PORT = is_two_port(t);
 
       logic               takes_part;
       logic               part_seen;
+      logic               paired_seen;
       logic [CYCLE_W-1:0] cost;
       logic [CYCLE_W-1:0] cost_total;
       logic [CYCLE_W-1:0] cost_body;
@@ -420,6 +441,17 @@ module cmb_sched_plan
       end
 
       assign part[t] = part_seen;
+
+      // Paired flag: a two-port type in a paired element with a write
+      always_ff @(posedge clk) begin
+        if (!rst_n || (start && (state == PLAN_IDLE))) begin
+          paired_seen <= 1'b0;
+        end else if (TWO_PORT && a_valid && a_march && a_paired_write && takes_part) begin
+          paired_seen <= 1'b1;
+        end
+      end
+
+      assign paired[t] = paired_seen;
 
       always_comb begin
         if (a_delay) begin
@@ -510,6 +542,7 @@ module cmb_sched_plan
       assign total[t] = '0;
       assign type_multiply[t] = 1'b0;
       assign part[t] = 1'b0;
+      assign paired[t] = 1'b0;
     end
   end
 
@@ -527,7 +560,7 @@ module cmb_sched_plan
   end
 
   // Budget check, from the enables and budget taken at START. Only the types that
-  // take part count. The flags settle two cycles before the pipeline drains, so
+  // take part count, each at its charged weight. The flags settle two cycles before the pipeline drains, so
   // budget_bad is whole when the report reads it. After a program error they hold
   // the march elements ahead of the failing one.
   always_ff @(posedge clk) begin
@@ -543,7 +576,7 @@ module cmb_sched_plan
       end
       for (int t = 0; t < NUM_TYPES; t++) begin
         type_over[t] <= part[t] && ((enable_q & TYPE_MEMBERS[t]) != '0) &&
-                        (BUDGET_W'(MEM_TYPES[t].weight) > budget_q);
+            (BUDGET_W'(type_weight(t, paired[t])) > budget_q);
       end
       budget_bad <= (type_over != '0);
     end
@@ -643,5 +676,6 @@ module cmb_sched_plan
 
   assign type_cycles = total;
   assign type_part   = part;
+  assign type_paired = paired;
 
 endmodule

@@ -41,6 +41,7 @@ module cmb_scheduler
   logic         [   NUM_MEMS-1:0]                   enable_q;
   logic         [   BUDGET_W-1:0]                   budget_q;
   logic         [  NUM_TYPES-1:0]                   part_q;
+  logic         [  NUM_TYPES-1:0]                   paired_q;
   logic         [   NUM_MEMS-1:0]                   run_enable;
   logic                                             golden_q;
 
@@ -49,6 +50,7 @@ module cmb_scheduler
   logic                                             plan_budget_err;
   logic         [  NUM_TYPES-1:0][     CYCLE_W-1:0] type_cycles;
   logic         [  NUM_TYPES-1:0]                   type_part;
+  logic         [  NUM_TYPES-1:0]                   type_paired;
   logic         [  NUM_TYPES-1:0][      TYPE_W-1:0] rank_type;
 
   logic                                             go;
@@ -124,6 +126,7 @@ module cmb_scheduler
       .budget_err (plan_budget_err),
       .type_cycles(type_cycles),
       .type_part  (type_part),
+      .type_paired(type_paired),
       .rank_type  (rank_type)
   );
 
@@ -138,6 +141,7 @@ module cmb_scheduler
       .retest        (retest),
       .budget        (budget_q),
       .type_cycles   (type_cycles),
+      .type_paired   (paired_q),
       .rank_type     (rank_type),
       .now           (cycles),
       .ctx_busy      (ctx_busy),
@@ -169,6 +173,7 @@ module cmb_scheduler
       enable_q <= '0;
       budget_q <= '0;
       part_q <= '0;
+      paired_q <= '0;
       golden_q <= 1'b0;
     end else begin
       done_pulse <= 1'b0;
@@ -206,7 +211,8 @@ module cmb_scheduler
         SCHED_PLAN: begin
           abort_req <= abort_req || ctrl.abort;
           if (plan_done) begin
-            part_q <= type_part;
+            part_q   <= type_part;
+            paired_q <= type_paired;
             if (abort_req || ctrl.abort || ctrl.abort_early) begin
               state   <= SCHED_ABORT;
               pausing <= 1'b0;
