@@ -33,6 +33,7 @@ module cmb_sched_checker
     input logic [ PROG_SEL_W-1:0]                   prog_sel,
     input logic                                     golden,
     input logic [  NUM_TYPES-1:0]                   sched_part,
+    input logic [  NUM_TYPES-1:0]                   sched_paired,
     input logic [   NUM_MEMS-1:0]                   sched_run,
 
     // Launcher state, for the account that makes the budget proof inductive
@@ -84,8 +85,9 @@ module cmb_sched_checker
   logic        [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0][NC-1:0] ctx_batch;
   logic                                           retest_from_done;
 
-  // Take-part flags from the program as the store sends it, up to the first END
+  // Take-part and paired flags from the program as the store sends it, up to the first END
   logic                 [NUM_TYPES-1:0] part;
+  logic                 [NUM_TYPES-1:0] paired;
   logic                                 end_seen;
   logic                                 golden_q;
   logic                                 launch_part;
@@ -108,9 +110,23 @@ module cmb_sched_checker
     return 1'b0;
   endfunction
 
+  function automatic logic elem_writes(input elem_t elem);
+    for (int k = 0; k < MAX_OPS; k++) begin
+      if (k < int'(elem.op_count) && elem.ops[k].write) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Weight charged for a memory of the type under the flags of this test
+  function automatic int unsigned charged(input int unsigned type_id,
+                                          input logic [NUM_TYPES-1:0] flags);
+    return type_weight(type_id, flags[type_id]);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       part <= '0;
+      paired <= '0;
       end_seen <= 1'b0;
       golden_q <= start && (prog_sel == PROG_ROM_SIG);
     end else if (prog_rsp_valid && !end_seen) begin
@@ -120,6 +136,9 @@ module cmb_sched_checker
           if (TYPE_PRESENT[t] && elem_takes_part(t, prog_rsp_elem.intra, prog_rsp_elem.intra_invert,
                               elem_masked(prog_rsp_elem), prog_rsp_elem.signature)) begin
             part[t] <= 1'b1;
+            if (is_two_port(t) && prog_rsp_elem.pair != PAIR_OFF && elem_writes(prog_rsp_elem)) begin
+              paired[t] <= 1'b1;
+            end
           end
         end
       end
@@ -163,7 +182,7 @@ module cmb_sched_checker
     end
     for (int c = 0; c < NC; c++) begin
       if (launch_collars[c]) begin
-        launch_weight += MEM_TYPES[mem_type(int'(launch_group), c)].weight;
+        launch_weight += charged(mem_type(int'(launch_group), c), paired);
         if (seen && (mem_type(int'(launch_group), c) != first_type)) begin
           launch_one_type = 1'b0;
         end
@@ -292,22 +311,24 @@ module cmb_sched_checker
     end
   end
 
-  // Power account of the launcher and its agreement with the batches seen at the ports
+  // Power account of the launcher and its agreement with the batches seen at the ports.
+  // The bound on held weights takes every memory at its paired weight, the larger one.
   function automatic int unsigned all_weight();
     int unsigned sum;
     sum = 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      for (int c = 0; c < NC; c++) sum += MEM_TYPES[mem_type(g, c)].weight;
+      for (int c = 0; c < NC; c++) sum += type_weight(mem_type(g, c), 1'b1);
     end
     return sum;
   endfunction
 
   function automatic int unsigned collars_weight(input int unsigned group,
-                                                 input logic [NC-1:0] collars);
+                                                 input logic [NC-1:0] collars,
+                                                 input logic [NUM_TYPES-1:0] flags);
     int unsigned sum;
     sum = 0;
     for (int c = 0; c < NC; c++) begin
-      if (collars[c]) sum += MEM_TYPES[mem_type(group, c)].weight;
+      if (collars[c]) sum += charged(mem_type(group, c), flags);
     end
     return sum;
   endfunction
@@ -366,7 +387,7 @@ module cmb_sched_checker
     batch_weights = 1'b1;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c])) begin
+        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c], paired)) begin
           batch_weights = 1'b0;
         end
       end
@@ -443,9 +464,9 @@ module cmb_sched_checker
     end
     fits_kept = 1'b1;
     for (int k = 0; k <= NC; k++) begin
-      if (count_fits[k] && k * MEM_TYPES[sel_type].weight > int'(budget_next)) fits_kept = 1'b0;
+      if (count_fits[k] && k * charged(sel_type, paired) > int'(budget_next)) fits_kept = 1'b0;
     end
-    chosen_weight = collars_weight(int'(sel_group), batch_collars);
+    chosen_weight = collars_weight(int'(sel_group), batch_collars, paired);
   end
 
   a_sel_type :
@@ -541,6 +562,10 @@ module cmb_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) go |-> sched_part == part)
   else $error("take-part flags %b, expected %b", sched_part, part);
 
+  a_paired_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> sched_paired == paired)
+  else $error("paired flags %b, expected %b", sched_paired, paired);
+
   a_golden :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> golden == golden_q);
 
@@ -620,6 +645,7 @@ bind cmb_scheduler cmb_sched_checker u_sched_checker (
     .prog_sel      (ctrl.prog_sel),
     .golden        (golden_q),
     .sched_part    (part_q),
+    .sched_paired  (paired_q),
     .sched_run     (run_enable),
     .sched_state     (state),
     .launcher_running(u_launch.running),

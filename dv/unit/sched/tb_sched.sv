@@ -42,11 +42,12 @@ module tb_sched;
   longint unsigned run_limit;
 
   // Programs: 0 is the RAM, 1 MATS+, 2 March C-, 3 a single write element
-  // that only this testbench's store holds, and 10 the ROM signature program.
-  // Selects 4 to 9 hold END alone here.
-  localparam int unsigned PROGS = 11;
+  // that only this testbench's store holds, 10 the ROM signature program and
+  // 11 the two-port program. Selects 4 to 9 hold END alone here.
+  localparam int unsigned PROGS = 12;
+  localparam int unsigned ROM_ELEMS = 20;
   elem_t ram_prog [RAM_LEN];
-  elem_t rom_prog [PROGS][8];
+  elem_t rom_prog [PROGS][ROM_ELEMS];
   int unsigned rom_len [PROGS];
 
   // Per-test scoreboard
@@ -61,6 +62,8 @@ module tb_sched;
   int unsigned                             sb_busy_cycles;
   bit                                      sb_in_test;
   longint unsigned                         expect_cycles [NUM_TYPES];
+  bit                                      sb_paired    [NUM_TYPES];
+  int unsigned                             sb_peak_weight;
 
   // Loop bounds kept in variables so that the simulator does not unroll the walks
   int index_limit = 64;
@@ -117,6 +120,12 @@ module tb_sched;
     return elem;
   endfunction
 
+  function automatic elem_t mk_pair(elem_t elem, pair_e pair, src_e source);
+    elem.pair = pair;
+    elem.pair_src = source;
+    return elem;
+  endfunction
+
   function automatic elem_t mk_delay(int unsigned count, int unsigned shift);
     elem_t elem;
     elem = '0;
@@ -160,6 +169,26 @@ module tb_sched;
     rom_prog[PROG_ROM_SIG][1] = mk_sig(ORDER_DOWN, 1, r0);
     rom_prog[PROG_ROM_SIG][2] = mk_end();
     rom_len[PROG_ROM_SIG] = 3;
+
+    // Each relation in both orders, with the sources that the walk rule gives
+    rom_prog[PROG_TWO_PORT][0] = mk_march(ORDER_EITHER, 1, w0);
+    for (int relation = 0; relation < 4; relation++) begin
+      pair_e pair;
+      bit    next;
+      pair = pair_e'(relation + 1);
+      next = (pair == PAIR_COL_NEXT) || (pair == PAIR_ROW_NEXT);
+      rom_prog[PROG_TWO_PORT][4*relation+1] =
+          mk_pair(mk_march(ORDER_UP, 2, r0, w1), pair, next ? SRC_D : SRC_ND);
+      rom_prog[PROG_TWO_PORT][4*relation+2] =
+          mk_pair(mk_march(ORDER_UP, 2, r1, w0), pair, next ? SRC_ND : SRC_D);
+      rom_prog[PROG_TWO_PORT][4*relation+3] =
+          mk_pair(mk_march(ORDER_DOWN, 2, r0, w1), pair, next ? SRC_ND : SRC_D);
+      rom_prog[PROG_TWO_PORT][4*relation+4] =
+          mk_pair(mk_march(ORDER_DOWN, 2, r1, w0), pair, next ? SRC_D : SRC_ND);
+    end
+    rom_prog[PROG_TWO_PORT][17] = mk_march(ORDER_EITHER, 1, r0);
+    rom_prog[PROG_TWO_PORT][18] = mk_end();
+    rom_len[PROG_TWO_PORT] = 19;
   endtask
 
   // Program of a control scenario: its usual one, or the one given by +control_prog
@@ -268,6 +297,31 @@ module tb_sched;
     return 0;
   endfunction
 
+  // A two-port type that takes part in a paired element with a write is charged its paired weight
+  function automatic bit type_paired_of(int unsigned select, int unsigned t);
+    elem_t elem;
+    if (MEM_TYPES[t].kind != MEM_1R1W) return 0;
+    for (int index = 0; index < index_limit; index++) begin
+      elem = prog_elem(select, index);
+      if (elem.kind == KIND_END) break;
+      if (elem.kind == KIND_MARCH && elem.pair != PAIR_OFF && takes_part(t, elem)) begin
+        for (int k = 0; k < elem.op_count && k < MAX_OPS; k++) begin
+          if (elem.ops[k].write) return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Weight of a memory of the type under the selected program, and under this test's flags
+  function automatic int unsigned program_weight(int unsigned t);
+    return type_paired_of(prog_select, t) ? MEM_TYPES[t].pair_weight : MEM_TYPES[t].weight;
+  endfunction
+
+  function automatic int unsigned charged_weight(int unsigned t);
+    return sb_paired[t] ? MEM_TYPES[t].pair_weight : MEM_TYPES[t].weight;
+  endfunction
+
   // Enabled memories that the selected program launches
   function automatic logic [NUM_MEMS-1:0] launch_set(logic [NUM_MEMS-1:0] enable);
     logic [NUM_MEMS-1:0] set;
@@ -281,6 +335,7 @@ module tb_sched;
   task automatic compute_expect();
     for (int t = 0; t < type_limit; t++) begin
       expect_cycles[t] = type_used(t) ? type_length(prog_select, t) : 0;
+      sb_paired[t] = type_used(t) && type_paired_of(prog_select, t);
     end
   endtask
 
@@ -459,7 +514,7 @@ module tb_sched;
     int unsigned sum;
     sum = 0;
     for (int c = 0; c < NC; c++) begin
-      if (collars[c]) sum += MEM_TYPES[mem_type(group, c)].weight;
+      if (collars[c]) sum += charged_weight(mem_type(group, c));
     end
     return sum;
   endfunction
@@ -578,6 +633,10 @@ module tb_sched;
     end
     weight = weight_of(g, collars);
     ctx_weight[g][c] = weight;
+    if (int'(u_dut.u_launch.ctx_weight[g][c]) != weight) begin
+      fail($sformatf("launcher charged %0d for a batch of weight %0d on group %0d", u_dut.u_launch.ctx_weight[g][c],
+                     weight, g));
+    end
     if (running_weight() + weight > sb_budget) begin
       fail($sformatf("launch of weight %0d over budget %0d with %0d running", weight, sb_budget,
                      running_weight()));
@@ -594,6 +653,7 @@ module tb_sched;
   always @(posedge clk) begin
     if (rst_n && sb_in_test) begin
       if (running_weight() > sb_budget) fail("running weight over budget");
+      if (running_weight() > sb_peak_weight) sb_peak_weight = running_weight();
       if (ctrl.busy) sb_busy_cycles++;
       if (ctrl.busy && mon_golden != {NUM_GROUPS{sb_golden}}) begin
         fail($sformatf("golden %b while busy, expected %0b on every group", mon_golden, sb_golden));
@@ -650,6 +710,7 @@ module tb_sched;
     sb_launched = '0;
     sb_launches = 0;
     sb_busy_cycles = 0;
+    sb_peak_weight = 0;
     for (int m = 0; m < NUM_MEMS; m++) begin
       sb_passes[m] = 0;
       sb_owed[m] = 0;
@@ -713,6 +774,9 @@ module tb_sched;
         fail($sformatf("%s: type %0d test cycles %0d, expected %0d", label, t, u_dut.type_cycles[t],
                        expect_cycles[t]));
       end
+      if (u_dut.paired_q[t] != sb_paired[t]) begin
+        fail($sformatf("%s: type %0d paired flag %0b, expected %0b", label, t, u_dut.paired_q[t], sb_paired[t]));
+      end
     end
 
     // Scheduling bound
@@ -723,7 +787,7 @@ module tb_sched;
         int unsigned t;
         t = mem_type(m / NC, m % NC);
         if (sb_passes[m] * expect_cycles[t] > longest) longest = sb_passes[m] * expect_cycles[t];
-        area += real'(MEM_TYPES[t].weight) * real'(expect_cycles[t]) * real'(sb_passes[m]);
+        area += real'(charged_weight(t)) * real'(expect_cycles[t]) * real'(sb_passes[m]);
       end
     end
     bound = area / real'(sb_budget);
@@ -763,7 +827,7 @@ module tb_sched;
         t = mem_type(m / NC, m % NC);
         cycles = type_length(prog_select, t) * passes;
         if (cycles > longest) longest = cycles;
-        area += MEM_TYPES[t].weight * cycles;
+        area += program_weight(t) * cycles;
       end
     end
     return (area / budget > longest) ? area / budget : longest;
@@ -776,8 +840,8 @@ module tb_sched;
     w = 0;
     set = launch_set(enable);
     for (int m = 0; m < mem_limit; m++) begin
-      if (set[m] && MEM_TYPES[mem_type(m / NC, m % NC)].weight > w) begin
-        w = MEM_TYPES[mem_type(m / NC, m % NC)].weight;
+      if (set[m] && program_weight(mem_type(m / NC, m % NC)) > w) begin
+        w = program_weight(mem_type(m / NC, m % NC));
       end
     end
     return w;

@@ -199,7 +199,7 @@
     for (int r = 0; r < type_limit; r++) begin
       int unsigned t;
       t = order[r];
-      if (MEM_TYPES[t].weight > free) continue;
+      if (charged_weight(t) > free) continue;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!is_candidate(g, t)) continue;
         if ((t == top_type && g == top_group) || !running) return OWE_LAUNCH;

@@ -83,6 +83,14 @@
             e.ops[k].mask = 1'b0;
           end
         end
+        // A paired element in one of two, without complement or a masked write
+        e.pair = (e.signature || $urandom_range(0, 1) == 0) ? PAIR_OFF : pair_e'($urandom_range(1, 4));
+        if (e.pair != PAIR_OFF) begin
+          e.complement = 1'b0;
+          for (int k = 0; k < MAX_OPS; k++) begin
+            if (e.ops[k].write) e.ops[k].mask = 1'b0;
+          end
+        end
         e.loop_begin = with_loop && (i == loop_first);
         e.loop_end = with_loop && (i == loop_last);
         if (e.loop_begin && e.loop_mode == LOOP_FIXED) e.loop_count = 8'($urandom_range(1, 3));
@@ -206,7 +214,7 @@
     begin
       logic [NUM_MEMS-1:0] light;
       for (int m = 0; m < mem_limit; m++) begin
-        light[m] = (MEM_TYPES[mem_type(m / NC, m % NC)].weight <= budget);
+        light[m] = (program_weight(mem_type(m / NC, m % NC)) <= budget);
       end
       if (light != '0) begin
         run_test(budget, light, outcome);
@@ -334,6 +342,171 @@
       check_done("rom-sig-loop");
     end
   endtask
+
+  // Memories of the two-port types, or of the others
+  function automatic logic [NUM_MEMS-1:0] port_set(bit two_port);
+    logic [NUM_MEMS-1:0] set;
+    for (int m = 0; m < mem_limit; m++) set[m] = (MEM_TYPES[mem_type(m / NC, m % NC)].kind == MEM_1R1W) == two_port;
+    return set;
+  endfunction
+
+  function automatic logic [NUM_MEMS-1:0] type_set(int unsigned t);
+    logic [NUM_MEMS-1:0] set;
+    for (int m = 0; m < mem_limit; m++) set[m] = (mem_type(m / NC, m % NC) == t);
+    return set;
+  endfunction
+
+  task automatic expect_paired(logic [NUM_TYPES-1:0] expected, string label);
+    for (int t = 0; t < type_limit; t++) begin
+      if (type_used(t) && sb_paired[t] != expected[t]) begin
+        fail($sformatf("%s: testbench flags type %0d paired=%0b, expected %0b", label, t, sb_paired[t], expected[t]));
+      end
+    end
+  endtask
+
+  // Paired weights: flags, launch weights, tight budgets, the budget check and the program check
+  task automatic scenario_pair();
+    int unsigned         outcome;
+    op_t                 w0, w1, r0, r1;
+    logic [NUM_TYPES-1:0] two_port_types;
+    int unsigned         heavy;
+    int unsigned         first;
+    int unsigned         second;
+    logic [NUM_MEMS-1:0] two_port;
+    int unsigned         budgets [4];
+    w0 = mk_op(1, SRC_D);
+    w1 = mk_op(1, SRC_ND);
+    r0 = mk_op(0, SRC_D);
+    r1 = mk_op(0, SRC_ND);
+    two_port = port_set(1);
+    if (two_port == '0 || port_set(0) == '0) fail("pair: the build needs two-port and single-port types");
+
+    // The two-port type with the largest paired weight, and two two-port types to fill a budget
+    two_port_types = '0;
+    heavy = NUM_TYPES;
+    first = NUM_TYPES;
+    second = NUM_TYPES;
+    for (int t = 0; t < type_limit; t++) begin
+      if (!type_used(t) || MEM_TYPES[t].kind != MEM_1R1W) continue;
+      two_port_types[t] = 1'b1;
+      if (heavy == NUM_TYPES || MEM_TYPES[t].pair_weight > MEM_TYPES[heavy].pair_weight) heavy = t;
+      if (first == NUM_TYPES) first = t;
+      else if (second == NUM_TYPES) second = t;
+    end
+    if (second == NUM_TYPES || MEM_TYPES[heavy].pair_weight <= MEM_TYPES[heavy].weight) begin
+      fail("pair: the build needs two two-port types, one heavier when paired");
+      return;
+    end
+
+    // March with paired writes in two relations
+    prog_select = 0;
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
+    ram_prog[0] = mk_march(ORDER_EITHER, 1, w0);
+    ram_prog[1] = mk_pair(mk_march(ORDER_UP, 2, r0, w1), PAIR_COL_NEXT, SRC_D);
+    ram_prog[2] = mk_pair(mk_march(ORDER_DOWN, 2, r1, w0), PAIR_ROW_PREV, SRC_ND);
+    ram_prog[3] = mk_march(ORDER_EITHER, 1, r0);
+    budgets = '{65535, 16, 12, MEM_TYPES[heavy].pair_weight + 1};
+    foreach (budgets[i]) begin
+      int unsigned budget;
+      budget = budgets[i];
+      run_test(budget, all_present(), outcome);
+      expect_outcome(outcome, 0, $sformatf("pair: paired march at budget %0d", budget));
+      check_done($sformatf("pair-march-%0d", budget));
+      expect_paired(two_port_types, "pair: paired march");
+    end
+
+    // Two two-port types fill a budget of their paired weights exactly, and one unit
+    // less keeps them apart though their plain weights would fit
+    run_test(MEM_TYPES[first].pair_weight + MEM_TYPES[second].pair_weight, type_set(first) | type_set(second),
+             outcome);
+    expect_outcome(outcome, 0, "pair: budget filled by paired weights");
+    check_done("pair-full");
+    if (sb_peak_weight != MEM_TYPES[first].pair_weight + MEM_TYPES[second].pair_weight) begin
+      fail($sformatf("pair: peak weight %0d, expected the budget %0d", sb_peak_weight,
+                     MEM_TYPES[first].pair_weight + MEM_TYPES[second].pair_weight));
+    end
+    run_test(MEM_TYPES[first].pair_weight + MEM_TYPES[second].pair_weight - 1, type_set(first) | type_set(second),
+             outcome);
+    expect_outcome(outcome, 0, "pair: budget one below both paired weights");
+    check_done("pair-apart");
+    if (sb_peak_weight > MEM_TYPES[first].pair_weight && sb_peak_weight > MEM_TYPES[second].pair_weight) begin
+      fail($sformatf("pair: peak weight %0d, the two types should run apart", sb_peak_weight));
+    end
+
+    // BUDGET_ERR one below the heaviest paired weight, and none at it
+    run_test(MEM_TYPES[heavy].pair_weight - 1, type_set(heavy), outcome);
+    expect_outcome(outcome, 2, "pair: budget one below a paired weight");
+    run_test(MEM_TYPES[heavy].pair_weight - 1, all_present(), outcome);
+    expect_outcome(outcome, 2, "pair: budget one below a paired weight, all enabled");
+    run_test(MEM_TYPES[heavy].pair_weight, type_set(heavy), outcome);
+    expect_outcome(outcome, 0, "pair: budget at a paired weight");
+    check_done("pair-exact");
+    if (sb_peak_weight != MEM_TYPES[heavy].pair_weight) fail($sformatf("pair: peak weight %0d", sb_peak_weight));
+
+    // Paired elements without a write inside the op count: plain weights
+    ram_prog[1] = mk_pair(mk_march(ORDER_UP, 1, r0), PAIR_COL_PREV, SRC_D);
+    ram_prog[2] = mk_pair(mk_march(ORDER_DOWN, 1, r0, w1), PAIR_ROW_NEXT, SRC_D);
+    run_test(MEM_TYPES[heavy].weight, type_fits(MEM_TYPES[heavy].weight), outcome);
+    expect_outcome(outcome, 0, "pair: paired reads only");
+    check_done("pair-no-write");
+    expect_paired('0, "pair: paired reads only");
+
+    // A paired element that only adjacent single-port types take part in
+    ram_prog[1] = mk_pair(mk_march(ORDER_UP, 2, r0, w1), PAIR_COL_NEXT, SRC_D);
+    ram_prog[1].intra = INTRA_RESTRICTED;
+    ram_prog[2] = mk_march(ORDER_DOWN, 1, r0);
+    begin
+      bit single_part;
+      single_part = 0;
+      for (int t = 0; t < type_limit; t++) begin
+        if (type_used(t) && MEM_TYPES[t].kind == MEM_1R1W && takes_part(t, ram_prog[1])) begin
+          fail($sformatf("pair: two-port type %0d takes part in the restricted element", t));
+        end
+        if (type_used(t) && MEM_TYPES[t].kind != MEM_1R1W && takes_part(t, ram_prog[1])) single_part = 1;
+      end
+      if (!single_part) fail("pair: no single-port type takes part in the restricted element");
+    end
+    run_test(MEM_TYPES[heavy].weight, type_fits(MEM_TYPES[heavy].weight), outcome);
+    expect_outcome(outcome, 0, "pair: paired element of single-port types");
+    check_done("pair-single");
+    expect_paired('0, "pair: paired element of single-port types");
+
+    // Legal: a masked read, a masked write past the op count, and a delay with any pair field
+    ram_prog[1] = mk_pair(mk_march(ORDER_UP, 2, mk_op(0, SRC_D, 0, 1), w1), PAIR_ROW_NEXT, SRC_P);
+    ram_prog[2] = mk_pair(mk_march(ORDER_DOWN, 1, r1, mk_op(1, SRC_D, 0, 1)), PAIR_ROW_PREV, SRC_NP);
+    ram_prog[3] = mk_delay(5, 1);
+    ram_prog[3].pair = pair_e'(3'd7);
+    ram_prog[3].complement = 1'b1;
+    ram_prog[4] = mk_march(ORDER_EITHER, 1, r0);
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "pair: legal corner elements");
+    check_done("pair-legal");
+
+    // Refusals: reserved relations, complement, a masked write, a signature element
+    for (int k = 0; k < 7; k++) begin
+      elem_t bad;
+      bad = mk_pair(mk_march(ORDER_UP, 2, r0, w1), PAIR_COL_NEXT, SRC_D);
+      case (k)
+        0, 1, 2: bad.pair = pair_e'(3'(5 + k));
+        3: bad.complement = 1'b1;
+        4: bad.ops[1].mask = 1'b1;
+        5: bad = mk_pair(mk_march(ORDER_DOWN, 2, mk_op(1, SRC_ND, 1, 1), r1), PAIR_ROW_PREV, SRC_ND);
+        default: bad = mk_pair(mk_sig(ORDER_UP, 1, r0), PAIR_COL_PREV, SRC_D);
+      endcase
+      // The refusal does not depend on which types take part
+      if (k == 3) bad.intra = INTRA_RESTRICTED;
+      ram_prog[2] = bad;
+      run_test(65535, all_present(), outcome);
+      expect_outcome(outcome, 1, $sformatf("pair: refused element %0d", k));
+      idle_cycles($urandom_range(0, 2));
+    end
+  endtask
+
+  function automatic logic [NUM_MEMS-1:0] type_fits(int unsigned budget);
+    logic [NUM_MEMS-1:0] set;
+    for (int m = 0; m < mem_limit; m++) set[m] = MEM_TYPES[mem_type(m / NC, m % NC)].weight <= budget;
+    return set;
+  endfunction
 
   // ABORT at a random point of a running test, then a clean test
   task automatic scenario_abort(int unsigned runs);
@@ -510,6 +683,7 @@
         "reset": scenario_reset();
         "flags": scenario_fail_flags();
         "rom": scenario_rom();
+        "pair": scenario_pair();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
