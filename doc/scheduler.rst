@@ -22,8 +22,8 @@ The unit has three modules:
    * - ``cmb_scheduler``
      - command and status sequence, hold and abort, group port fan-out
    * - ``cmb_sched_plan``
-     - program fetch and check, per-type cycle pass and take-part flags, type
-       ranking, budget check
+     - program fetch and check, per-type cycle pass, take-part and paired
+       flags, type ranking, budget check
    * - ``cmb_sched_launch``
      - candidate choice, batch forming, power accounting, expected end times
 
@@ -49,7 +49,12 @@ other kinds do not use these fields. A fixed-mode count of 0 is an error only
 on a loop-begin element, since only that element's count is used. A
 signature element is refused when any of its first ``op_count`` ops has the
 write, hammer or byte-mask bit, and ops past the count are not looked at.
-Loop marks are read from march elements only. Elements after END are never
+A march element with a pair field other than off is refused when the field
+holds a reserved value (5 to 7), when the element has address complement or
+the signature flag, or when one of its first ``op_count`` ops has both the
+write bit and the byte-mask bit. A masked read in a paired element is legal,
+and so is a masked write past the op count. A delay element's pair field is
+not read. Loop marks are read from march elements only. Elements after END are never
 read.
 
 Each element that passes adds its cost to one accumulator per type present
@@ -94,6 +99,13 @@ The flag, not T[t], decides whether the type's memories are launched, because
 T[t] also holds the delays: under a program of delays alone every type has
 cycles but no type has its flag.
 
+A two-port type also has a paired flag. It is set by the first march element
+with a pair field other than off and at least one write among its first
+``op_count`` ops that the type takes part in, again in any iteration. A
+single-port type or a ROM never has it. The paired flag is set in the same
+stage as the take-part flag, so it adds no cycle to the pass. Its use is
+described under "Paired weights" below.
+
 Next, the types are ranked. A type's rank is the number of types with more
 cycles, or with equal cycles and a lower type number. Types absent from the
 build have 0 cycles and rank last. Every pair of types is compared in one
@@ -103,7 +115,9 @@ cycle, so the pass reads one element per cycle, and the whole pass takes
 about 17 cycles for March C-.
 
 The budget check runs beside the pass. It raises BUDGET_ERR when an enabled
-memory of a flagged type has a type weight above BUDGET. An enabled brom
+memory of a flagged type has a charged weight above BUDGET. The charged
+weight is the type's ``pair_weight`` when it has the paired flag and its
+``weight`` otherwise. An enabled brom
 (weight 3) therefore never refuses March C-, even at BUDGET 1, while the ROM
 program at BUDGET 2 is refused. The flags settle two cycles before the pass
 drains, so the check is whole when the result is reported. Program and budget
@@ -132,6 +146,56 @@ that it is stable for every batch of the run, ABORT included. The groups pass
 it to the ROM collars, which compare their signature with the golden value
 only when it is set.
 
+Paired weights
+--------------
+
+In a paired element a two-port memory reads on its read port in the same
+cycle as each write, so it draws about twice the power that its weight
+stands for. Each two-port type therefore has a second weight in the type
+table, ``pair_weight``, and a type with the paired flag is charged that
+weight for the whole run: in the budget check at START, in every batch weight
+at launch, and so in the running weight that the budget holds. We charge it
+for the whole run and not per element, because a batch's weight is fixed at
+its launch and the launcher does not follow the elements. The types without
+the flag keep ``weight``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - weight
+     - pair_weight
+   * - fifo
+     - 4
+     - 8
+   * - tc
+     - 1
+     - 2
+   * - ld
+     - 2
+     - 4
+   * - te
+     - 1
+     - 2
+
+Single-port types and ROMs have ``pair_weight`` equal to ``weight``. For
+example, on the tb_pair build (fifo, te, tc, ta and tb in one group) under
+the two-port program (select 11), fifo, te and tc are flagged. A fifo alone
+needs BUDGET 8 (BUDGET 7 gives BUDGET_ERR), and at BUDGET 9 the fifo and a te
+(8 + 2) do not run side by side, though their plain weights (4 + 1) would
+fit. A program whose paired elements hold only reads, or whose paired
+elements no two-port type takes part in (an element of the restricted class
+takes adjacent types only), flags nothing and is charged plain weights.
+
+The launcher keeps two constant tables of batch weights, ``MULTIPLE`` (k
+memories of a type at ``weight``) and ``PAIR_MULTIPLE`` (at
+``pair_weight``). The chosen type's paired flag selects between them in the
+cycles that set the fit flags and the batch weight, and the candidates' fit
+to the free budget uses the same choice per type. The flags are registered
+by ``cmb_scheduler`` at the end of the check and do not change until the next
+START, so the selection is a mux of constants beside the existing table
+lookup and adds no stage.
+
 Batch forming
 -------------
 
@@ -144,14 +208,14 @@ launcher is ready (at most one launch every six cycles), is:
    its ``ctx_done``.
 2. Candidates are ordered by the rank of t (more cycles first, then lower
    type number), then by lower g. The first candidate is the top.
-3. If the top's type weight fits the free budget, the top is chosen.
+3. If the top's charged weight fits the free budget, the top is chosen.
 4. Otherwise the first candidate in the same order is chosen whose weight
    fits the free budget and whose batch would end by the backfill limit
    (backfill). The limit is the earliest expected end of a running batch plus
    a quarter of the top's T. With no batch running there is no limit.
 5. The batch takes the chosen pair's pending memories in memory-number order,
-   as many as fit the free budget (k memories where k x weight <= free
-   budget), and goes on the lowest-numbered free context of the group.
+   as many as fit the free budget (k memories where k x charged weight <=
+   free budget), and goes on the lowest-numbered free context of the group.
 
 The expected end of a batch is its launch cycle plus T of its type. The same
 rule covers the repair passes: a memory that comes back for a re-test joins
@@ -320,7 +384,7 @@ Power accounting
 ----------------
 
 The free budget is loaded with BUDGET when the launches begin. A launch takes
-the batch's weight (memory count times type weight) off the free budget in
+the batch's weight (memory count times charged weight) off the free budget in
 the same cycle. When a context pulses ``ctx_done``, its batch's weight comes
 back three cycles later (per group, then in total), and the context is free
 again in the next cycle. Returning power late is always safe, so the running
@@ -345,9 +409,10 @@ values there, which only adds behaviour, and the launch rules are stated
 against the enabled memories of flagged types. ``dv/formal/sched/README.rst`` lists the properties and
 tasks. Every property of the design, the facts that support the unbounded
 proofs included, is also a concurrent assertion in ``cmb_sched_checker``.
-The checker also works out the take-part flags on its own, from the elements
-the store returns up to END, and asserts that the scheduler's flags match
-them when the launches begin (``a_part_flags``), that no memory of an
+The checker also works out the take-part and paired flags on its own, from
+the elements the store returns up to END, and asserts that the scheduler's
+flags match them when the launches begin (``a_part_flags``,
+``a_paired_flags``), that no memory of an
 unflagged type is launched (``a_launch_takes_part``) and that ``golden``
 follows PROG_SEL at START (``a_golden``). The
 proof states the power account over registers of its harness, one sum for
@@ -492,6 +557,21 @@ with the ROMs disabled, and checks the budget below and at the heaviest ROM's
 weight under March C- and the ROM program. ``sched_rom_all`` adds random
 programs with signature elements, and the error cases include a signature
 element with a write, a hammer op or a masked op.
+
+On the tb_pair build (``dv/unit/sched/tb_tb_pair.f``), ``sched_pair_weights``
+runs a march with paired writes at several budgets and checks the paired
+flags of every type, the launcher's weight of every batch against the
+charged weights, and the running weight against BUDGET in every cycle. It
+fills a budget exactly with the paired weights of two two-port types, checks
+that one unit less keeps them apart, and checks BUDGET_ERR one below the
+heaviest paired weight and none at it. It also runs paired elements without
+a write and a paired element that only single-port types take part in, both
+at plain weights, and the program check's refusals of paired elements with
+a reserved relation, complement, a masked write or the signature flag.
+``sched_pair_all`` adds random programs with paired elements, and
+``sched_pair_sweep`` runs the two-port program over a budget sweep. The
+random programs of every build now hold paired elements as well, and every
+launch in every test is checked against the charged weight.
 
 The testbench also checks that the scheduler keeps going. After every event
 that can change what the launcher sees (a launch, a ``ctx_done`` with its

@@ -168,7 +168,6 @@ module cmb_sched_launch
   logic          [ NUM_TYPES-1:0][  NUM_GROUPS-1:0] cand;
   logic          [ NUM_TYPES-1:0]                   fits;
   logic          [ NUM_TYPES-1:0]                   short_enough;
-  logic          [ NUM_TYPES-1:0]                   paired_ranked;
   logic          [  SETTLE_W-1:0]                   settle;
   logic                                             backfill_ok;
 
@@ -199,7 +198,6 @@ module cmb_sched_launch
   logic                                             pick_valid;
   logic          [   GROUP_W-1:0]                   pick_group;
   logic          [    TYPE_W-1:0]                   pick_type;
-  logic                                             pick_paired;
   logic          [   GROUP_W-1:0]                   sel_group;
   logic          [    TYPE_W-1:0]                   sel_type;
   logic                                             sel_paired;
@@ -276,13 +274,11 @@ module cmb_sched_launch
       cand <= '0;
       fits <= '0;
       short_enough <= '0;
-      paired_ranked <= '0;
     end else begin
       for (int r = 0; r < NUM_TYPES; r++) begin
         cand[r] <= cand_now[rank_type[r]];
         fits[r] <= fits_now[rank_type[r]];
         short_enough[r] <= short_now[rank_type[r]];
-        paired_ranked[r] <= type_paired[rank_type[r]];
       end
     end
   end
@@ -407,14 +403,12 @@ module cmb_sched_launch
 
     pick_valid = (row_open != '0);
     pick_group = '0;
-    pick_type = '0;
-    pick_paired = 1'b0;
-    top_type = '0;
+    pick_type  = '0;
+    top_type   = '0;
     for (int r = 0; r < NUM_TYPES; r++) begin
       if (row_first[r]) begin
-        pick_type   = pick_type | rank_type[r];
-        pick_paired = pick_paired | paired_ranked[r];
-        pick_group  = pick_group | lowest_group(cand[r]);
+        pick_type  = pick_type | rank_type[r];
+        pick_group = pick_group | lowest_group(cand[r]);
       end
       if (row_top[r]) begin
         top_type = top_type | rank_type[r];
@@ -441,7 +435,10 @@ module cmb_sched_launch
     end
   end
 
-  assign launching = (state == LS_LAUNCH) && !hold && ctx_found && (batch_collars != '0);
+  // The flags stay fixed through a run, so the chosen type's flag is read directly
+  assign sel_paired = type_paired[sel_type];
+
+  assign launching  = (state == LS_LAUNCH) && !hold && ctx_found && (batch_collars != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -453,7 +450,6 @@ module cmb_sched_launch
       settle <= '0;
       sel_group <= '0;
       sel_type <= '0;
-      sel_paired <= 1'b0;
       batch_pending <= '0;
       batch_cycles <= '0;
       batch_collars <= '0;
@@ -505,7 +501,6 @@ module cmb_sched_launch
         LS_CHOOSE: begin
           sel_group <= pick_group;
           sel_type <= pick_type;
-          sel_paired <= pick_paired;
           state <= (pick_valid && !hold) ? LS_FORM : LS_WAIT;
         end
 

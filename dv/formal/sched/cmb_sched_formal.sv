@@ -1,4 +1,4 @@
-// Proof harness: scheduler with free commands, free check results and take-part flags, free group contexts and free re-tests
+// Proof harness: scheduler with free commands, free check results, take-part and paired flags, free group contexts and free re-tests
 module cmb_sched_formal
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -28,13 +28,15 @@ module cmb_sched_formal
   localparam int unsigned NC = NUM_COLLARS;
   localparam int unsigned SUM_W = BUDGET_W + 1;
 
-  // Weight of every subset of a group's collars, from the type table
+  // Weight of every subset of a group's collars, from the type table, each type
+  // at its paired weight where the check flagged it
   function automatic logic [SUM_W-1:0] collars_weight(input int unsigned group,
-                                                      input logic [NC-1:0] collars);
+                                                      input logic [NC-1:0] collars,
+                                                      input logic [NUM_TYPES-1:0] flags);
     logic [SUM_W-1:0] sum;
     sum = '0;
     for (int c = 0; c < NC; c++) begin
-      if (collars[c]) sum = sum + SUM_W'(MEM_TYPES[mem_type(group, c)].weight);
+      if (collars[c]) sum = sum + SUM_W'(type_weight(mem_type(group, c), flags[mem_type(group, c)]));
     end
     return sum;
   endfunction
@@ -166,6 +168,7 @@ module cmb_sched_formal
   logic [  BUDGET_W-1:0]                   budget_q;
   logic [  NUM_MEMS-1:0]                   enable_q;
   logic [ NUM_TYPES-1:0]                   part_q;
+  logic [ NUM_TYPES-1:0]                   paired_q;
   logic [  NUM_MEMS-1:0]                   run_q;
   logic [  NUM_MEMS-1:0]                   launched;
   logic [  NUM_MEMS-1:0]                   owed;
@@ -188,12 +191,14 @@ module cmb_sched_formal
   assign start_taken = start && !ctrl.busy;
   assign launch_any  = (launch != '0);
 
-  // Take-part flags: whatever the free check reports when it ends, kept for the run
+  // Take-part and paired flags: whatever the free check reports when it ends, kept for the run
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      part_q <= '0;
+      part_q   <= '0;
+      paired_q <= '0;
     end else if (u_dut.state == 2'd1 && u_dut.plan_done) begin
-      part_q <= u_dut.type_part;
+      part_q   <= u_dut.type_part;
+      paired_q <= u_dut.type_paired;
     end
   end
 
@@ -226,7 +231,7 @@ module cmb_sched_formal
           launched[g*NC+:NC] <= launched[g*NC+:NC] | launch_collars;
           owed[g*NC+:NC] <= (owed[g*NC+:NC] | retest[g]) & ~launch_collars;
           running[g][launch_ctx] <= 1'b1;
-          ctx_weight[g][launch_ctx] <= collars_weight(g, launch_collars);
+          ctx_weight[g][launch_ctx] <= collars_weight(g, launch_collars, paired_q);
           ctx_batch[g][launch_ctx] <= launch_collars;
         end
       end
@@ -263,7 +268,7 @@ module cmb_sched_formal
         end
       end
       if (launch[g]) begin
-        launch_weight = launch_weight + (SUM_W + 3)'(collars_weight(g, launch_collars));
+        launch_weight = launch_weight + (SUM_W + 3)'(collars_weight(g, launch_collars, paired_q));
         if (ctx_busy[g][launch_ctx] || running[g][launch_ctx]) launch_ctx_free = 1'b0;
         if ((launched[g*NC+:NC] & ~owed[g*NC+:NC] & launch_collars) != '0) launch_new = 1'b0;
         if (launch_collars == '0) launch_batch = 1'b0;
@@ -308,11 +313,12 @@ module cmb_sched_formal
   logic             weights_small;
   logic             batch_weights;
 
+  // Every memory at its paired weight, the larger one, bounds what the launcher can hold
   function automatic int unsigned all_weight();
     int unsigned sum;
     sum = 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      for (int c = 0; c < NC; c++) sum = sum + MEM_TYPES[mem_type(g, c)].weight;
+      for (int c = 0; c < NC; c++) sum = sum + type_weight(mem_type(g, c), 1'b1);
     end
     return sum;
   endfunction
@@ -334,7 +340,7 @@ module cmb_sched_formal
             && (u_dut.u_launch.ctx_weight[g][c] >> CTX_LIMIT_W) != '0) begin
           weights_small = 1'b0;
         end
-        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c])) begin
+        if (running[g][c] && ctx_weight[g][c] != collars_weight(g, ctx_batch[g][c], paired_q)) begin
           batch_weights = 1'b0;
         end
         if (u_dut.u_launch.released[g][c] && (SUM_W)'(u_dut.u_launch.ctx_weight[g][c]) != ctx_weight[g][c]) begin
@@ -350,7 +356,7 @@ module cmb_sched_formal
         end
         expect_mine[g][c] = running[g][c] || (launch[g] && launch_ctx == CTX_W'(c));
         if (launch[g] && launch_ctx == CTX_W'(c)) begin
-          if ((SUM_W)'(u_dut.u_launch.ctx_weight[g][c]) != collars_weight(g, launch_collars)) begin
+          if ((SUM_W)'(u_dut.u_launch.ctx_weight[g][c]) != collars_weight(g, launch_collars, paired_q)) begin
             weights_match = 1'b0;
           end
         end else if (running[g][c] && (SUM_W)'(u_dut.u_launch.ctx_weight[g][c]) != ctx_weight[g][c]) begin
@@ -481,6 +487,7 @@ module cmb_sched_formal
               && u_dut.u_launch.pending == '0));
       a_budget_copy : assert (u_dut.budget_q == budget_q && u_dut.enable_q == enable_q);
       a_run_copy : assert (u_dut.run_enable == run_q);
+      a_paired_copy : assert (u_dut.paired_q == paired_q);
       a_running_mine : assert (expect_mine == u_dut.u_launch.mine);
       a_weights : assert (weights_match);
       a_weights_small : assert (weights_small);
@@ -506,11 +513,13 @@ module cmb_sched_formal
     fits_kept = 1'b1;
     for (int k = 0; k <= NC; k++) begin
       if (u_dut.u_launch.count_fits[k]
-          && (SUM_W + 3)'(k * MEM_TYPES[u_dut.u_launch.sel_type].weight) > budget_next) begin
+          && (SUM_W + 3)'(k * type_weight(u_dut.u_launch.sel_type, paired_q[u_dut.u_launch.sel_type]))
+             > budget_next) begin
         fits_kept = 1'b0;
       end
     end
-    chosen_weight = (SUM_W + 3)'(collars_weight(u_dut.u_launch.sel_group, u_dut.u_launch.batch_collars));
+    chosen_weight = (SUM_W + 3)'(collars_weight(u_dut.u_launch.sel_group, u_dut.u_launch.batch_collars,
+                                                paired_q));
   end
 
   always_comb begin
@@ -571,7 +580,7 @@ module cmb_sched_formal
       for (int g = 0; g < NUM_GROUPS; g++) begin
         for (int c = 0; c < NC; c++) begin
           if (ctrl.busy && run_q[g*NC+c] && !launched[g*NC+c] && running != '0
-              && running_weight + (SUM_W + 3)'(MEM_TYPES[mem_type(g, c)].weight)
+              && running_weight + (SUM_W + 3)'(type_weight(mem_type(g, c), paired_q[mem_type(g, c)]))
                  > (SUM_W + 3)'(budget_q)) begin
             power_wait[g*NC+c] <= 1'b1;
           end

@@ -14,6 +14,7 @@ module cmb_sched_plan
     output logic                                              budget_err,
     output logic                 [NUM_TYPES-1:0][CYCLE_W-1:0] type_cycles,
     output logic                 [NUM_TYPES-1:0]              type_part,
+    output logic                 [NUM_TYPES-1:0]              type_paired,
     output logic                 [NUM_TYPES-1:0][ TYPE_W-1:0] rank_type
 );
 
@@ -24,10 +25,11 @@ module cmb_sched_plan
   assign prog.index  = '0;
   assign prog.tag    = '0;
 
-  // The real ranking only names types of the table
+  // The real ranking only names types of the table, and only two-port types are flagged paired
   always_comb begin
     for (int r = 0; r < NUM_TYPES; r++) begin
       assume (rank_type[r] < TYPE_W'(NUM_TYPES));
+      if (!is_two_port(r)) assume (!type_paired[r]);
     end
   end
 

@@ -11,7 +11,7 @@ package cmb_cfg_pkg;
 
   localparam int unsigned GROUP_TYPES [NUM_MEMS] = '{
     TYPE_TA, TYPE_TA,
-    TYPE_TB, TYPE_TA};
+    TYPE_TC, TYPE_TA};
 
   function automatic int unsigned mem_type(input int unsigned group, input int unsigned collar);
     return GROUP_TYPES[group * NUM_COLLARS + collar];
