@@ -3,9 +3,9 @@
 // check every element, and add each element's cost into one accumulator per
 // memory type of the build, flagging the types that take part in any march
 // element and the two-port types that take part in a paired element with a
-// write, which are charged their paired weight. A loop body is summed on its own and multiplied by each type's
-// iteration count with a shift-and-add; the types are then ranked by test
-// cycles for the batch chooser.
+// write, which are charged their paired weight. A loop body is summed on its
+// own and multiplied by each type's iteration count with a shift-and-add; the
+// types are then ranked by test cycles for the batch chooser.
 module cmb_sched_plan
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
