@@ -275,8 +275,24 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
      - no
      - yes
      - no
+   * - te
+     - 17
+     - 48 x 10
+     - 1R1W
+     - 4
+     - 12
+     - 1 / 1
+     - 2
+     - interleaved
+     - 1
+     - 2 x 5
+     - yes
+     - yes
+     - no
 
-Types ta to td exist for tests. Type fa (8 x 4, 1RW, mux 1, 8 rows, one
+Types ta to td and te exist for tests. Type te is a two-port type with both
+scrambles and a row count that is not a power of two, for the paired-read
+tests. Type fa (8 x 4, 1RW, mux 1, 8 rows, one
 spare row and one spare column, latency 1, adjacent) exists only for the
 repair-pass proof and lies past ``NUM_TYPES``, so no build, per-type table or
 scheduler sees it. Types la to ld have the shapes of the ASAP7
@@ -316,6 +332,10 @@ types have no spares. The builds are:
      - ``rtl/tb_rom.f``
      - 2 x 4
      - brom, ra, rb, ta, lrom, ra, tc, td
+   * - tb_pair
+     - ``rtl/tb_pair.f``
+     - 1 x 5
+     - fifo, te, tc, ta, tb
 
 Memory number m belongs to group ``m / NUM_COLLARS`` at collar
 ``m % NUM_COLLARS``.
@@ -350,6 +370,31 @@ XAPP052):
    * - rb
      - 40
      - x^40 + x^38 + x^21 + x^19 + 1
+
+A two-port type also has a paired weight, which the scheduler charges instead
+of its weight when the program has paired writes for it (see "Scheduling").
+In a paired element such a memory reads and writes in the same cycle, so it
+draws about twice the power its weight stands for. Other types are never
+charged a paired weight.
+
+.. list-table:: Paired weights
+   :header-rows: 1
+
+   * - type
+     - weight
+     - paired weight
+   * - fifo
+     - 4
+     - 8
+   * - tc
+     - 1
+     - 2
+   * - ld
+     - 2
+     - 4
+   * - te
+     - 1
+     - 2
 
 Top-level ports
 ---------------
@@ -536,17 +581,18 @@ mode every bit passes through as the functional side drives it.
 Memory bus rules
 ~~~~~~~~~~~~~~~~
 
-Every macro, single-port or two-port, takes reads on the read port
-(``rd_en``, ``rd_addr``) and writes on the write port (``wr_en``,
-``wr_addr``, ``wr_data``, ``wr_mask``). A single-port macro must never see
-both enables in one cycle. Read data appears on ``rd_data`` exactly the type's
-read latency L cycles after the cycle in which ``rd_en`` was high at a rising
-edge of ``clk``. Write mask bit j enables bits ``[j*b +: b]``, with b the type's
-byte width. A type without a write mask ignores ``wr_mask``, and the collar
-drives it 0 there. A ROM returns word a of its content for a read at address a
-and has no write port: its collar drives ``mem_wr_en``, ``mem_wr_addr``,
-``mem_wr_data`` and ``mem_wr_mask`` 0 in both modes, and passes only the
-functional read requests through.
+Every macro, single-port or two-port, takes reads on the read port (``rd_en``,
+``rd_addr``) and writes on the write port (``wr_en``, ``wr_addr``,
+``wr_data``, ``wr_mask``). A single-port macro must never see both enables in
+one cycle. A two-port macro sees both only for a write with its paired read
+(see "Paired reads"), and never at one address. Read data appears on
+``rd_data`` exactly the type's read latency L cycles after the cycle in which
+``rd_en`` was high at a rising edge of ``clk``. Write mask bit j enables bits
+``[j*b +: b]``, with b the type's byte width. A type without a write mask
+ignores ``wr_mask``, and the collar drives it 0 there. A ROM returns word a of
+its content for a read at address a and has no write port: its collar drives
+``mem_wr_en``, ``mem_wr_addr``, ``mem_wr_data`` and ``mem_wr_mask`` 0 in both
+modes, and passes only the functional read requests through.
 
 In functional mode (``mem_test`` low) every ``mem_*`` request output equals the
 matching ``func_*`` input combinationally, with no register on the way.
@@ -689,7 +735,7 @@ busy" means refused while STATUS.BUSY is set.
      - PROG_SEL
      - RW, refused while busy
      - 2
-     - [3:0] program: 0 program RAM, 1 to 10 a ROM program (see Built-in
+     - [3:0] program: 0 program RAM, 1 to 11 a ROM program (see Built-in
        programs)
    * - 0x01C
      - IRQ_EN
@@ -1024,7 +1070,14 @@ holds bits 31:0.
    * - 57
      - signature
      - 1: a signature element, in which only ROM types take part
-   * - 63:58
+   * - 60:58
+     - pair
+     - 0 off, 1 column + 1, 2 column - 1, 3 row + 1, 4 row - 1,
+       5 to 7 reserved
+   * - 62:61
+     - pair source
+     - data source of the paired reads (0 D, 1 not D, 2 P, 3 not P)
+   * - 63
      - reserved
      - 0
    * - 64+5k+4 : 64+5k
@@ -1041,7 +1094,7 @@ one with loop end, which may be the same element, and its count comes from the
 loop-begin element. Loop marks are read on march elements only, and a delay
 element between the marks is part of the loop body. Outside a loop, index mode
 1 runs as iteration 0, and index mode 2 takes the element's own count mode and
-count. Inside a loop both take the loop's. A program select other than 0 to 10
+count. Inside a loop both take the loop's. A program select other than 0 to 11
 reads as a program with no END, so START is refused with PROG_ERR.
 
 Program check
@@ -1059,22 +1112,28 @@ with PROG_ERR when any of these hold:
   inside an open loop;
 - a fixed-mode loop count of 0 on a loop-begin element;
 - a signature element with a write op, an op with the hammer flag or an op
-  with the byte-mask flag among its first ``op count`` ops.
+  with the byte-mask flag among its first ``op count`` ops;
+- a march element with a reserved pair value;
+- a paired march element (pair not 0) with complement, with the signature
+  flag, or with a write op that has the byte-mask flag among its first
+  ``op count`` ops.
 
 The check reads the elements in order and stops at the first END, so
 elements after it are never checked or run.
 
-It is refused with BUDGET_ERR when the weight of an enabled memory's type
-exceeds BUDGET. Only memories of the types that take part in at least one
-march element of the program count here (see "Element passes"), so an
-enabled ROM under March C- never refuses START, whatever its weight. Both errors are reported together when both apply. For a program that the
-check refuses, BUDGET_ERR counts the types of the march elements ahead of the
-first refused element.
+It is refused with BUDGET_ERR when the charged weight of an enabled memory's
+type (its paired weight where the program has paired writes for the type, see
+"Scheduling") exceeds BUDGET. Only memories of the types that take part in at
+least one march element of the program count here (see "Element passes"), so
+an enabled ROM under March C- never refuses START, whatever its weight. Both
+errors are reported together when both apply. For a program that the check
+refuses, BUDGET_ERR counts the types of the march elements ahead of the first
+refused element.
 
 Built-in programs
 ~~~~~~~~~~~~~~~~~
 
-The ROM holds ten programs. The bit-oriented tests (MATS+, March C- and
+The ROM holds eleven programs. The bit-oriented tests (MATS+, March C- and
 March LR) run on the solid background D = 0. The word-oriented tests append
 an intra-word part to a bit-oriented one, as in Converting March Tests for
 Bit-Oriented Memories into Tests for Word-Oriented Memories (Sections 5 and
@@ -1127,6 +1186,11 @@ pattern (P). A final read checks the last level.
    * - 10
      - ROM signature
      - ⇑(r); ⇓(r), both signature elements
+   * - 11
+     - two-port inter-port
+     - ⇕(wD); then for each relation x of column + 1, column - 1, row + 1
+       and row - 1, four elements paired at x: ⇑(rD, w¬D); ⇑(r¬D, wD);
+       ⇓(rD, w¬D); ⇓(r¬D, wD); then ⇕(rD)
 
 Every element walks fast column with no complement, and every program ends
 with an END element. The table below gives each element's fields, and fields
@@ -1265,6 +1329,13 @@ those of select 4.
      - 0, fixed, 0
      - 0
      - none
+   * - 11
+     - 0 to 17
+     - see the next table
+     - see the next table
+     - 0, fixed, 0
+     - 0
+     - none
 
 Element 7 of select 4 sits outside the loop, so its last-level index comes
 from its own count (ceil(log2 B) plus 1) minus 1, which is the loop's last
@@ -1272,6 +1343,70 @@ level. Element 8 of selects 4 and 9 takes the place of March LR's final read
 on the types that skip the intra-word part, so every write is read back on
 every type. The March C- conversions need no such element because March C-
 ends with a read.
+
+Select 11 pairs each write of elements 1 to 16 with a read at a neighbour
+(see "Paired reads"). Each relation runs in four elements, in both orders and
+with both written values. Its pair sources follow the rule that a neighbour
+not yet reached holds the value from before the element and a passed one
+holds the element's written value, so each relation sees all four pairs of
+written value and neighbour value:
+
+.. list-table:: Elements of select 11
+   :header-rows: 1
+
+   * - element
+     - order
+     - ops
+     - pair
+     - pair source
+     - (written, neighbour)
+   * - 0
+     - either
+     - (wD)
+     - off
+     - ""
+     - ""
+   * - 1, 5, 9, 13
+     - up
+     - (rD, w¬D)
+     - 1, 2, 3, 4
+     - D, ¬D, D, ¬D
+     - (1, 0) at + 1, (1, 1) at - 1
+   * - 2, 6, 10, 14
+     - up
+     - (r¬D, wD)
+     - 1, 2, 3, 4
+     - ¬D, D, ¬D, D
+     - (0, 1) at + 1, (0, 0) at - 1
+   * - 3, 7, 11, 15
+     - down
+     - (rD, w¬D)
+     - 1, 2, 3, 4
+     - ¬D, D, ¬D, D
+     - (1, 1) at + 1, (1, 0) at - 1
+   * - 4, 8, 12, 16
+     - down
+     - (r¬D, wD)
+     - 1, 2, 3, 4
+     - D, ¬D, D, ¬D
+     - (0, 0) at + 1, (0, 1) at - 1
+   * - 17
+     - either
+     - (rD)
+     - off
+     - ""
+     - ""
+
+The elements are ordered by relation: 1 to 4 pair at column + 1, 5 to 8 at
+column - 1, 9 to 12 at row + 1 and 13 to 16 at row - 1. The program is derived
+from the two-port march tests March s2PF- and March d2PF of Hamdioui and van
+de Goor, which apply operations on both ports in one cycle, at one address or
+at two. With one read and one write port, and no read and write of one address
+in a cycle, only the pairing of a write with a read at another cell remains,
+so every write of the march is paired with a read at a neighbour, in every
+relation and both orders. Every write is a transition, and the next element
+reads it back, so a write that does not take is seen. A read disturbed by the
+simultaneous write fails at the paired read itself.
 
 The ops per word of a program on a type is the number of ops it issues at
 each address over the whole program (its op count divided by its depth). It
@@ -1391,11 +1526,23 @@ through the intra-word classes. With L = ceil(log2 B):
      - 0
      - 0
      - 0
+   * - 11
+     - 34 (0 on a ROM)
+     - 34
+     - 34
+     - 34
+     - 34
+     - 34
+     - 34
+     - 34
+     - 34
 
 The columns B = 4, 8 and 16 are for an adjacent type of that width, such as
 the 16 x 4 test type. A type of another organization runs the figure of its
 organization in the general column. A ROM takes part only in select 10, at 2
-ops per word, and an SRAM type takes no part in it.
+ops per word, and an SRAM type takes no part in it. On a two-port type select
+11 also issues up to 16 paired reads per word, in the cycles of its writes,
+which the table does not count.
 
 Test execution
 --------------
@@ -1579,6 +1726,37 @@ Within one pass a memory's ops are issued on consecutive cycles, one per
 cycle, unless its context holds. Between passes the only gaps are retention
 delays and holds.
 
+Paired reads
+~~~~~~~~~~~~
+
+An element with a pair field other than 0 is a paired element. In a pass of a
+paired element on a two-port type, every write op (every hammer repeat of it
+included) is issued together with a read on the read port in the same cycle,
+the paired read. Its address is the neighbour of the written cell at the
+element's relation, in physical coordinates: for the written cell at row r and
+column select c, the neighbour is (r, c + 1), (r, c - 1), (r + 1, c) or
+(r - 1, c) for pair 1 to 4, mapped to its logical address through the type's
+scramble. Where the neighbour does not exist (c + 1 = M, c = 0, r + 1 = R or
+r = 0 for the four relations), the write is issued alone. Read ops are
+unchanged. A single-port type and a ROM run a paired element as if its pair
+field were 0. A paired read costs no cycle, so the op stream's timing and
+the scheduler's cycle counts do not depend on the pair field.
+
+A paired read expects the background of the pass at the neighbour's physical
+row and column under the element's pair source, with every byte kept. The
+neighbour is not written while the ops of the written address run, so one
+source serves the whole element when it follows this rule: a neighbour that
+the walk has not reached yet still holds the value from before the element,
+and one it has passed holds the element's last written value. Under up order
+the + 1 relations are not yet reached and the - 1 relations are passed, and
+under down order the other way round, in both walks. For example, in
+⇑(rD, w¬D) after ⇕(wD), a paired read at column + 1 expects D and one at
+column - 1 expects ¬D.
+
+A failing paired read is a failing read like any other (see "Results" and
+"Diagnosis records"). In a memory's op stream a paired read directly follows
+the write it is paired with.
+
 Results
 ~~~~~~~
 
@@ -1738,7 +1916,11 @@ Scheduling
 The scheduler runs each enabled memory whose type takes part in the program
 once (see "Element passes"), and in repair mode again for each re-test, in batches of memories of one group and one type, each batch on
 a free context of its group, so that the sum of the weights of the running
-batches never exceeds BUDGET. The rule that
+batches never exceeds BUDGET. A memory's weight in this sum is its type's
+weight, or its paired weight when its type is a two-port type that takes part
+(leaving out the iteration limit) in at least one paired march element with
+at least one write op among its first ``op count`` ops. The same charged
+weight counts in the budget check at START. The rule that
 picks batches is given in the scheduler chapter (doc/scheduler.rst). Every
 memory's op stream is the same whatever the schedule.
 
@@ -1799,6 +1981,9 @@ A record is 96 bits, read as three words:
    * - 1
      - 18:16
      - op index within the element (0 to 7), the same for every hammer repeat
+   * - 1
+     - 19
+     - PAIRED, 1 for a paired read
    * - 2
      - 7:0
      - lowest failing bit
@@ -1809,7 +1994,9 @@ A record is 96 bits, read as three words:
      - 19:16
      - failing bit count, saturating at 15
 
-Bits not listed read 0. The session is captured with the read when it is
+Bits not listed read 0. The record of a failing paired read carries the
+neighbour's logical address and the op index of the write it was paired with.
+The session is captured with the read when it is
 issued, so a record still queued when its memory is launched again keeps the
 session of the pass that saw it.
 
@@ -2278,19 +2465,20 @@ previous pass's first op. It carries the element index, the iteration and
 whether the element is in a loop, the order (either resolved to up), walk,
 complement, background set, index mode and index, intra-word class and class
 invert, loop count mode and count, whether any op has the byte-mask flag, the
-mask pattern, and the signature flag. The take-part rule of "Element passes"
-is one function in ``cmb_pkg`` (``elem_takes_part``) that the collars, the
-contexts and the scheduler's pass at START all call.
-The collar decides from it and its own type whether it takes part, and which
-index is its last level. The context computes the same to set the element
-barrier, the number of steps of the pass, which is the largest depth among the
-collars that take part. A pass in which no collar takes part costs no cycle.
+mask pattern, the signature flag, and the pair field and pair source. The
+take-part rule of "Element passes" is one function in ``cmb_pkg``
+(``elem_takes_part``) that the collars, the contexts and the scheduler's pass
+at START all call. The collar decides from it and its own type whether it
+takes part, and which index is its last level. The context computes the same
+to set the element barrier, the number of steps of the pass, which is the
+largest depth among the collars that take part. A pass in which no collar
+takes part costs no cycle.
 
 Fail queue, collector and log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each collar keeps a queue of ``fail_entry_t`` (session, logical address,
-element, iteration, op index, syndrome) and offers its head on
+element, iteration, op index, paired bit, syndrome) and offers its head on
 ``cmb_fail_if``: ``valid`` (at least one entry), ``more`` (at least two) and
 ``entry``. The collector answers with ``pop``, a register that takes the head
 at the end of the cycle and is only high with ``valid``. ``threshold`` is a
