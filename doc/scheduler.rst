@@ -159,28 +159,12 @@ for the whole run and not per element, because a batch's weight is fixed at
 its launch and the launcher does not follow the elements. The types without
 the flag keep ``weight``.
 
-.. list-table::
-   :header-rows: 1
+The paired weights of the two-port types are listed in the specification
+(doc/interface.rst, "Paired weights"). Single-port types and ROMs have
+``pair_weight`` equal to ``weight``.
 
-   * - type
-     - weight
-     - pair_weight
-   * - fifo
-     - 4
-     - 8
-   * - tc
-     - 1
-     - 2
-   * - ld
-     - 2
-     - 4
-   * - te
-     - 1
-     - 2
-
-Single-port types and ROMs have ``pair_weight`` equal to ``weight``. For
-example, on the tb_pair build (fifo, te, tc, ta and tb in one group) under
-the two-port program (select 11), fifo, te and tc are flagged. A fifo alone
+For example, on the tb_pair build (fifo, te, tc, ta and tb in one group)
+under the two-port program (select 11), fifo, te and tc are flagged. A fifo alone
 needs BUDGET 8 (BUDGET 7 gives BUDGET_ERR), and at BUDGET 9 the fifo and a te
 (8 + 2) do not run side by side, though their plain weights (4 + 1) would
 fit. A program whose paired elements hold only reads, or whose paired
