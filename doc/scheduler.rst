@@ -554,7 +554,7 @@ at plain weights, and the program check's refusals of paired elements with
 a reserved relation, complement, a masked write or the signature flag.
 ``sched_pair_all`` adds random programs with paired elements, and
 ``sched_pair_sweep`` runs the two-port program over a budget sweep. The
-random programs of every build now hold paired elements as well, and every
+random programs of every build hold paired elements as well, and every
 launch in every test is checked against the charged weight.
 
 The testbench also checks that the scheduler keeps going. After every event
