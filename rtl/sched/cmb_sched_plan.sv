@@ -560,9 +560,9 @@ module cmb_sched_plan
   end
 
   // Budget check, from the enables and budget taken at START. Only the types that
-  // take part count, each at its charged weight. The flags settle two cycles before the pipeline drains, so
-  // budget_bad is whole when the report reads it. After a program error they hold
-  // the march elements ahead of the failing one.
+  // take part count, each at its charged weight. The flags settle two cycles
+  // before the pipeline drains, so budget_bad is whole when the report reads it.
+  // After a program error they hold the march elements ahead of the failing one.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable_q   <= '0;
