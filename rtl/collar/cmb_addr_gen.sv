@@ -4,6 +4,8 @@
 // ascending complement pass, the two halves around the middle of a descending one), so a step only
 // copies one walker into the current coordinate and moves that walker by one.
 // The next pass is set up from constant start points at prep and takes over at op_first.
+// Beside the walk we give the neighbour of the current cell at the pass's pair relation, mapped
+// through a second copy of the scramble, for the paired read of a two-port collar.
 module cmb_addr_gen
   import cmb_pkg::*;
 #(
@@ -19,6 +21,7 @@ module cmb_addr_gen
     input order_e prep_order,
     input walk_e  prep_walk,
     input logic   prep_complement,
+    input pair_e  prep_pair,
 
     input logic op_valid,
     input logic op_first,
@@ -27,7 +30,12 @@ module cmb_addr_gen
     output logic              active,
     output logic [ADDR_W-1:0] addr,
     output logic [ ROW_W-1:0] row,
-    output logic [ COL_W-1:0] col
+    output logic [ COL_W-1:0] col,
+
+    output logic              pair_valid,
+    output logic [ADDR_W-1:0] pair_addr,
+    output logic [ ROW_W-1:0] pair_row,
+    output logic [ COL_W-1:0] pair_col
 );
 
   // Geometry
@@ -155,6 +163,7 @@ module cmb_addr_gen
   plan_t prep_plan;
   walk_e prep_walk_q;
   logic  prep_complement_q;
+  pair_e prep_pair_q;
   logic  prep_down;
 
   assign prep_down = (prep_order == ORDER_DOWN);
@@ -164,10 +173,12 @@ module cmb_addr_gen
       prep_plan         <= '0;
       prep_walk_q       <= WALK_FAST_COL;
       prep_complement_q <= 1'b0;
+      prep_pair_q       <= PAIR_OFF;
     end else if (prep) begin
       prep_plan         <= plans[{prep_down, prep_complement, prep_walk}];
       prep_walk_q       <= prep_walk;
       prep_complement_q <= prep_complement;
+      prep_pair_q       <= prep_pair;
     end
   end
 
@@ -178,6 +189,7 @@ module cmb_addr_gen
   logic                   a_up;
   walk_e                  walk;
   logic                   complement;
+  pair_e                  relation;
   logic                   next_from_b;
   logic   [LEFT_BITS-1:0] steps_left;
   logic                   running;
@@ -189,6 +201,7 @@ module cmb_addr_gen
   logic                   base_a_up;
   walk_e                  base_walk;
   logic                   base_complement;
+  pair_e                  base_relation;
   logic                   base_next_from_b;
   logic   [LEFT_BITS-1:0] base_steps_left;
   logic                   base_running;
@@ -201,6 +214,7 @@ module cmb_addr_gen
       base_a_up        = prep_plan.a_up;
       base_walk        = prep_walk_q;
       base_complement  = prep_complement_q;
+      base_relation    = prep_pair_q;
       base_next_from_b = prep_complement_q;
       base_steps_left  = LEFT_FULL;
       base_running     = 1'b1;
@@ -211,6 +225,7 @@ module cmb_addr_gen
       base_a_up        = a_up;
       base_walk        = walk;
       base_complement  = complement;
+      base_relation    = relation;
       base_next_from_b = next_from_b;
       base_steps_left  = steps_left;
       base_running     = running;
@@ -232,6 +247,7 @@ module cmb_addr_gen
       a_up        <= 1'b1;
       walk        <= WALK_FAST_COL;
       complement  <= 1'b0;
+      relation    <= PAIR_OFF;
       next_from_b <= 1'b0;
       steps_left  <= '0;
       running     <= 1'b0;
@@ -242,6 +258,7 @@ module cmb_addr_gen
       a_up        <= base_a_up;
       walk        <= base_walk;
       complement  <= base_complement;
+      relation    <= base_relation;
       next_from_b <= base_next_from_b;
       steps_left  <= base_steps_left;
       running     <= base_running;
@@ -264,37 +281,85 @@ module cmb_addr_gen
     end
   end
 
-  // Outputs and scramble
-  coord_t                physical;
-  logic   [ROW_BITS-1:0] logical_row;
+  // Current cell
+  coord_t physical;
 
   assign physical = op_first ? prep_plan.start : current;
   assign active   = op_first || running;
 
-  // Row twist swaps rows 2 and 3, 6 and 7, and so on
-  if (ROW_TWIST != 0 && ROW_BITS > 1) begin : g_row_twist
-    assign logical_row = {physical.row[ROW_BITS-1:1], physical.row[0] ^ physical.row[1]};
-  end else begin : g_row_plain
-    assign logical_row = physical.row;
+  // Neighbour at the pass's relation. It exists only inside the array, so the first and last
+  // row and column select have no neighbour on their outer side, and a reserved relation has none.
+  coord_t neighbour;
+  logic   neighbour_exists;
+
+  always_comb begin
+    neighbour        = physical;
+    neighbour_exists = 1'b0;
+    case (base_relation)
+      PAIR_COL_NEXT: begin
+        neighbour.col    = physical.col + 1'b1;
+        neighbour_exists = (physical.col != COL_LAST);
+      end
+      PAIR_COL_PREV: begin
+        neighbour.col    = physical.col - 1'b1;
+        neighbour_exists = (physical.col != '0);
+      end
+      PAIR_ROW_NEXT: begin
+        neighbour.row    = physical.row + 1'b1;
+        neighbour_exists = (physical.row != ROW_LAST);
+      end
+      PAIR_ROW_PREV: begin
+        neighbour.row    = physical.row - 1'b1;
+        neighbour_exists = (physical.row != '0);
+      end
+      default: ;
+    endcase
   end
 
-  if (MUX_BITS > 0) begin : g_mux_addr
-    logic [MUX_BITS-1:0] logical_col;
+  // Scramble, one copy for the cell and one for its neighbour
+  coord_t              map_in [2];
+  logic   [ADDR_W-1:0] map_out[2];
 
-    for (genvar bit_index = 0; bit_index < MUX_BITS; bit_index++) begin : g_col_bit
-      if (COL_REVERSE != 0) begin : g_reverse
-        assign logical_col[bit_index] = physical.col[MUX_BITS-1-bit_index];
-      end else begin : g_plain
-        assign logical_col[bit_index] = physical.col[bit_index];
-      end
+  assign map_in[0] = physical;
+  assign map_in[1] = neighbour;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_scramble
+    logic [ROW_BITS-1:0] logical_row;
+
+    // Row twist swaps rows 2 and 3, 6 and 7, and so on
+    if (ROW_TWIST != 0 && ROW_BITS > 1) begin : g_row_twist
+      assign logical_row = {
+        map_in[copy].row[ROW_BITS-1:1], map_in[copy].row[0] ^ map_in[copy].row[1]
+      };
+    end else begin : g_row_plain
+      assign logical_row = map_in[copy].row;
     end
 
-    assign addr = ADDR_W'({logical_row, logical_col});
-  end else begin : g_flat_addr
-    assign addr = ADDR_W'(logical_row);
+    if (MUX_BITS > 0) begin : g_mux_addr
+      logic [MUX_BITS-1:0] logical_col;
+
+      for (genvar bit_index = 0; bit_index < MUX_BITS; bit_index++) begin : g_col_bit
+        if (COL_REVERSE != 0) begin : g_reverse
+          assign logical_col[bit_index] = map_in[copy].col[MUX_BITS-1-bit_index];
+        end else begin : g_plain
+          assign logical_col[bit_index] = map_in[copy].col[bit_index];
+        end
+      end
+
+      assign map_out[copy] = ADDR_W'({logical_row, logical_col});
+    end else begin : g_flat_addr
+      assign map_out[copy] = ADDR_W'(logical_row);
+    end
   end
 
-  assign row = ROW_W'(physical.row);
-  assign col = COL_W'(physical.col);
+  // Outputs
+  assign addr       = map_out[0];
+  assign row        = ROW_W'(physical.row);
+  assign col        = COL_W'(physical.col);
+
+  assign pair_valid = active && neighbour_exists;
+  assign pair_addr  = map_out[1];
+  assign pair_row   = ROW_W'(neighbour.row);
+  assign pair_col   = COL_W'(neighbour.col);
 
 endmodule

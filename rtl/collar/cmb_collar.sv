@@ -2,7 +2,9 @@
 // through a plain mux. In test mode we take the group's op word, walk our own
 // depth with the address generator, drive one macro op per cycle from a register
 // and regenerate each read's expected data from a short tag that travels with
-// the read, so the compare never needs a copy of the written data.
+// the read, so the compare never needs a copy of the written data. A two-port
+// collar in a paired pass also reads the write's neighbour on the read port in
+// the cycle of each write, and that read runs down the same pipe as any other.
 module cmb_collar
   import cmb_pkg::*;
 #(
@@ -53,6 +55,7 @@ module cmb_collar
     logic [ADDR_W-1:0]     addr;
     logic [ROW_W-1:0]      row;
     logic [2:0]            op_index;
+    logic                  paired;
     logic [ELEM_IDX_W-1:0] elem;
     logic [ITER_W-1:0]     iteration;
     logic [SESSION_W-1:0]  session;
@@ -75,6 +78,8 @@ module cmb_collar
   logic        [ PATTERN_W-1:0] cur_pattern;
   logic        [ELEM_IDX_W-1:0] cur_elem;
   logic        [    ITER_W-1:0] cur_iteration;
+  logic                         cur_pairs;
+  src_e                         cur_pair_src;
 
   // Op register and generation
   logic                         op_accept;
@@ -84,7 +89,13 @@ module cmb_collar
   logic        [    ADDR_W-1:0] walk_addr;
   logic        [     ROW_W-1:0] walk_row;
   logic        [     COL_W-1:0] walk_col;
+  logic                         pair_valid;
+  logic        [    ADDR_W-1:0] pair_addr;
+  logic        [     ROW_W-1:0] pair_row;
+  logic        [     COL_W-1:0] pair_col;
   logic                         issue;
+  logic                         pair_read;
+  logic                         read_issue;
   logic        [     WIDTH-1:0] write_bg;
   logic        [    MASK_W-1:0] pattern_bytes;
   logic        [    MASK_W-1:0] write_bytes;
@@ -201,6 +212,8 @@ module cmb_collar
       cur_pattern   <= '0;
       cur_elem      <= '0;
       cur_iteration <= '0;
+      cur_pairs     <= 1'b0;
+      cur_pair_src  <= SRC_D;
     end else if (pass_start) begin
       cur_take      <= pend_take;
       cur_set       <= pend_desc.bg_set;
@@ -208,6 +221,8 @@ module cmb_collar
       cur_pattern   <= pend_desc.mask_pattern;
       cur_elem      <= pend_desc.elem_index;
       cur_iteration <= pend_desc.iteration;
+      cur_pairs     <= pairs_reads(TYPE, pend_desc.pair);
+      cur_pair_src  <= pend_desc.pair_src;
     end
   end
 
@@ -237,17 +252,26 @@ module cmb_collar
       .prep_order     (pend_desc.order),
       .prep_walk      (pend_desc.walk),
       .prep_complement(pend_desc.complement),
+      .prep_pair      (pend_desc.pair),
       .op_valid       (op_q.valid),
       .op_first       (op_q.first),
       .op_last        (op_q.last),
       .active         (walk_active),
       .addr           (walk_addr),
       .row            (walk_row),
-      .col            (walk_col)
+      .col            (walk_col),
+      .pair_valid     (pair_valid),
+      .pair_addr      (pair_addr),
+      .pair_row       (pair_row),
+      .pair_col       (pair_col)
   );
 
   // A shallower collar idles at the barrier once its own walk is done
   assign issue = op_q.valid && (op_q.first || walk_active);
+
+  // Paired read beside a write, where the neighbour exists
+  assign pair_read = issue && op_q.write && cur_pairs && pair_valid;
+  assign read_issue = issue && (!op_q.write || pair_read);
 
   cmb_bg_gen #(
       .WIDTH     (WIDTH),
@@ -284,8 +308,8 @@ module cmb_collar
       mac_wr_mask <= '0;
     end else begin
       mac_wr_en <= issue && op_q.write;
-      if (issue && !op_q.write) begin
-        mac_rd_addr <= walk_addr;
+      if (read_issue) begin
+        mac_rd_addr <= op_q.write ? pair_addr : walk_addr;
       end
       if (issue && op_q.write) begin
         mac_wr_addr <= walk_addr;
@@ -305,7 +329,7 @@ module cmb_collar
     if (!rst_n) begin
       read_valid <= '0;
     end else begin
-      read_valid[0] <= issue && !op_q.write;
+      read_valid[0] <= read_issue;
       for (int unsigned k = 1; k <= LATENCY; k++) begin
         read_valid[k] <= read_valid[k-1];
       end
@@ -313,20 +337,21 @@ module cmb_collar
   end
 
   always_ff @(posedge clk) begin
-    if (issue && !op_q.write) begin
+    if (read_issue) begin
       read_expect[0] <= '{
-          row: walk_row,
-          col: walk_col,
+          row: op_q.write ? pair_row : walk_row,
+          col: op_q.write ? pair_col : walk_col,
           set: cur_set,
           index: cur_index,
-          src: op_q.src,
-          mask: op_q.mask,
+          src: op_q.write ? cur_pair_src : op_q.src,
+          mask: op_q.mask && !op_q.write,
           pattern: cur_pattern
       };
       read_log[0] <= '{
-          addr: walk_addr,
-          row: walk_row,
+          addr: op_q.write ? pair_addr : walk_addr,
+          row: op_q.write ? pair_row : walk_row,
           op_index: op_q.op_index,
+          paired: op_q.write,
           elem: cur_elem,
           iteration: cur_iteration,
           session: session
@@ -425,7 +450,7 @@ module cmb_collar
           elem: result_log.elem,
           iteration: result_log.iteration,
           op_index: result_log.op_index,
-          paired: 1'b0,
+          paired: result_log.paired,
           syndrome: result_syndrome
       };
 

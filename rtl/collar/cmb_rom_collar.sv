@@ -64,6 +64,14 @@ module cmb_rom_collar
   logic        [        ROW_W-1:0] walk_row;
   logic        [        COL_W-1:0] walk_col;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A ROM never pairs, so the neighbour outputs stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            pair_valid;
+  logic        [       ADDR_W-1:0] pair_addr;
+  logic        [        ROW_W-1:0] pair_row;
+  logic        [        COL_W-1:0] pair_col;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                            walk_active;
   logic        [       ADDR_W-1:0] walk_addr;
   logic                            issue;
@@ -165,13 +173,18 @@ module cmb_rom_collar
       .prep_order     (pend_desc.order),
       .prep_walk      (pend_desc.walk),
       .prep_complement(pend_desc.complement),
+      .prep_pair      (PAIR_OFF),
       .op_valid       (op_q.valid),
       .op_first       (op_q.first),
       .op_last        (op_q.last),
       .active         (walk_active),
       .addr           (walk_addr),
       .row            (walk_row),
-      .col            (walk_col)
+      .col            (walk_col),
+      .pair_valid     (pair_valid),
+      .pair_addr      (pair_addr),
+      .pair_row       (pair_row),
+      .pair_col       (pair_col)
   );
 
   // A shallower collar idles at the barrier once its own walk is done
