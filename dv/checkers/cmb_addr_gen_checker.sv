@@ -14,6 +14,7 @@ module cmb_addr_gen_checker
     input order_e                 prep_order,
     input walk_e                  prep_walk,
     input logic                   prep_complement,
+    input pair_e                  prep_pair,
     input logic                   op_valid,
     input logic                   op_first,
     input logic                   op_last,
@@ -21,6 +22,10 @@ module cmb_addr_gen_checker
     input logic   [   ADDR_W-1:0] addr,
     input logic   [    ROW_W-1:0] row,
     input logic   [    COL_W-1:0] col,
+    input logic                   pair_valid,
+    input logic   [   ADDR_W-1:0] pair_addr,
+    input logic   [    ROW_W-1:0] pair_row,
+    input logic   [    COL_W-1:0] pair_col,
     input logic   [LEFT_BITS-1:0] steps_left
 );
 
@@ -59,6 +64,8 @@ module cmb_addr_gen_checker
   logic        prepared_down;
   walk_e       prepared_walk;
   logic        prepared_complement;
+  pair_e       prepared_pair;
+  pair_e       run_pair;
   logic        in_pass;
   logic        run_down;
   walk_e       run_walk;
@@ -72,6 +79,7 @@ module cmb_addr_gen_checker
   logic        op_down;
   walk_e       op_walk;
   logic        op_complement;
+  pair_e       op_pair;
   logic        op_in_pass;
   int unsigned expected_index;
   int unsigned expected_row;
@@ -80,11 +88,17 @@ module cmb_addr_gen_checker
   logic        addr_in_range;
   logic        new_visit;
 
+  // Neighbour expected for the op in this cycle
+  logic        expected_pair_exists;
+  int unsigned expected_pair_row;
+  int unsigned expected_pair_col;
+
   always_comb begin
     op_step        = op_first ? 0 : step;
     op_down        = op_first ? prepared_down : run_down;
     op_walk        = op_first ? prepared_walk : run_walk;
     op_complement  = op_first ? prepared_complement : run_complement;
+    op_pair        = op_first ? prepared_pair : run_pair;
     op_in_pass     = op_first || in_pass;
 
     expected_index = walk_index((op_step < DEPTH) ? op_step : 0, op_down, op_complement);
@@ -97,6 +111,29 @@ module cmb_addr_gen_checker
     end
     expected_addr = scramble(expected_row, expected_col);
 
+    expected_pair_row = expected_row;
+    expected_pair_col = expected_col;
+    expected_pair_exists = 1'b0;
+    case (op_pair)
+      PAIR_COL_NEXT: begin
+        expected_pair_col    = expected_col + 1;
+        expected_pair_exists = (expected_col + 1 < MUX);
+      end
+      PAIR_COL_PREV: begin
+        expected_pair_col    = expected_col - 1;
+        expected_pair_exists = (expected_col > 0);
+      end
+      PAIR_ROW_NEXT: begin
+        expected_pair_row    = expected_row + 1;
+        expected_pair_exists = (expected_row + 1 < ROWS);
+      end
+      PAIR_ROW_PREV: begin
+        expected_pair_row    = expected_row - 1;
+        expected_pair_exists = (expected_row > 0);
+      end
+      default: ;
+    endcase
+
     addr_in_range = (int'(addr) < int'(DEPTH));
     new_visit     = addr_in_range && (op_first || !visited[addr_in_range?int'(addr) : 0]);
   end
@@ -108,6 +145,8 @@ module cmb_addr_gen_checker
       prepared_down       <= 1'b0;
       prepared_walk       <= WALK_FAST_COL;
       prepared_complement <= 1'b0;
+      prepared_pair       <= PAIR_OFF;
+      run_pair            <= PAIR_OFF;
       in_pass             <= 1'b0;
       run_down            <= 1'b0;
       run_walk            <= WALK_FAST_COL;
@@ -122,6 +161,7 @@ module cmb_addr_gen_checker
         prepared_down       <= (prep_order == ORDER_DOWN);
         prepared_walk       <= prep_walk;
         prepared_complement <= prep_complement;
+        prepared_pair       <= prep_pair;
       end
 
       if (op_valid && op_in_pass) begin
@@ -131,6 +171,7 @@ module cmb_addr_gen_checker
           run_down       <= prepared_down;
           run_walk       <= prepared_walk;
           run_complement <= prepared_complement;
+          run_pair       <= prepared_pair;
         end
         step   <= (op_last && op_step < DEPTH) ? op_step + 1 : op_step;
         visits <= (op_first ? 0 : visits) + ((op_last && active) ? 1 : 0);
@@ -210,12 +251,37 @@ module cmb_addr_gen_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       reverse_due |-> int'(addr) == up_reference[DEPTH-1-op_step]);
 
+  // Neighbour: inside the array, apart from the cell, and at the pass's relation
+  a_pair_needs_active :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> active);
+
+  a_pair_in_array :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_valid |-> int'(pair_row) < int'(ROWS) && int'(pair_col) < int'(MUX)
+      && int'(pair_addr) < int'(DEPTH));
+
+  a_pair_scramble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_valid |-> int'(pair_addr) == int'(scramble(pair_row, pair_col)) && pair_addr != addr);
+
+  a_pair_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && active |-> pair_valid == expected_pair_exists);
+
+  a_pair_relation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && pair_valid |-> int'(pair_row) == int'(expected_pair_row)
+      && int'(pair_col) == int'(expected_pair_col));
+
   // Modes seen
   c_down_reverse_checked :
   cover property (@(posedge clk) disable iff (!rst_n) reverse_due && op_last && op_step == DEPTH - 1);
   c_down_complement_end :
   cover property (@(posedge clk) disable iff (!rst_n)
       op_valid && op_last && active && run_down && run_complement && op_step == DEPTH - 1);
+  c_pair_edge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      op_valid && active && op_pair != PAIR_OFF && !pair_valid);
   c_up_fast_row_end :
   cover property (@(posedge clk) disable iff (!rst_n)
       op_valid && op_last && active && !run_down && run_walk == WALK_FAST_ROW
@@ -236,6 +302,7 @@ bind cmb_addr_gen cmb_addr_gen_checker #(
     .prep_order     (prep_order),
     .prep_walk      (prep_walk),
     .prep_complement(prep_complement),
+    .prep_pair      (prep_pair),
     .op_valid       (op_valid),
     .op_first       (op_first),
     .op_last        (op_last),
@@ -243,5 +310,9 @@ bind cmb_addr_gen cmb_addr_gen_checker #(
     .addr           (addr),
     .row            (row),
     .col            (col),
+    .pair_valid     (pair_valid),
+    .pair_addr      (pair_addr),
+    .pair_row       (pair_row),
+    .pair_col       (pair_col),
     .steps_left     (steps_left)
 );

@@ -1,4 +1,4 @@
-// Collar assertions: macro bus rules, read-to-result timing, busy and mode switch
+// Collar assertions: macro bus rules, paired reads, read-to-result timing, busy and mode switch
 module cmb_collar_checker
   import cmb_pkg::*;
 #(
@@ -18,6 +18,9 @@ module cmb_collar_checker
   // Collar internals
   input logic              op_accept,
   input logic              issue,
+  input logic              issue_write,
+  input logic              pass_start,
+  input pair_e             pend_pair,
   input logic              result_valid,
   input logic              test_mode,
 
@@ -42,6 +45,9 @@ module cmb_collar_checker
 
   localparam int unsigned LATENCY = MEM_TYPES[TYPE].latency;
   localparam bit SINGLE_PORT = MEM_TYPES[TYPE].kind != MEM_1R1W;
+  localparam int unsigned MUX = MEM_TYPES[TYPE].mux;
+  localparam int unsigned ROWS = MEM_TYPES[TYPE].rows;
+  localparam int unsigned MUX_BITS = $clog2(MUX);
 
   // Cycles from a read at the macro pins to its registered result
   localparam int unsigned READ_TO_RESULT = LATENCY + 3;
@@ -58,6 +64,81 @@ module cmb_collar_checker
   logic [     REQUEST_W-1:0] mem_request;
 
   assign first_op = op_valid && op_first;
+
+  // Scramble of the type; it is its own inverse
+  function automatic int unsigned scramble(input int unsigned address);
+    int unsigned row_value;
+    int unsigned col_value;
+    int unsigned result_col;
+    row_value = address / MUX;
+    col_value = address % MUX;
+    if (MEM_TYPES[TYPE].row_twist != 0 && ((row_value >> 1) & 1) == 1) row_value = row_value ^ 1;
+    result_col = col_value;
+    if (MEM_TYPES[TYPE].col_reverse != 0) begin
+      result_col = 0;
+      for (int b = 0; b < int'(MUX_BITS); b++) begin
+        if (((col_value >> b) & 1) == 1) result_col |= 1 << (MUX_BITS - 1 - b);
+      end
+    end
+    return row_value * MUX + result_col;
+  endfunction
+
+  // Relation of the op at the issue stage and at the pins
+  pair_e       stage_pair;
+  pair_e       pins_pair;
+  logic        pins_write;
+  logic        pins_pairs;
+  int unsigned write_physical;
+  int unsigned write_row;
+  int unsigned write_col;
+  logic        neighbour_exists;
+  int unsigned neighbour_row;
+  int unsigned neighbour_col;
+  int unsigned neighbour_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_pair <= PAIR_OFF;
+      pins_pair  <= PAIR_OFF;
+      pins_write <= 1'b0;
+    end else begin
+      if (pass_start) stage_pair <= pend_pair;
+      pins_pair  <= stage_pair;
+      pins_write <= issue && issue_write;
+    end
+  end
+
+  assign pins_pairs = pairs_reads(TYPE, pins_pair);
+
+  // Neighbour of the written cell, from the pins
+  always_comb begin
+    write_physical   = scramble(int'(mem_wr_addr));
+    write_row        = write_physical / MUX;
+    write_col        = write_physical % MUX;
+    neighbour_row    = write_row;
+    neighbour_col    = write_col;
+    neighbour_exists = 1'b0;
+    case (pins_pair)
+      PAIR_COL_NEXT: begin
+        neighbour_col    = write_col + 1;
+        neighbour_exists = (write_col + 1 < MUX);
+      end
+      PAIR_COL_PREV: begin
+        neighbour_col    = write_col - 1;
+        neighbour_exists = (write_col > 0);
+      end
+      PAIR_ROW_NEXT: begin
+        neighbour_row    = write_row + 1;
+        neighbour_exists = (write_row + 1 < ROWS);
+      end
+      PAIR_ROW_PREV: begin
+        neighbour_row    = write_row - 1;
+        neighbour_exists = (write_row > 0);
+      end
+      default: ;
+    endcase
+    neighbour_addr = scramble(neighbour_row * MUX + neighbour_col);
+  end
 
   // A descriptor must arrive before each pass
   always_ff @(posedge clk) begin
@@ -101,8 +182,14 @@ module cmb_collar_checker
   else $error("collar: both enables on a single-port macro in test mode");
 
   a_one_op :
-  assert property (test_mode |-> !(mem_rd_en && mem_wr_en))
-  else $error("collar: more than one macro op in a cycle");
+  assert property (test_mode && mem_rd_en && mem_wr_en |-> !SINGLE_PORT && pins_pairs
+      && mem_rd_addr != mem_wr_addr && neighbour_exists && int'(mem_rd_addr) == neighbour_addr)
+  else $error("collar: read beside a write that is not the write's paired read");
+
+  a_paired_read_due :
+  assert property (test_mode && mem_wr_en && pins_write && !SINGLE_PORT && pins_pairs
+      && neighbour_exists |-> mem_rd_en)
+  else $error("collar: write of a paired pass without its paired read");
 
   a_op_from_issue :
   assert property (test_mode && (mem_rd_en || mem_wr_en) |-> issue_q)
@@ -184,6 +271,9 @@ bind cmb_collar cmb_collar_checker #(
   .busy        (op.busy),
   .op_accept   (op_accept),
   .issue       (issue),
+  .issue_write (op_q.write),
+  .pass_start  (pass_start),
+  .pend_pair   (pend_desc.pair),
   .result_valid(result_valid),
   .test_mode   (test_mode),
   .func_rd_en  (func.rd_en),

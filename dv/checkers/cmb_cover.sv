@@ -188,7 +188,8 @@ bind cmb_top cmb_cover_top u_cover (
   .efuse_pgm (efuse_pgm)
 );
 
-// Per collar type: descending with complement, masked passes sat out, backgrounds, repair passes
+// Per collar type: descending with complement, masked passes sat out, backgrounds, repair passes,
+// paired reads
 module cmb_cover_collar
   import cmb_pkg::*;
 #(
@@ -204,7 +205,10 @@ module cmb_cover_collar
   input logic    pass_end,
   input logic    pass_fail,
   input logic    soft_allowed,
-  input logic [PASS_W-1:0] passes
+  input logic [PASS_W-1:0] passes,
+  input logic    pair_write,
+  input logic    pair_read,
+  input logic    paired_fail
 );
   localparam mem_type_t MT = MEM_TYPES[TYPE];
   localparam bit REPAIRABLE = (MT.spare_rows != 0) || (MT.spare_cols != 0);
@@ -238,6 +242,16 @@ module cmb_cover_collar
   `CMB_COVER_SET(9)
 `undef CMB_COVER_SET
 
+  // Paired reads: issued, skipped at an edge of the array, failing
+  if (is_two_port(TYPE)) begin : g_pair
+    c_paired_read_issued :
+    cover property (@(posedge clk) disable iff (!rst_n) pair_read);
+    c_paired_read_edge_skip :
+    cover property (@(posedge clk) disable iff (!rst_n) pair_write && !pair_read);
+    c_paired_read_fail :
+    cover property (@(posedge clk) disable iff (!rst_n) paired_fail);
+  end
+
   if (REPAIRABLE) begin : g_repair
     c_repair_second_pass :
     cover property (@(posedge clk) disable iff (!rst_n) repair_mode && pass_begin && passes == PASS_W'(1));
@@ -266,7 +280,10 @@ bind cmb_collar cmb_cover_collar #(
   .pass_end    (pass_end),
   .pass_fail   (pass_fail),
   .soft_allowed(soft_allowed),
-  .passes      (passes)
+  .passes      (passes),
+  .pair_write  (issue && op_q.write && cur_pairs),
+  .pair_read   (pair_read),
+  .paired_fail (result_valid && result_fail && result_log.paired)
 );
 
 // ROM collars: verdicts, signature records and aborted passes

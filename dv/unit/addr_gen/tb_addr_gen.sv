@@ -2,7 +2,7 @@
 module tb_addr_gen;
   import cmb_pkg::*;
 
-  localparam int unsigned CONFIGS = 15;
+  localparam int unsigned CONFIGS = 17;
   localparam string NAMES[CONFIGS] = '{
       "buf",
       "cache",
@@ -18,7 +18,9 @@ module tb_addr_gen;
       "odd7",
       "odd9",
       "one",
-      "mux8_small"
+      "mux8_small",
+      "te",
+      "ld"
   };
   localparam int unsigned DEPTHS[CONFIGS] = '{
       1536,
@@ -35,15 +37,18 @@ module tb_addr_gen;
       7,
       9,
       1,
-      32
+      32,
+      48,
+      128
   };
-  localparam int unsigned MUXES[CONFIGS] = '{4, 8, 4, 4, 1, 4, 2, 2, 2, 2, 1, 1, 1, 1, 8};
-  localparam int unsigned TWISTS[CONFIGS] = '{1, 0, 1, 0, 0, 1, 1, 0, 1, 0, 0, 0, 0, 0, 0};
-  localparam int unsigned REVERSES[CONFIGS] = '{1, 1, 0, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0, 0, 1};
+  localparam int unsigned MUXES[CONFIGS] = '{4, 8, 4, 4, 1, 4, 2, 2, 2, 2, 1, 1, 1, 1, 8, 4, 2};
+  localparam int unsigned TWISTS[CONFIGS] = '{1, 0, 1, 0, 0, 1, 1, 0, 1, 0, 0, 0, 0, 0, 0, 1, 0};
+  localparam int unsigned REVERSES[CONFIGS] = '{1, 1, 0, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0, 0, 1, 1, 0};
 
   logic        clk = 1'b0;
   int unsigned seed;
   int unsigned rounds;
+  logic        pair_cross;
   int unsigned max_cycles;
   int unsigned cycles = 0;
   string       config_list;
@@ -70,6 +75,7 @@ module tb_addr_gen;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+    pair_cross = $test$plusargs("pair_cross");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("config=%s", config_list)) config_list = "all";
     for (int n = 0; n < CONFIGS; n++) enable[n] = listed(config_list, NAMES[n]);
@@ -83,13 +89,14 @@ module tb_addr_gen;
         .ROW_TWIST  (TWISTS[n]),
         .COL_REVERSE(REVERSES[n])
     ) u_unit (
-        .clk    (clk),
-        .enable (enable[n]),
-        .seed   (seed + n),
-        .rounds (rounds),
-        .done   (done[n]),
-        .errors (errors[n]),
-        .checked(checked[n])
+        .clk       (clk),
+        .enable    (enable[n]),
+        .seed      (seed + n),
+        .rounds    (rounds),
+        .pair_cross(pair_cross),
+        .done      (done[n]),
+        .errors    (errors[n]),
+        .checked   (checked[n])
     );
   end
 

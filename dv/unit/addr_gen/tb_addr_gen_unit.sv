@@ -1,4 +1,4 @@
-// One address generator under random passes, checked against a reference walk
+// One address generator under random passes, checked against a reference walk and neighbour
 module tb_addr_gen_unit
   import cmb_pkg::*;
 #(
@@ -12,6 +12,7 @@ module tb_addr_gen_unit
     input  logic        enable,
     input  int unsigned seed,
     input  int unsigned rounds,
+    input  logic        pair_cross,
     output logic        done,
     output int unsigned errors,
     output int unsigned checked
@@ -27,6 +28,7 @@ module tb_addr_gen_unit
   localparam int unsigned ROWS = DEPTH / MUX;
   localparam int unsigned MUX_BITS = $clog2(MUX);
   localparam int unsigned MODES = 12;
+  localparam int unsigned RELATIONS = 6;
   localparam int unsigned MAX_REPORTS = 10;
 
   logic                rst_n;
@@ -34,6 +36,7 @@ module tb_addr_gen_unit
   order_e              prep_order;
   walk_e               prep_walk;
   logic                prep_complement;
+  pair_e               prep_pair;
   logic                op_valid;
   logic                op_first;
   logic                op_last;
@@ -41,6 +44,10 @@ module tb_addr_gen_unit
   logic   [ADDR_W-1:0] addr;
   logic   [ ROW_W-1:0] row;
   logic   [ COL_W-1:0] col;
+  logic                pair_valid;
+  logic   [ADDR_W-1:0] pair_addr;
+  logic   [ ROW_W-1:0] pair_row;
+  logic   [ COL_W-1:0] pair_col;
 
   cmb_addr_gen #(
       .DEPTH      (DEPTH),
@@ -54,13 +61,18 @@ module tb_addr_gen_unit
       .prep_order     (prep_order),
       .prep_walk      (prep_walk),
       .prep_complement(prep_complement),
+      .prep_pair      (prep_pair),
       .op_valid       (op_valid),
       .op_first       (op_first),
       .op_last        (op_last),
       .active         (active),
       .addr           (addr),
       .row            (row),
-      .col            (col)
+      .col            (col),
+      .pair_valid     (pair_valid),
+      .pair_addr      (pair_addr),
+      .pair_row       (pair_row),
+      .pair_col       (pair_col)
   );
 
   // Reference walk
@@ -99,6 +111,28 @@ module tb_addr_gen_unit
   int unsigned expect_col;
   int unsigned expect_addr;
   int unsigned expect_step;
+  logic        expect_pair_valid;
+  int unsigned expect_pair_row;
+  int unsigned expect_pair_col;
+  int unsigned expect_pair_addr;
+  pair_e       expect_relation;
+
+  always @(negedge clk) begin
+    if (rst_n && op_valid && expect_op && expect_active) begin
+      if (pair_valid !== expect_pair_valid ||
+          (expect_pair_valid && (int'(pair_row) != expect_pair_row ||
+                                 int'(pair_col) != expect_pair_col ||
+                                 int'(pair_addr) != expect_pair_addr))) begin
+        error_count <= error_count + 1;
+        if (error_count < MAX_REPORTS) begin
+          $display("TEST FAILED");
+          $error("%s step %0d relation %0d: neighbour %b %0d %0d %0d, expected %b %0d %0d %0d",
+                 NAME, expect_step, expect_relation, pair_valid, pair_row, pair_col, pair_addr,
+                 expect_pair_valid, expect_pair_row, expect_pair_col, expect_pair_addr);
+        end
+      end
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && op_valid && expect_op) begin
@@ -123,6 +157,7 @@ module tb_addr_gen_unit
   order_e      next_order;
   walk_e       next_walk;
   logic        next_complement;
+  pair_e       next_pair;
 
   task automatic drive_idle(input logic with_prep);
     op_valid  <= 1'b0;
@@ -139,6 +174,7 @@ module tb_addr_gen_unit
       prep_order      <= next_order;
       prep_walk       <= next_walk;
       prep_complement <= next_complement;
+      prep_pair       <= next_pair;
       prep_pending = 1'b0;
       since_prep   = 0;
     end else begin
@@ -146,16 +182,20 @@ module tb_addr_gen_unit
       prep_order      <= order_e'($urandom_range(0, 3));
       prep_walk       <= walk_e'($urandom_range(0, 1));
       prep_complement <= 1'($urandom_range(0, 1));
+      prep_pair       <= pair_e'($urandom_range(0, 7));
       since_prep = since_prep + 1;
     end
   endtask
 
   task automatic drive_op(input logic first, input logic last, input logic with_prep,
                           input int unsigned step, input order_e order, input walk_e walk,
-                          input logic alternate);
+                          input logic alternate, input pair_e relation);
     int unsigned index;
     int unsigned r;
     int unsigned c;
+    int unsigned pair_r;
+    int unsigned pair_c;
+    logic        exists;
     op_valid <= 1'b1;
     op_first <= first;
     op_last  <= last;
@@ -175,20 +215,56 @@ module tb_addr_gen_unit
     expect_col    <= c;
     expect_addr   <= logical_addr(r, c);
     expect_step   <= step;
+
+    // Neighbour in physical coordinates, none past the array's edges
+    pair_r = r;
+    pair_c = c;
+    exists = 1'b0;
+    case (relation)
+      PAIR_COL_NEXT: begin
+        pair_c = c + 1;
+        exists = (c + 1 < MUX);
+      end
+      PAIR_COL_PREV: begin
+        pair_c = c - 1;
+        exists = (c > 0);
+      end
+      PAIR_ROW_NEXT: begin
+        pair_r = r + 1;
+        exists = (r + 1 < ROWS);
+      end
+      PAIR_ROW_PREV: begin
+        pair_r = r - 1;
+        exists = (r > 0);
+      end
+      default: ;
+    endcase
+    expect_pair_valid <= exists && (step < DEPTH);
+    expect_pair_row   <= pair_r;
+    expect_pair_col   <= pair_c;
+    expect_pair_addr  <= exists ? logical_addr(pair_r, pair_c) : 0;
+    expect_relation   <= relation;
     @(posedge clk);
   endtask
 
-  task automatic choose_next(input int unsigned mode);
-    next_order      = order_e'(mode / 4);
-    next_walk       = walk_e'(mode % 2);
+  // A plan entry holds the mode in its low digit (base 12) and the relation above it; the last
+  // relation number stands for a reserved value
+  task automatic choose_next(input int unsigned entry);
+    int unsigned mode;
+    int unsigned relation;
+    mode = entry % MODES;
+    relation = entry / MODES;
+    next_order = order_e'(mode / 4);
+    next_walk = walk_e'(mode % 2);
     next_complement = 1'((mode / 2) % 2);
-    prep_pending    = 1'b1;
+    next_pair = (relation + 1 < RELATIONS) ? pair_e'(relation) : pair_e'($urandom_range(5, 7));
+    prep_pending = 1'b1;
   endtask
 
   // A context runs each pass for the deepest collar, so some passes run past this depth
   task automatic run_pass(input order_e order, input walk_e walk, input logic alternate,
-                          input int unsigned next_mode, input logic have_next,
-                          input int unsigned reset_step);
+                          input pair_e relation, input int unsigned next_mode,
+                          input logic have_next, input int unsigned reset_step);
     int unsigned extra;
     int unsigned steps;
     int unsigned ops;
@@ -206,7 +282,7 @@ module tb_addr_gen_unit
         while ($urandom_range(0, 9) == 0) drive_idle(1'b0);
         send = !first && prep_pending &&
             ($urandom_range(0, steps) == 0 || (step == steps - 1 && op == ops - 1));
-        drive_op(first, op == ops - 1, send, step, order, walk, alternate);
+        drive_op(first, op == ops - 1, send, step, order, walk, alternate, relation);
         first = 1'b0;
       end
 
@@ -219,7 +295,7 @@ module tb_addr_gen_unit
         repeat ($urandom_range(1, 3)) @(posedge clk);
         rst_n <= 1'b1;
         for (int unsigned idle_op = 0; idle_op < 3; idle_op++) begin
-          drive_op(1'b0, 1'($urandom_range(0, 1)), 1'b0, DEPTH, order, walk, alternate);
+          drive_op(1'b0, 1'($urandom_range(0, 1)), 1'b0, DEPTH, order, walk, alternate, relation);
         end
         if (have_next) choose_next(next_mode);
         break;
@@ -262,39 +338,52 @@ module tb_addr_gen_unit
     end
   endtask
 
-  // Passes: every mode once per round, shuffled, and one reset in mid-traffic
+  // Passes: every mode once per round, shuffled, and one reset in mid-traffic. The relation of a
+  // pass is random, or with pair_cross every mode runs with every relation.
   initial begin
-    int unsigned modes[MODES];
+    int unsigned modes[$];
+    int unsigned entries;
     int unsigned plan[$];
     int unsigned reset_pass;
     int unsigned reset_step;
 
-    rst_n           = 1'b0;
-    prep            = 1'b0;
-    prep_order      = ORDER_UP;
-    prep_walk       = WALK_FAST_COL;
-    prep_complement = 1'b0;
-    op_valid        = 1'b0;
-    op_first        = 1'b0;
-    op_last         = 1'b0;
-    expect_op       = 1'b0;
-    expect_active   = 1'b0;
-    expect_row      = 0;
-    expect_col      = 0;
-    expect_addr     = 0;
-    expect_step     = 0;
-    done            = 1'b0;
-    since_prep      = 0;
-    prep_pending    = 1'b0;
+    rst_n             = 1'b0;
+    prep              = 1'b0;
+    prep_order        = ORDER_UP;
+    prep_walk         = WALK_FAST_COL;
+    prep_complement   = 1'b0;
+    prep_pair         = PAIR_OFF;
+    next_pair         = PAIR_OFF;
+    op_valid          = 1'b0;
+    op_first          = 1'b0;
+    op_last           = 1'b0;
+    expect_op         = 1'b0;
+    expect_active     = 1'b0;
+    expect_row        = 0;
+    expect_col        = 0;
+    expect_addr       = 0;
+    expect_step       = 0;
+    expect_pair_valid = 1'b0;
+    expect_pair_row   = 0;
+    expect_pair_col   = 0;
+    expect_pair_addr  = 0;
+    expect_relation   = PAIR_OFF;
+    done              = 1'b0;
+    since_prep        = 0;
+    prep_pending      = 1'b0;
 
     @(posedge clk);
     if (enable) begin
       void'($urandom(seed));
       check_examples();
+      entries = pair_cross ? MODES * RELATIONS : MODES;
       for (int unsigned round = 0; round < rounds; round++) begin
-        for (int unsigned mode = 0; mode < MODES; mode++) modes[mode] = mode;
+        modes.delete();
+        for (int unsigned entry = 0; entry < entries; entry++) begin
+          modes.push_back(pair_cross ? entry : entry + MODES * $urandom_range(0, RELATIONS - 1));
+        end
         modes.shuffle();
-        foreach (modes[mode]) plan.push_back(modes[mode]);
+        for (int unsigned entry = 0; entry < entries; entry++) plan.push_back(modes[entry]);
       end
       reset_pass = $urandom_range(1, plan.size() - 1);
       reset_step = $urandom_range(0, DEPTH - 1);
@@ -305,7 +394,7 @@ module tb_addr_gen_unit
 
       // Ops before any pass
       for (int unsigned op = 0; op < 2; op++) begin
-        drive_op(1'b0, 1'b1, 1'b0, DEPTH, ORDER_UP, WALK_FAST_COL, 1'b0);
+        drive_op(1'b0, 1'b1, 1'b0, DEPTH, ORDER_UP, WALK_FAST_COL, 1'b0, PAIR_OFF);
       end
 
       choose_next(plan[0]);
@@ -314,13 +403,15 @@ module tb_addr_gen_unit
         order_e order;
         walk_e  walk;
         logic   alternate;
+        pair_e  relation;
         logic   have_next;
         order     = next_order;
         walk      = next_walk;
         alternate = next_complement;
+        relation  = next_pair;
         have_next = (pass + 1 < plan.size());
         while (since_prep < 1) drive_idle(1'b0);
-        run_pass(order, walk, alternate, have_next ? plan[pass+1] : 0, have_next,
+        run_pass(order, walk, alternate, relation, have_next ? plan[pass+1] : 0, have_next,
                  (pass == reset_pass) ? reset_step : DEPTH + 8);
       end
       drive_idle(1'b0);
