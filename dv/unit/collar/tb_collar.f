@@ -17,3 +17,4 @@
 ../../checkers/cmb_collar_checker.sv
 ../../checkers/cmb_rom_collar_checker.sv
 tb_collar_take_part.sv
+tb_collar_pair.sv
