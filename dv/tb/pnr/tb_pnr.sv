@@ -1,10 +1,19 @@
 // Testbench of the layout top with its macro models, for the RTL and the
 // synthesized netlist alike. It starts from unknown state, checks that every
 // control output is known once reset is released, and runs March C- on all
-// four memories through APB, which must end done and passing. Then stuck cells
+// four memories through APB, which must end done and passing, and then the
+// inter-port program, in which the register file (type ld, two-port) must see
+// paired reads, a read and a write in one cycle. Then stuck cells
 // go into the macro model of the memory with spares, a run in repair mode must
 // end with that memory repaired and every stuck cell under a live spare, and a
 // plain re-test of it must pass.
+
+// Cycles in which the register file macro saw a read and a write, counted by the bound monitor
+package tb_pnr_pair_pkg;
+  int unsigned paired_cycles = 0;
+  int unsigned same_address = 0;
+endpackage
+
 module tb_pnr;
   timeunit 1ns;
   timeprecision 1ps;
@@ -30,6 +39,7 @@ module tb_pnr;
   localparam int ST_BUSY = 0, ST_DONE = 1, ST_PASS = 4, ST_FAIL = 5;
   localparam int RS_TESTED = 0, RS_FAIL = 1, RS_REPAIRED = 2, RS_UNREPAIRABLE = 3;
   localparam int PROG_MARCH_CM = 2;
+  localparam int PROG_INTER_PORT = 11;
   // MAX_PASSES 3, with and without REPAIR_MODE
   localparam logic [31:0] MODE_REPAIR = 32'h0000_0310;
   localparam logic [31:0] MODE_PLAIN  = 32'h0000_0300;
@@ -173,10 +183,10 @@ module tb_pnr;
   endtask
 
   task automatic run_program(input logic [31:0] mode, input logic [NUM_MEMS-1:0] enables,
-                             input string what, output logic [31:0] status);
+                             input int select, input string what, output logic [31:0] status);
     int polls;
     reg_write(REG_MODE, mode);
-    reg_write(REG_PROG_SEL, 32'(PROG_MARCH_CM));
+    reg_write(REG_PROG_SEL, 32'(select));
     reg_write(REG_MEM_EN, 32'(enables));
     reg_write(REG_BUDGET, 32'hFFFF);
     reg_write(REG_CTRL, CMD_START);
@@ -260,15 +270,26 @@ module tb_pnr;
     if (repair_ready !== 1'b1) fail("repair_ready did not rise");
 
     // March C- on every memory
-    run_program(MODE_PLAIN, '1, "March C- on every memory", status);
+    run_program(MODE_PLAIN, '1, PROG_MARCH_CM, "March C- on every memory", status);
+    if (tb_pnr_pair_pkg::paired_cycles != 0) fail("read and write in one cycle under March C-");
+
+    // Inter-port program on every memory: the register file reads each write's neighbour
+    run_program(MODE_PLAIN, '1, PROG_INTER_PORT, "inter-port program on every memory", status);
+    $display("register file: %0d cycles with a read and a write", tb_pnr_pair_pkg::paired_cycles);
+    if (tb_pnr_pair_pkg::paired_cycles == 0) fail("register file saw no paired read");
+    if (tb_pnr_pair_pkg::same_address != 0) begin
+      fail($sformatf("register file: %0d paired reads at the written address",
+                     tb_pnr_pair_pkg::same_address));
+    end
 
     // Repair run with stuck cells in the memory with spares, then a plain re-test
     for (int index = 0; index < STUCK_CELLS; index++) begin
       cmb_macro_repair_pkg::stick(STUCK_WORD[index], STUCK_IO[index], STUCK_VALUE[index]);
     end
-    run_program(MODE_REPAIR, '1, "March C- in repair mode", status);
+    run_program(MODE_REPAIR, '1, PROG_MARCH_CM, "March C- in repair mode", status);
     check_repair();
-    run_program(MODE_PLAIN, NUM_MEMS'(1) << SPARE_MEM, "re-test with the soft repair", status);
+    run_program(MODE_PLAIN, NUM_MEMS'(1) << SPARE_MEM, PROG_MARCH_CM, "re-test with the soft repair",
+                status);
 
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
@@ -276,3 +297,27 @@ module tb_pnr;
   end
 
 endmodule
+
+// Paired-read counter on the register file macro, bound into its model so that it also runs on the netlist
+module tb_pnr_pair_monitor (
+  input logic       clk,
+  input logic       ren,
+  input logic       wen,
+  input logic [6:0] raddr,
+  input logic [6:0] waddr
+);
+  always @(posedge clk) begin
+    if (ren === 1'b1 && wen === 1'b1) begin
+      tb_pnr_pair_pkg::paired_cycles++;
+      if (raddr === waddr) tb_pnr_pair_pkg::same_address++;
+    end
+  end
+endmodule
+
+bind fakeregfile_128x64 tb_pnr_pair_monitor u_pair_monitor (
+  .clk  (rclk),
+  .ren  (ren_in),
+  .wen  (wen_in),
+  .raddr(raddr_in),
+  .waddr(waddr_in)
+);
