@@ -13,6 +13,7 @@ module cmb_addr_gen_formal
     input order_e prep_order,
     input walk_e  prep_walk,
     input logic   prep_complement,
+    input pair_e  prep_pair,
     input logic   op_valid,
     input logic   op_first,
     input logic   op_last
@@ -104,6 +105,10 @@ module cmb_addr_gen_formal
   logic [ADDR_W-1:0] addr;
   logic [ ROW_W-1:0] row;
   logic [ COL_W-1:0] col;
+  logic              pair_valid;
+  logic [ADDR_W-1:0] pair_addr;
+  logic [ ROW_W-1:0] pair_row;
+  logic [ COL_W-1:0] pair_col;
 
   cmb_addr_gen #(
       .DEPTH      (DEPTH),
@@ -117,29 +122,38 @@ module cmb_addr_gen_formal
       .prep_order     (prep_order),
       .prep_walk      (prep_walk),
       .prep_complement(prep_complement),
+      .prep_pair      (prep_pair),
       .op_valid       (op_valid),
       .op_first       (op_first),
       .op_last        (op_last),
       .active         (active),
       .addr           (addr),
       .row            (row),
-      .col            (col)
+      .col            (col),
+      .pair_valid     (pair_valid),
+      .pair_addr      (pair_addr),
+      .pair_row       (pair_row),
+      .pair_col       (pair_col)
   );
 
   // Pass state at the ports
-  logic [          2:0] prepared_mode;
-  logic [          2:0] run_mode;
-  logic                 in_pass;
-  logic [STEP_BITS-1:0] step;
-  logic [    DEPTH-1:0] visited;
-  logic [          2:0] op_mode;
-  logic [STEP_BITS-1:0] op_step;
-  logic                 op_in_pass;
-  logic                 step_in_range;
-  logic [    DEPTH-1:0] op_visited;
-  logic                 addr_in_range;
+  logic  [          2:0] prepared_mode;
+  logic  [          2:0] run_mode;
+  logic                  in_pass;
+  logic  [STEP_BITS-1:0] step;
+  logic  [    DEPTH-1:0] visited;
+  logic  [          2:0] op_mode;
+  logic  [STEP_BITS-1:0] op_step;
+  logic                  op_in_pass;
+  logic                  step_in_range;
+  logic  [    DEPTH-1:0] op_visited;
+  logic                  addr_in_range;
+  pair_e                 prepared_pair;
+  pair_e                 run_pair;
+  pair_e                 op_pair;
 
   assign op_mode       = op_first ? prepared_mode : run_mode;
+  assign op_pair       = op_first ? prepared_pair : run_pair;
   assign op_step       = op_first ? '0 : step;
   assign op_in_pass    = op_first || in_pass;
   assign op_visited    = op_first ? '0 : visited;
@@ -150,13 +164,17 @@ module cmb_addr_gen_formal
     if (!rst_n) begin
       prepared_mode <= '0;
       run_mode      <= '0;
+      prepared_pair <= PAIR_OFF;
+      run_pair      <= PAIR_OFF;
       in_pass       <= 1'b0;
       step          <= '0;
       visited       <= '0;
     end else begin
       if (prep) prepared_mode <= {prep_order == ORDER_DOWN, prep_complement, prep_walk};
+      if (prep) prepared_pair <= prep_pair;
       if (op_valid && op_in_pass) begin
         run_mode <= op_mode;
+        run_pair <= op_pair;
         in_pass  <= 1'b1;
         step     <= (op_last && step_in_range) ? op_step + 1'b1 : op_step;
         visited  <= op_visited;
@@ -184,6 +202,55 @@ module cmb_addr_gen_formal
     end
   end
 
+  // Neighbour at the pass's relation, from the reference cell of the step
+  logic [ROW_W-1:0] cell_row;
+  logic [COL_W-1:0] cell_col;
+  logic             expected_exists;
+  logic [ROW_W-1:0] expected_row;
+  logic [COL_W-1:0] expected_col;
+
+  assign cell_row = row_table[op_mode][step_in_range?op_step : '0];
+  assign cell_col = col_table[op_mode][step_in_range?op_step : '0];
+
+  always_comb begin
+    expected_row    = cell_row;
+    expected_col    = cell_col;
+    expected_exists = 1'b0;
+    case (op_pair)
+      PAIR_COL_NEXT: begin
+        expected_col    = cell_col + 1'b1;
+        expected_exists = (int'(cell_col) + 1 < int'(MUX));
+      end
+      PAIR_COL_PREV: begin
+        expected_col    = cell_col - 1'b1;
+        expected_exists = (cell_col != '0);
+      end
+      PAIR_ROW_NEXT: begin
+        expected_row    = cell_row + 1'b1;
+        expected_exists = (int'(cell_row) + 1 < int'(ROWS));
+      end
+      PAIR_ROW_PREV: begin
+        expected_row    = cell_row - 1'b1;
+        expected_exists = (cell_row != '0);
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_pair_in_array :
+      assert (!pair_valid || (active && int'(pair_row) < int'(ROWS) && int'(pair_col) < int'(MUX)
+          && int'(pair_addr) < int'(DEPTH) && pair_addr != addr));
+      if (op_valid && op_in_pass && step_in_range) begin
+        a_pair_exists : assert (pair_valid == expected_exists);
+        if (expected_exists) begin
+          a_pair_relation : assert (pair_row == expected_row && pair_col == expected_col);
+        end
+      end
+    end
+  end
+
   // Up and down generators on the same passes
   logic              up_active;
   logic [ADDR_W-1:0] up_addr;
@@ -206,13 +273,18 @@ module cmb_addr_gen_formal
       .prep_order     (ORDER_UP),
       .prep_walk      (prep_walk),
       .prep_complement(prep_complement),
+      .prep_pair      (PAIR_OFF),
       .op_valid       (op_valid),
       .op_first       (op_first),
       .op_last        (op_last),
       .active         (up_active),
       .addr           (up_addr),
       .row            (up_row),
-      .col            (up_col)
+      .col            (up_col),
+      .pair_valid     (),
+      .pair_addr      (),
+      .pair_row       (),
+      .pair_col       ()
   );
 
   cmb_addr_gen #(
@@ -227,13 +299,18 @@ module cmb_addr_gen_formal
       .prep_order     (ORDER_DOWN),
       .prep_walk      (prep_walk),
       .prep_complement(prep_complement),
+      .prep_pair      (PAIR_OFF),
       .op_valid       (op_valid),
       .op_first       (op_first),
       .op_last        (op_last),
       .active         (down_active),
       .addr           (down_addr),
       .row            (down_row),
-      .col            (down_col)
+      .col            (down_col),
+      .pair_valid     (),
+      .pair_addr      (),
+      .pair_row       (),
+      .pair_col       ()
   );
 
   // Address sequences of the current pass; complete once its last step is done
