@@ -49,6 +49,11 @@ Address generator
      - in
      - 2, 1, 1
      - walk of the next pass; only ``ORDER_DOWN`` walks down
+   * - ``prep_pair``
+     - in
+     - 3
+     - pair relation of the next pass (``pair_e``); ``PAIR_OFF`` and the
+       reserved values give no neighbour
    * - ``op_valid``, ``op_first``, ``op_last``
      - in
      - 1
@@ -65,6 +70,18 @@ Address generator
      - out
      - 10, 3
      - physical row and column select
+   * - ``pair_valid``
+     - out
+     - 1
+     - the current cell has a neighbour at the pass's relation
+   * - ``pair_addr``
+     - out
+     - 13
+     - logical address of the neighbour
+   * - ``pair_row``, ``pair_col``
+     - out
+     - 10, 3
+     - physical row and column select of the neighbour
 
 The outputs describe the op of the same cycle and are don't-care while
 ``op_valid`` is low. ``prep`` must come at least two cycles before the first
@@ -146,6 +163,57 @@ bit 1 is set, so rows 2 and 3 swap, 6 and 7 swap, and so on. With column
 reverse, the column select bits are reversed over log2 M bits. Both maps are
 their own inverse, so the same logic takes a physical coordinate to the
 logical address.
+
+Neighbour
+~~~~~~~~~
+
+A two-port collar in a paired pass reads a neighbour of every cell it writes
+(doc/collar.rst). The generator gives that neighbour beside the walk's own
+cell. The relation is taken at ``prep`` with the rest of the plan and held
+with the running pass, so a ``prep`` during a pass does not change the
+neighbour of the pass in flight. The neighbour is found in physical
+coordinates and then goes through a second copy of the scramble. We do not run
+a second walk.
+
+.. list-table:: Neighbour of the cell at row r, column select c
+   :header-rows: 1
+
+   * - relation
+     - neighbour
+     - ``pair_valid`` low where
+   * - ``PAIR_COL_NEXT``
+     - (r, c + 1)
+     - c = M - 1
+   * - ``PAIR_COL_PREV``
+     - (r, c - 1)
+     - c = 0
+   * - ``PAIR_ROW_NEXT``
+     - (r + 1, c)
+     - r = R - 1
+   * - ``PAIR_ROW_PREV``
+     - (r - 1, c)
+     - r = 0
+   * - ``PAIR_OFF``, 5 to 7
+     - none
+     - always
+
+``pair_valid`` is also low whenever ``active`` is low. Since N = R x M, every
+(r, c) with r < R and c < M is a word of the memory, so the two edge compares
+are all it takes for a row count that is not a power of two. The compares are
+against the constants R - 1 and M - 1, not against a power of two. For
+example, the test type te (48 x 10, M = 4, R = 12, row twist and column
+reverse) has no ``PAIR_ROW_NEXT`` neighbour in row 11, and the cell at
+physical (5, 1) has its ``PAIR_COL_NEXT`` neighbour at physical (5, 2), which
+is logical row 5, select 1 after the column reverse, so ``pair_addr`` is 21.
+With M = 1 the column relations never have a neighbour. ``pair_row`` and
+``pair_col`` are don't-care while ``pair_valid`` is low.
+
+The neighbour is computed from the same registered coordinate as ``row`` and
+``col``, after the ``op_first`` mux. The path adds one 10-bit increment or
+decrement, chosen by the registered relation, in front of the scramble, which
+is a wire permutation and one XOR. The collar registers ``pair_addr`` into
+``rd_addr`` at the macro input register, so the path is well inside one
+cycle of 2.353 ns.
 
 Example
 ~~~~~~~
@@ -293,10 +361,19 @@ the reference, that no address is visited twice, that all N are visited when
 asserts the caller's side, that ``prep`` comes at least two cycles before the
 first op.
 
+For the neighbour it asserts that ``pair_valid`` is only high with ``active``
+(``a_pair_needs_active``), that a valid neighbour lies inside the array with
+an address below N (``a_pair_in_array``), that its address is the scramble of
+its row and select and differs from the cell's own (``a_pair_scramble``), and
+that for every op ``pair_valid``, ``pair_row`` and ``pair_col`` agree with the
+reference cell and the relation of the pass (``a_pair_exists``,
+``a_pair_relation``). The cover ``c_pair_edge`` is hit by a paired op at an
+edge, where the neighbour does not exist.
+
 The unit testbench ``tb_addr_gen`` runs several geometries side by side
 against a reference walk written from the specification: 1,536 x 4 with row
 twist and column reverse, 8,192 x 8, 4,096 x 4, 2,048 x 4, 256 x 1, the test
-types, 16 x 2 with and without scramble, 6 x 2, and odd depths 5, 7 and 9
+types (te and ld among them), 16 x 2 with and without scramble, 6 x 2, and odd depths 5, 7 and 9
 with M = 1, and a depth of 1. Each run takes every order, walk and complement
 case in random order, with random gaps, 1 to 4 ops per address, passes that
 run past the depth as in a mixed batch, ``prep`` at a random point of the
@@ -307,6 +384,12 @@ and 8 and odd mirror on and off against the specification's table, over
 every index up to 260 for every set and source, and random words besides. At
 B = 4 it also compares its own reference for sets 8 and 9 with the patterns
 printed in the specification.
+The tests with ``+pair_cross`` (``addr_gen_pair``, ``addr_gen_pair_fifo``,
+``addr_gen_pair_vl``) run every order, walk and complement case with every
+relation and a reserved value, on te, tb, ta, ld, fifo and the small
+configurations, and check ``pair_valid``, ``pair_row``, ``pair_col`` and
+``pair_addr`` of every op against a neighbour that the testbench computes from
+its own walk and scramble. The other tests take a random relation per pass.
 The tests are listed in ``dv/unit/addr_gen/tests.list``.
 
 Proofs
@@ -320,7 +403,11 @@ and address at every step, no second visit and a full visit map at the end.
 The other two run the same passes, one always up and one always down, and
 the harness proves that the address sequence of the down pass is the up
 sequence reversed, which states the property directly, without the
-reference formulas. The proofs are complete (``abc pdr``), not bounded. A cover
+reference formulas. The first generator also takes a free relation, and the
+harness proves that ``pair_valid`` is set exactly where the reference cell of
+the step has a neighbour, that the neighbour's row and select are the
+reference ones, and that a valid neighbour lies inside the array at an address
+below N other than the cell's own. The proofs are complete (``abc pdr``), not bounded. A cover
 run shows that whole complement passes in both orders are reachable under the
 assumptions.
 

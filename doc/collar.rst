@@ -194,8 +194,9 @@ source and that row and column. Bits above B are driven 0.
 
 Both 1RW and 1R1W types take reads on the read port and writes on the write
 port. Since one op is issued per cycle, a single-port macro never sees both
-enables together. An idle cycle in test mode drives both enables low.
-``rd_addr`` changes only with a read and ``wr_addr``, ``wr_data`` and
+enables together. A two-port macro sees them together only for a paired read
+(below). An idle cycle in test mode drives both enables low. ``rd_addr``
+changes only with a read or a paired read, and ``wr_addr``, ``wr_data`` and
 ``wr_mask`` only with a write.
 
 Masked writes and reads
@@ -211,6 +212,74 @@ the others. For example, on the fifo (8 bytes of 9 bits) with pattern 0101, an
 element (w D, r D) with both ops masked, run over memory that held not D,
 writes D into bytes 0, 2, 4 and 6. The read then expects D in those bytes and
 not D in bytes 1, 3, 5 and 7, which is exactly what the memory holds.
+
+Paired reads
+------------
+
+A 1R1W macro can fail where a read on one port and a write on the other meet
+in the same cycle at neighbouring cells. To test for it, an element carries a
+pair relation and a source for the paired read (``desc.pair``,
+``desc.pair_src``). In a pass with ``pairs_reads(TYPE, pair)`` true, which
+needs a two-port type and a relation other than ``PAIR_OFF``, every write op
+(every hammer repeat too) also issues a read on the read port in the same
+cycle, at the written cell's neighbour. The address generator gives that
+neighbour (doc/addr_gen.rst). Where it does not exist, at the first or last
+column select or row, the write goes out alone. Read ops are unchanged, and a
+paired read costs no cycle.
+
+The paired read is a read like any other from the macro input register on.
+It sets ``rd_en`` and ``rd_addr`` in the cycle of the write, enters the read
+tag pipe, and is captured and compared L cycles later. Reads never issue in
+the cycle of a write otherwise, so there is still one read and one compare per
+cycle. The tag is filled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tag field
+     - paired read
+     - ordinary read
+   * - row, column select
+     - the neighbour's physical row and select
+     - the cell's
+   * - set, index
+     - the pass's
+     - the pass's
+   * - source
+     - ``pair_src`` of the pass
+     - the op's
+   * - mask flag
+     - 0
+     - the op's
+   * - address, row (record)
+     - the neighbour's logical address and physical row
+     - the cell's
+   * - op index, element, iteration, session
+     - the write's op index, the pass's
+     - the op's, the pass's
+   * - paired
+     - 1
+     - 0
+
+The ``paired`` bit of the fail entry comes from the tag. A failing paired read
+then does everything a failing read does: ``FAIL``, the column-fail vector,
+the RA at the neighbour's row, the fail queue and first-fail.
+
+The collar does not work out which value the neighbour holds. It expects the
+background under ``pair_src`` at the neighbour's position, and the program
+picks the source. Under up order the NEXT relations point at cells the walk
+has not reached (they hold the value from before the element) and the PREV
+relations at cells it has passed (they hold the element's last write), and
+under down order the other way round. For example, in the element
+up (r D, w not D) with ``PAIR_COL_NEXT``, the write of not D to (5, 1) on te
+reads (5, 2), which still holds D, so the element's ``pair_src`` is D. In
+down (r D, w not D) with the same relation, (5, 2) was written a step earlier
+and holds not D.
+
+A single-port collar never pairs. It runs a paired element as if ``pair``
+were ``PAIR_OFF``, since ``pairs_reads`` is 0 for its type, which is a
+constant. The ROM collar ties the generator's relation to ``PAIR_OFF`` and
+reads nothing of the descriptor's pair fields.
 
 Expected data
 -------------
@@ -229,15 +298,15 @@ a short tag through the macro latency, launched with the read at stage 3:
      - background pattern and polarity
    * - mask flag, mask pattern
      - bytes to invert
-   * - address, op index, element, iteration
+   * - address, op index, element, iteration, paired
      - fail record
    * - session
      - fail record, captured with the read
 
 At stage 4 a second background generator builds the expected word from the
-tag, and the bytes outside a masked read's pattern are inverted. The tag is 86
-bits per stage (34 for the expected data, 52 for the record), against up to 256
-bits for a copy of the data. From stage 4 on only the 52 record bits travel.
+tag, and the bytes outside a masked read's pattern are inverted. The tag is 87
+bits per stage (34 for the expected data, 53 for the record), against up to 256
+bits for a copy of the data. From stage 4 on only the 53 record bits travel.
 
 Compare and syndrome
 --------------------
@@ -314,7 +383,7 @@ Towards the log and the RA
 
 Stage 6 feeds the collar's fail queue (``cmb_fail_fifo``, doc/diag.rst):
 ``result_valid`` with ``result_fail``, ``result_syndrome`` and ``result_log``
-(address, op index, element, iteration and session). The queue's port is the
+(address, op index, paired bit, element, iteration and session). The queue's port is the
 collar's ``fail`` (``cmb_fail_if.collar``). Stage 5 gives the RA the fail
 vector with the same tag a cycle earlier.
 
@@ -365,8 +434,15 @@ Assertions
 
    * - assertion
      - rule
-   * - ``a_single_port``, ``a_one_op``
-     - in test mode, never both enables in one cycle
+   * - ``a_single_port``
+     - in test mode, never both enables in one cycle on a single-port macro
+   * - ``a_one_op``
+     - in test mode, both enables in one cycle only on a two-port collar in a
+       paired pass, at differing addresses, with the read at the neighbour of
+       the write (the checker maps ``wr_addr`` back to physical, applies the
+       relation and scrambles again)
+   * - ``a_paired_read_due``
+     - a write of a paired pass whose neighbour exists has its paired read
    * - ``a_op_from_issue``, ``a_issue_to_pins``
      - every issued op reaches the pins once, a cycle later, and nothing else
        does
@@ -388,8 +464,22 @@ Assertions
    * - ``a_clear_idle``
      - ``clear`` only with nothing in flight
 
-The collar has no unit testbench. The top-level tests run it, with these
-assertions on.
+The unit tests in ``dv/unit/collar/tests.list`` run the collar alone.
+``collar_take_part`` checks the take-part decision. ``collar_pair`` runs the
+inter-port elements (both orders, all four relations, both sources) on a te
+collar, with a tb collar on the same op stream, over a two-port macro model
+in the testbench. It checks every op at the pins in the cycle after its
+macro input register (three edges after the op word at the collar input),
+with the paired read at the neighbour that it computes from its own walk and
+scramble, 640 paired reads per walk and none on the tb collar, and no fail on
+a good macro under a checkerboard. With a read fault on one cell that only a
+paired read sees, it checks for exactly one fail entry, with the cell's
+address, ``paired`` set and the write's op index. The top-level tests run the
+collar with these assertions on.
+
+``cmb_cover_collar`` (``dv/checkers/cmb_cover.sv``) holds three covers on
+two-port types: ``c_paired_read_issued``, ``c_paired_read_edge_skip`` (a
+write of a paired pass with no neighbour) and ``c_paired_read_fail``.
 
 ROM collar
 ==========
