@@ -427,74 +427,75 @@ assumptions.
      - none
      - abc pdr
      - proved
-     - 5 s
+     - 2 s
    * - ``d4_m2``
      - 4
      - 2
      - none
      - abc pdr
      - proved
-     - 4 s
+     - 3 s
    * - ``d5_m1``
      - 5
      - 1
      - none
      - abc pdr
      - proved
-     - 4 s
+     - 5 s
    * - ``d6_m2``
      - 6
      - 2
      - none
      - abc pdr
      - proved
-     - 9 s
+     - 7 s
    * - ``d7_m1``
      - 7
      - 1
      - none
      - abc pdr
      - proved
-     - 14 s
+     - 6 s
    * - ``d8_m2_twist``
      - 8
      - 2
      - row twist
      - abc pdr
      - proved
-     - 44 s
+     - 20 s
    * - ``d8_m4_reverse``
      - 8
      - 4
      - column reverse
      - abc pdr
      - proved
-     - 31 s
+     - 17 s
    * - ``d9_m1``
      - 9
      - 1
      - none
      - abc pdr
      - proved
-     - 24 s
+     - 17 s
    * - ``d16_m4_scrambled``
      - 16
      - 4
      - row twist, column reverse
      - abc pdr
      - proved
-     - 205 s
+     - 147 s
    * - ``cover_d6_m2``
      - 6
      - 2
      - none
      - smtbmc, cover, 24 steps
      - both covers reached in 9 steps
-     - 2 s
+     - 1 s
 
 ``make formal`` runs every task above but ``d16_m4_scrambled``, which is
 the longest and runs in ``make formal-full``; ``dv/formal/addr_gen/run.sh``
 runs this file's tasks alone. Work goes to ``build/formal/addr_gen`` and the
 run exits non-zero unless every task passes. An undecided or failed task
-counts as a failure. The times above are from an earlier run of every task,
-which took 5 minutes 41 seconds in all.
+counts as a failure. The times above are from one run of the ``ci`` tasks
+with two proofs at a time (47 s of wall clock in all) and one run of
+``d16_m4_scrambled`` alone, both with the neighbour properties in the harness.
