@@ -225,6 +225,8 @@ module cmb_seq_walker
     plan.desc.has_mask = has_mask;
     plan.desc.mask_pattern = work_elem.mask_pattern;
     plan.desc.signature = work_elem.signature;
+    plan.desc.pair = work_elem.pair;
+    plan.desc.pair_src = work_elem.pair_src;
     plan.ops = work_elem.ops;
     plan.op_last = OP_INDEX_W'(work_elem.op_count - 4'd1);
     plan.repeat_last = (work_elem.hammer_count == '0) ? '0 : work_elem.hammer_count - 8'd1;

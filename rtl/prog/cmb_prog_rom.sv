@@ -1,7 +1,7 @@
 // Built-in march programs as a constant table of elements: MATS+, March C-, March LR, the
-// word-oriented conversions and the ROM signature test, each closed by an END element. An index
-// past a program's end reads END, and a select with no program reads a reserved-kind element so
-// that the program check refuses it.
+// word-oriented conversions, the ROM signature test and the inter-port test of two-port
+// memories, each closed by an END element. An index past a program's end reads END, and a select
+// with no program reads a reserved-kind element so that the program check refuses it.
 module cmb_prog_rom
   import cmb_pkg::*;
 (
@@ -10,12 +10,19 @@ module cmb_prog_rom
     output elem_t                  elem
 );
 
-  localparam int unsigned NUM_PROGS = 10;
-  localparam int unsigned DEPTH = 16;
+  localparam int unsigned NUM_PROGS = int'(PROG_SEL_MAX);
+  localparam int unsigned DEPTH = 32;
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
 
   // Elements used per program, END included
-  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10, 3};
+  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10, 3, 19};
+
+  // Neighbour relations of the inter-port test in program order, and the data each paired read
+  // expects in the four March C- steps. A neighbour the walk has not reached still holds the
+  // value from before the element, and one it has passed holds the element's written value.
+  localparam pair_e RELATION[4] = '{PAIR_COL_NEXT, PAIR_COL_PREV, PAIR_ROW_NEXT, PAIR_ROW_PREV};
+  localparam src_e NEXT_SOURCE[4] = '{SRC_D, SRC_ND, SRC_ND, SRC_D};
+  localparam src_e PREV_SOURCE[4] = '{SRC_ND, SRC_D, SRC_D, SRC_ND};
 
   localparam op_t OP_NONE = '0;
   localparam op_t W_D = '{mask: 1'b0, hammer: 1'b0, src: SRC_D, write: 1'b1};
@@ -124,6 +131,23 @@ module cmb_prog_rom
     elem_t result;
     result = march(order, 4'd1, seq(R_D));
     result.signature = 1'b1;
+    return result;
+  endfunction
+
+  // Inter-port elements 1 to 16: the middle of March C- once per relation
+  function automatic elem_t inter_port(input int unsigned position);
+    elem_t result;
+    logic [1:0] relation;
+    logic [1:0] step;
+    relation = 2'((position - 1) >> 2);
+    step = 2'(position - 1);
+    result = march_cm(32'(step) + 1);
+    result.pair = RELATION[relation];
+    if (RELATION[relation] inside {PAIR_COL_NEXT, PAIR_ROW_NEXT}) begin
+      result.pair_src = NEXT_SOURCE[step];
+    end else begin
+      result.pair_src = PREV_SOURCE[step];
+    end
     return result;
   endfunction
 
@@ -285,6 +309,21 @@ module cmb_prog_rom
           0: result = signature(ORDER_UP);
           1: result = signature(ORDER_DOWN);
           default: result = end_elem();
+        endcase
+      end
+
+      // Inter-port test of two-port memories
+      10: begin
+        case (position)
+          0:  result = march(ORDER_EITHER, 4'd1, seq(W_D));
+          17: result = march(ORDER_EITHER, 4'd1, seq(R_D));
+          default: begin
+            if (position < 17) begin
+              result = inter_port(position);
+            end else begin
+              result = end_elem();
+            end
+          end
         endcase
       end
 
