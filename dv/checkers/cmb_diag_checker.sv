@@ -218,6 +218,11 @@ module cmb_diag_log_checker
   assert property (count == '0 |-> head == '0)
   else $error("log: head not 0 in an empty log");
 
+  // Only an SRAM read can be paired, so a ROM's signature record never is
+  a_signature_not_paired :
+  assert property (count != '0 && head.entry.elem == SIG_RECORD_ELEM |-> !head.entry.paired)
+  else $error("log: signature record of memory %0d marked paired", $sampled(head.mem));
+
 endmodule
 
 bind cmb_diag_log cmb_diag_log_checker #(

@@ -5,7 +5,7 @@ module cmb_prog_store_checker
   import cmb_cfg_pkg::*;
 #(
   parameter int unsigned READ_LATENCY = 1,
-  parameter int unsigned NUM_ROM_PROGS = 10
+  parameter int unsigned NUM_ROM_PROGS = int'(PROG_SEL_MAX)
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -22,7 +22,8 @@ module cmb_prog_store_checker
   input logic [NUM_GROUPS-1:0]                 group_rsp_valid,
   input logic [CTX_W-1:0]                      rsp_tag,
   input kind_e                                 rsp_kind,
-  input logic                                  rsp_signature
+  input logic                                  rsp_signature,
+  input pair_e                                 rsp_pair
 );
 
   localparam int unsigned NUM_PORTS = NUM_GROUPS + 1;
@@ -92,6 +93,12 @@ module cmb_prog_store_checker
       port_gnt[p] && prog_sel != PROG_RAM && prog_sel <= PROG_SEL_W'(NUM_ROM_PROGS)
       |-> ##LATENCY rsp_signature == ((prog_sel == PROG_ROM_SIG) && (rsp_kind == KIND_MARCH)));
 
+    // Only the inter-port program holds paired elements
+    paired_two_port_program :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_gnt[p] && prog_sel != PROG_RAM && prog_sel <= PROG_SEL_W'(NUM_ROM_PROGS)
+      && prog_sel != PROG_TWO_PORT |-> ##LATENCY rsp_pair == PAIR_OFF);
+
     unknown_program :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_gnt[p] && prog_sel > PROG_SEL_W'(NUM_ROM_PROGS)
@@ -137,5 +144,6 @@ bind cmb_prog_store cmb_prog_store_checker u_checker (
   .group_rsp_valid(group_rsp_valid),
   .rsp_tag        (rsp_tag),
   .rsp_kind       (rsp_elem.kind),
-  .rsp_signature  (rsp_elem.signature)
+  .rsp_signature  (rsp_elem.signature),
+  .rsp_pair       (rsp_elem.pair)
 );

@@ -1,4 +1,5 @@
-// Bound assertions inside one sequencer context: held flag in a retention delay, reset state
+// Bound assertions inside one sequencer context: held flag in a retention delay, reset state,
+// descriptor pair fields
 module cmb_seq_context_checker
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -18,6 +19,9 @@ module cmb_seq_context_checker
     input op_word_t op,
     input logic desc_valid,
     input desc_t desc,
+    input logic [ELEM_IDX_W-1:0] fetch_index,
+    input logic elem_valid,
+    input elem_t elem,
 
     // Context internals
     input logic                   idle,
@@ -81,6 +85,33 @@ module cmb_seq_context_checker
   assert property (!launched |-> slot_valid == '0 && slot_described == '0)
   else $error("context pass queue not empty before its first launch");
 
+  // Pair fields of every element that arrived, by index. A descriptor carries those of its own
+  // element unchanged. The program cannot change while the context runs, so the last arrival
+  // at an index is the element that a later descriptor describes.
+  logic [(1 << ELEM_IDX_W)-1:0] arrived_valid;
+  pair_e [(1 << ELEM_IDX_W)-1:0] arrived_pair;
+  src_e [(1 << ELEM_IDX_W)-1:0] arrived_pair_src;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_valid <= '0;
+      arrived_pair <= '{default: PAIR_OFF};
+      arrived_pair_src <= '{default: SRC_D};
+    end else if (elem_valid) begin
+      arrived_valid[fetch_index] <= 1'b1;
+      arrived_pair[fetch_index] <= elem.pair;
+      arrived_pair_src[fetch_index] <= elem.pair_src;
+    end
+  end
+
+  a_desc_pair :
+  assert property (desc_valid |-> arrived_valid[desc.elem_index]
+                   && desc.pair == arrived_pair[desc.elem_index]
+                   && desc.pair_src == arrived_pair_src[desc.elem_index])
+  else $error("descriptor of element %0d: pair %0d source %0d, element has %0d source %0d",
+              $sampled(desc.elem_index), $sampled(desc.pair), $sampled(desc.pair_src),
+              $sampled(arrived_pair[desc.elem_index]), $sampled(arrived_pair_src[desc.elem_index]));
+
   a_reset_issuer :
   assert property (!launched |-> issue_count == '0 && delay_count == '0 && !pass_started
                    && !desc_allowed)
@@ -103,6 +134,9 @@ bind cmb_seq_context cmb_seq_context_checker #(
     .op            (op),
     .desc_valid    (desc_valid),
     .desc          (desc),
+    .fetch_index   (fetch_index),
+    .elem_valid    (elem_valid),
+    .elem          (elem),
     .idle          (state == CTX_IDLE),
     .head_delay    (head_delay),
     .batch         (batch),
