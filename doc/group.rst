@@ -203,7 +203,15 @@ Descriptors
 
 Each march pass gets one descriptor. It carries the element's signature flag
 beside the other element fields, so that a collar can make its own take-part
-decision. A descriptor may only go out after the
+decision. It also carries the element's pair relation and pair source
+(``pair`` and ``pair_src``, element bits 60:58 and 62:61) exactly as the
+element holds them. The sequencer does nothing else with them: a two-port
+collar issues its paired reads from them beside the writes of the op stream
+(doc/collar.rst), and every other collar ignores them. A paired element
+therefore has the same take-part rule, the same barrier and the same op count
+as the element with ``pair`` off, and its paired reads cost no issue cycle.
+The walker copies the two fields for a delay element too, where no collar
+reads them. A descriptor may only go out after the
 first op of the pass before it, and the pass's own first op may only go out
 two or more cycles after its descriptor. The issuer sends the descriptor of
 the oldest queued march pass that has none as soon as the earlier pass has
@@ -421,7 +429,10 @@ is checked by the top-level tests against the reference model.
 A second checker, ``cmb_seq_context_checker``, is bound inside each context.
 It checks that a busy context whose head is a retention delay never reports
 held, and that the context keeps the reset state in the table above from the
-first cycle after reset up to and including the cycle of its first launch.
+first cycle after reset up to and including the cycle of its first launch. It
+also keeps the pair fields of every element that reaches the context, by
+element index, and checks that each descriptor carries those of its own
+element.
 
 A third, ``cmb_group_hold_checker``, is bound to ``cmb_group``. While one
 context holds on its own queue threshold, it checks that every other context

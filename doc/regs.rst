@@ -257,7 +257,10 @@ PROG_SEL picks the program that every port reads:
    * - 10, ROM signature (length 3)
      - ROM element
      - END
-   * - 11 to 15
+   * - 11, inter-port test (length 19)
+     - ROM element
+     - END
+   * - 12 to 15
      - reserved kind (3), all other fields 0
      - reserved kind (3)
 
@@ -294,15 +297,53 @@ notation, with D the background.
      - 0, 1
      - up, down
      - r D; r D, both with the signature flag (element bit 57)
+   * - inter-port test
+     - 0 to 17
+     - either; then up, up, down, down four times; either
+     - w D; four times the middle four elements of March C-; r D
 
 Only the two elements of select 10 carry the signature flag, so only ROM
 types take part in them and every SRAM type sits them out. The word-oriented
 selects 3 to 9 add backgrounds, classes and loops, and their field tables are
 in the interface specification (doc/interface.rst, "Built-in programs").
 
-The table lives in ``cmb_prog_rom`` as a packed constant with room for 16
+Select 11 is the only program with paired elements. Elements 1 to 16 repeat
+elements 1 to 4 of March C- once for each relation, in the order column + 1,
+column - 1, row + 1, row - 1 (``pair`` 1 to 4, element bits 60:58). The pair
+source (element bits 62:61) is the value the neighbour holds when the write
+beside it happens. A neighbour that the walk has not reached yet holds the
+value from before the element, and one that it has passed holds the written
+value. So the + 1 relations expect D, not D, not D and D in the four steps,
+and the - 1 relations the inverse. Elements 0 and 17 are not paired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - elements
+     - pair
+     - pair source in the four steps (up, up, down, down)
+   * - 1 to 4
+     - 1, column + 1
+     - D, not D, not D, D
+   * - 5 to 8
+     - 2, column - 1
+     - not D, D, D, not D
+   * - 9 to 12
+     - 3, row + 1
+     - D, not D, not D, D
+   * - 13 to 16
+     - 4, row - 1
+     - not D, D, D, not D
+
+For example, element 1 walks up with r D, w not D. When it writes word a, the
+neighbour at column + 1 has not been visited and still holds D, so its paired
+read expects D. Element 3 walks down with the same ops, and by then the
+neighbour at column + 1 has already been written with not D.
+
+The table lives in ``cmb_prog_rom`` as a packed constant with room for 32
 elements per program. A new program gets a case in the contents function, a
-length and the next select number.
+length and the next select number, and PROG_SEL_MAX in ``cmb_pkg`` moves up
+with it.
 
 Assertions
 ----------
@@ -324,8 +365,10 @@ that a snapshot changes only on a LOG_DATA0 read.
 ``cmb_prog_store_checker`` is bound to ``cmb_prog_store`` and checks, for every
 port, that the request is held until ``gnt``, that ``gnt`` is a one-cycle pulse
 on a held request, that ``rsp_valid`` and the echoed tag follow ``gnt`` after
-exactly one cycle, and the END and reserved-kind answers of the table above. It
-also checks one grant per cycle and the round-robin bound.
+exactly one cycle, and the END and reserved-kind answers of the table above.
+It checks that among the built-in programs only select 10 answers signature
+elements and only select 11 paired ones, and it also checks one grant per
+cycle and the round-robin bound.
 
 These units have no testbench of their own. The top-level tests exercise them
 through APB and JTAG.
