@@ -52,7 +52,16 @@ and the mode asks for it:
 - go/no-go and the reserved mode: nothing.
 
 The entry is built from the tag that travelled with the read, so its session
-is the one captured at issue. The queue is a flop array with registered read
+is the one captured at issue. A paired read of a two-port collar (the read
+issued beside a write in an element with a pair relation) makes an entry like
+any other read. Its address is the neighbour's logical address, its op index
+is that of the write it was paired with, and its ``paired`` bit is set. The bit
+is 0 in every other entry, the ROM's signature record included. It travels in
+``fail_entry_t`` through the queue, the collector and the log unchanged, and
+the register block shows it as bit 19 of record word 1, beside the op index
+(doc/interface.rst, "Diagnosis records").
+
+The queue is a flop array with registered read
 and write pointers and a count. ``valid`` and ``more`` are decoded from the
 count. ``clear`` (START) empties it and rearms the first-fail flag.
 
@@ -98,17 +107,17 @@ most S entries. The depth is therefore S+8+L:
      - fifo, rf, ta, td
      - 3
      - 11
-     - 62
+     - 63
    * - 2
      - spad, buf, tc
      - 3
      - 12
-     - 62
+     - 63
    * - 3
      - cache, tb
      - 3
      - 13
-     - 62
+     - 63
 
 The slack of 2 lets a single collar that fails on every read keep its
 queue below the threshold, since the collector takes an entry two cycles after
@@ -119,8 +128,9 @@ overflow assertion in ``cmb_fail_fifo_checker`` will catch it. The design
 review's case R11 (every read failing at latency 3 while the log is full) is
 exactly this bound.
 
-An rf collar adds 11 x 62 = 682 flops, and the chip's 192 queues about
-130,000, which is more than the plan's estimate of 500 per collar.
+An rf collar adds 11 x 63 = 693 flops. The chip's 192 queues hold 2,240
+entries, about 141,000 flops, which is more than the plan's estimate of 500 per
+collar. The ``paired`` bit added 2,240 of them.
 
 Fail collector
 --------------
@@ -158,7 +168,7 @@ Central log
 The log grants one group per cycle in the same way (``ready`` is the
 registered grant, ``more`` allows back-to-back grants of one group), so a
 group with a record waits at most NUM_GROUPS-1 grants of other groups, and
-writes the record into a 32 x 70 bit flop array. A grant is made only while
+writes the record into a 32 x 71 bit flop array. A grant is made only while
 the count plus the grant in flight is below 32, so the count stops at exactly
 32. The head record is kept in a register that is reloaded whenever the
 head changes, which keeps the 32:1 read mux off the register block's read
@@ -203,7 +213,7 @@ pointer) and ``threshold``, the collector's ``pop``, the group's ``valid``,
 ``more``, ``record`` and ``pending``, and the log's ``ready`` and ``hold``. The
 longest logic in one cycle is a round-robin pick over 24 requesters (two
 find-first-one of 24 bits) into the grant register, and the 24:1 AND-OR mux
-of 62-bit entries into the collector's output queue.
+of 63-bit entries into the collector's output queue.
 
 Assertions
 ----------
@@ -234,7 +244,7 @@ The checkers are in ``dv/checkers/cmb_diag_checker.sv``.
      - at most one grant per cycle and only with ``valid``, no write into a
        full log, LOG_FULL sets only after 32 records and always then, clears
        only on START or CONTINUE with ``drained``, the head is stable without
-       a pop and 0 in an empty log
+       a pop and 0 in an empty log, a signature record is never paired
    * - ``cmb_diag_rr_checker``
      - ``cmb_fail_collect``, ``cmb_diag_log``
      - a requester with an entry waits at most N-1 grants of the others,
@@ -281,7 +291,8 @@ UNIT=... PARAMS=...``:
      - 395.9 ps
 
 The whole chip build has not been synthesized with the log in place. These
-figures were taken before the round-robin grant moved into ``cmb_rr_arbiter``
+figures were taken before the ``paired`` bit was added to the entry and
+before the round-robin grant moved into ``cmb_rr_arbiter``
 and have not been taken again since. The logic is the same.
 
 Verification
