@@ -96,7 +96,7 @@ START or launch, so that the drain can wait for a fetch still in flight.
 
 Each dropped pass still costs the walker one fetch, about five cycles. On chip
 depths this never shows at the pins. The shortest pass there is 256 cycles (rf
-under a one-op element), a ROM program has at most nine elements, and a loop
+under a one-op element), a built-in program has at most 18 elements, and a loop
 stops after its first empty iteration, so the walker has queued the next pass
 that runs long before the head pass ends. For example, a fifo batch under
 select 4 sits out elements 5 to 7, and element 8 is queued while element 4
@@ -164,7 +164,10 @@ ROM program (select 10) a batch of ra ROMs runs both elements at 48 steps
 each. An SRAM memory takes part in no element of that program, so the
 scheduler does not launch it at all. Under a user program that mixes the two
 kinds of element, the walker drops the signature passes of an SRAM batch and
-the other passes of a ROM batch, at no issue cycle.
+the other passes of a ROM batch, at no issue cycle. The pair field is not an
+input of the rule, so under the inter-port program (select 11) every SRAM type
+takes part in all 18 elements, single-port types included, and no ROM is
+launched.
 
 The take-part flags are registered with the element, so the decisions of the
 planning cycle (keep or drop, push, loop again) start from flops. For a
