@@ -213,8 +213,8 @@ collar issues its paired reads from them beside the writes of the op stream
 (doc/collar.rst), and every other collar ignores them. A paired element
 therefore has the same take-part rule, the same barrier and the same op count
 as the element with ``pair`` off, and its paired reads cost no issue cycle.
-The walker copies the two fields for a delay element too, where no collar
-reads them. A descriptor may only go out after the
+A delay element gets no descriptor, so its pair bits never leave the context.
+A descriptor may only go out after the
 first op of the pass before it, and the pass's own first op may only go out
 two or more cycles after its descriptor. The issuer sends the descriptor of
 the oldest queued march pass that has none as soon as the earlier pass has
