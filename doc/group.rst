@@ -96,7 +96,7 @@ START or launch, so that the drain can wait for a fetch still in flight.
 
 Each dropped pass still costs the walker one fetch, about five cycles. On chip
 depths this never shows at the pins. The shortest pass there is 256 cycles (rf
-under a one-op element), a ROM program has at most nine elements, and a loop
+under a one-op element), a built-in program has at most 18 elements, and a loop
 stops after its first empty iteration, so the walker has queued the next pass
 that runs long before the head pass ends. For example, a fifo batch under
 select 4 sits out elements 5 to 7, and element 8 is queued while element 4
@@ -164,7 +164,10 @@ ROM program (select 10) a batch of ra ROMs runs both elements at 48 steps
 each. An SRAM memory takes part in no element of that program, so the
 scheduler does not launch it at all. Under a user program that mixes the two
 kinds of element, the walker drops the signature passes of an SRAM batch and
-the other passes of a ROM batch, at no issue cycle.
+the other passes of a ROM batch, at no issue cycle. The pair field is not an
+input of the rule, so under the inter-port program (select 11) every SRAM type
+takes part in all 18 elements, single-port types included, and no ROM is
+launched.
 
 The take-part flags are registered with the element, so the decisions of the
 planning cycle (keep or drop, push, loop again) start from flops. For a
@@ -203,7 +206,15 @@ Descriptors
 
 Each march pass gets one descriptor. It carries the element's signature flag
 beside the other element fields, so that a collar can make its own take-part
-decision. A descriptor may only go out after the
+decision. It also carries the element's pair relation and pair source
+(``pair`` and ``pair_src``, element bits 60:58 and 62:61) exactly as the
+element holds them. The sequencer does nothing else with them: a two-port
+collar issues its paired reads from them beside the writes of the op stream
+(doc/collar.rst), and every other collar ignores them. A paired element
+therefore has the same take-part rule, the same barrier and the same op count
+as the element with ``pair`` off, and its paired reads cost no issue cycle.
+A delay element gets no descriptor, so its pair bits never leave the context.
+A descriptor may only go out after the
 first op of the pass before it, and the pass's own first op may only go out
 two or more cycles after its descriptor. The issuer sends the descriptor of
 the oldest queued march pass that has none as soon as the earlier pass has
@@ -421,7 +432,10 @@ is checked by the top-level tests against the reference model.
 A second checker, ``cmb_seq_context_checker``, is bound inside each context.
 It checks that a busy context whose head is a retention delay never reports
 held, and that the context keeps the reset state in the table above from the
-first cycle after reset up to and including the cycle of its first launch.
+first cycle after reset up to and including the cycle of its first launch. It
+also keeps the pair fields of every element that reaches the context, by
+element index, and checks that each descriptor carries those of its own
+element.
 
 A third, ``cmb_group_hold_checker``, is bound to ``cmb_group``. While one
 context holds on its own queue threshold, it checks that every other context
