@@ -101,6 +101,7 @@
 #define CMB_PROG_SEL_CM_CCFST       8u
 #define CMB_PROG_SEL_LR_CRCFDST     9u
 #define CMB_PROG_SEL_ROM_SIG        10u
+#define CMB_PROG_SEL_TWO_PORT       11u
 
 /* IRQ_EN and IRQ_STATUS (write one to clear) */
 #define CMB_IRQ_DONE                (1u << 0)
@@ -151,6 +152,7 @@
 #define CMB_LOG1_ITER_MASK          (0x3FFu << CMB_LOG1_ITER_SHIFT)
 #define CMB_LOG1_OP_SHIFT           16u
 #define CMB_LOG1_OP_MASK            (0x7u << CMB_LOG1_OP_SHIFT)
+#define CMB_LOG1_PAIRED             (1u << 19)
 #define CMB_LOG2_LOW_BIT_SHIFT      0u
 #define CMB_LOG2_LOW_BIT_MASK       (0xFFu << CMB_LOG2_LOW_BIT_SHIFT)
 #define CMB_LOG2_HIGH_BIT_SHIFT     8u
@@ -249,6 +251,11 @@ static inline uint32_t cmb_log_signature_diff(uint32_t word0, uint32_t word2)
 #define CMB_ELEM_INTRA_INVERT       (1u << 24)
 /* Signature element (element bit 57): reads only, and only ROM types take part */
 #define CMB_ELEM_SIGNATURE          (1u << 25)
+/* Paired reads (element bits 60:58 and 62:61): relation and data source */
+#define CMB_ELEM_PAIR_SHIFT         26u
+#define CMB_ELEM_PAIR_MASK          (0x7u << CMB_ELEM_PAIR_SHIFT)
+#define CMB_ELEM_PAIR_SRC_SHIFT     29u
+#define CMB_ELEM_PAIR_SRC_MASK      (0x3u << CMB_ELEM_PAIR_SRC_SHIFT)
 
 /* Words 2 and 3: op k at element bit 64 + 5k, delay count at bits 127:104 */
 #define CMB_ELEM_OP_BIT(k)          (64u + 5u * (uint32_t)(k))
@@ -264,6 +271,12 @@ static inline uint32_t cmb_log_signature_diff(uint32_t word0, uint32_t word2)
 #define CMB_ORDER_UP                0u
 #define CMB_ORDER_DOWN              1u
 #define CMB_ORDER_EITHER            2u
+
+#define CMB_PAIR_OFF                0u
+#define CMB_PAIR_COL_NEXT           1u
+#define CMB_PAIR_COL_PREV           2u
+#define CMB_PAIR_ROW_NEXT           3u
+#define CMB_PAIR_ROW_PREV           4u
 
 #define CMB_WALK_FAST_COL           0u
 #define CMB_WALK_FAST_ROW           1u
