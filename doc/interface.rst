@@ -1095,7 +1095,7 @@ loop-begin element. Loop marks are read on march elements only, and a delay
 element between the marks is part of the loop body. Outside a loop, index mode
 1 runs as iteration 0, and index mode 2 takes the element's own count mode and
 count. Inside a loop both take the loop's. A program select other than 0 to 11
-reads as a program with no END, so START is refused with PROG_ERR.
+reads as elements of the reserved kind, so START is refused with PROG_ERR.
 
 Program check
 ~~~~~~~~~~~~~
@@ -1349,7 +1349,7 @@ Select 11 pairs each write of elements 1 to 16 with a read at a neighbour
 with both written values. Its pair sources follow the rule that a neighbour
 not yet reached holds the value from before the element and a passed one
 holds the element's written value, so each relation sees all four pairs of
-written value and neighbour value:
+written value and neighbour value (given in the table for D = 0):
 
 .. list-table:: Elements of select 11
    :header-rows: 1
@@ -2001,7 +2001,7 @@ issued, so a record still queued when its memory is launched again keeps the
 session of the pass that saw it.
 
 A signature record (a ROM's failing verdict) has element index 63, which no
-program reaches, iteration 0 and op index 0, with the session of the ROM's
+program reaches, iteration 0, op index 0 and PAIRED 0, with the session of the ROM's
 launch and its memory number. Its address and syndrome fields carry the low
 32 bits of the signature difference D = S XOR golden (zero-extended where the
 ROM is narrower than 32 bits): word 0 bits 30:18 hold D[12:0], and word 2
