@@ -78,7 +78,8 @@ enum cmb_prog_select {
   CMB_PROG_CM_CRCFST = 7,
   CMB_PROG_CM_CCFST  = 8,
   CMB_PROG_LR_CRCFDST = 9,
-  CMB_PROG_ROM_SIG    = 10
+  CMB_PROG_ROM_SIG    = 10,
+  CMB_PROG_TWO_PORT   = 11
 };
 
 /* Model set-up */

@@ -9,9 +9,9 @@
 #define CMB_DATA_BITS  256
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
-#define CMB_NUM_TYPES  17
-#define CMB_SIM_TYPES  18
-#define CMB_TYPE_W16   17
+#define CMB_NUM_TYPES  18
+#define CMB_SIM_TYPES  19
+#define CMB_TYPE_W16   18
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
@@ -36,6 +36,14 @@ enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY =
 enum cmb_kind { CMB_KIND_MARCH = 0, CMB_KIND_DELAY = 1, CMB_KIND_END = 2, CMB_KIND_RSVD = 3 };
 enum cmb_order { CMB_ORDER_UP = 0, CMB_ORDER_DOWN = 1, CMB_ORDER_EITHER = 2, CMB_ORDER_RSVD = 3 };
 enum cmb_src { CMB_SRC_D = 0, CMB_SRC_ND = 1, CMB_SRC_P = 2, CMB_SRC_NP = 3 };
+enum cmb_pair {
+  CMB_PAIR_OFF = 0,
+  CMB_PAIR_COL_NEXT = 1,
+  CMB_PAIR_COL_PREV = 2,
+  CMB_PAIR_ROW_NEXT = 3,
+  CMB_PAIR_ROW_PREV = 4,
+  CMB_PAIR_RELATIONS = 5
+};
 enum cmb_bg_mode { CMB_BGM_FIXED = 0, CMB_BGM_LOOP = 1, CMB_BGM_LAST = 2, CMB_BGM_RSVD = 3 };
 enum cmb_loop_mode { CMB_LOOP_FIXED = 0, CMB_LOOP_LOG2B = 1, CMB_LOOP_B = 2, CMB_LOOP_RSVD = 3 };
 
@@ -55,6 +63,7 @@ struct cmb_type {
   int latency;
   int org;
   int weight;
+  int pair_weight;
   int mask_bytes;
   int byte_bits;
   int row_twist;
@@ -63,7 +72,7 @@ struct cmb_type {
   uint32_t sig_taps;
 };
 
-/* The chip's types, then a 16-bit adjacent type that only the fault simulator uses */
+/* The build types, then a 16-bit adjacent type that only the fault simulator uses */
 extern const struct cmb_type cmb_types[CMB_SIM_TYPES];
 int cmb_is_rom(int type);
 void cmb_sig_poly(const struct cmb_type *type, cmb_word *poly);
@@ -88,6 +97,8 @@ struct cmb_elem {
   int intra;
   int invert;
   int signature;
+  int pair;
+  int pair_src;
   int loop_begin;
   int loop_end;
   int loop_mode;

@@ -24,12 +24,14 @@ struct rom_elem {
   int loop_end;
   int loop_mode;
   int loop_count;
+  int pair;
+  int pair_src;
 };
 
-#define END_ELEM {CMB_KIND_END, 0, 0, {0}, 0, 0, 0, 0, 0, 0, 0, 0, 0}
+#define END_ELEM {CMB_KIND_END, 0, 0, {0}, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0}
 
 /* Solid-background march element with no class and no loop */
-#define SOLID(order, count, ...) {CMB_KIND_MARCH, CMB_ORDER_##order, count, {__VA_ARGS__}, 0, 0, 0, 0, 0, 0, 0, 0, 0}
+#define SOLID(order, count, ...) {CMB_KIND_MARCH, CMB_ORDER_##order, count, {__VA_ARGS__}, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0}
 
 #define MATS_PLUS                                     \
   SOLID(EITHER, 1, OP_W(CMB_SRC_D)),                  \
@@ -57,19 +59,19 @@ struct rom_elem {
 /* Levels of a disturb sequence, then the read that replaces them where they are skipped */
 #define LEVEL_UP(set, intra, mode, count)                                                              \
   {CMB_KIND_MARCH, CMB_ORDER_UP, 4, {OP_R(CMB_SRC_P), OP_W(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)}, \
-   set, CMB_BGM_LOOP, 1, intra, 0, 1, 0, mode, count}
+   set, CMB_BGM_LOOP, 1, intra, 0, 1, 0, mode, count, 0, 0}
 
 #define LEVEL_DOWN(set, intra)                                                                          \
   {CMB_KIND_MARCH, CMB_ORDER_DOWN, 3, {OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)},             \
-   set, CMB_BGM_LOOP, 1, intra, 0, 0, 1, 0, 0}
+   set, CMB_BGM_LOOP, 1, intra, 0, 0, 1, 0, 0, 0, 0}
 
-#define SKIPPED_READ(intra) {CMB_KIND_MARCH, CMB_ORDER_EITHER, 1, {OP_R(CMB_SRC_D)}, 0, 0, 0, intra, 1, 0, 0, 0, 0}
+#define SKIPPED_READ(intra) {CMB_KIND_MARCH, CMB_ORDER_EITHER, 1, {OP_R(CMB_SRC_D)}, 0, 0, 0, intra, 1, 0, 0, 0, 0, 0, 0}
 
 /* March C- conversion: write and read each pattern and its inverse */
 #define STATE_PATTERNS(set, mode, index, intra, loop, loop_mode, loop_count)                            \
   {CMB_KIND_MARCH, CMB_ORDER_EITHER, 4,                                                                \
    {OP_W(CMB_SRC_D), OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)},                             \
-   set, mode, index, intra, 0, loop, loop, loop_mode, loop_count}
+   set, mode, index, intra, 0, loop, loop, loop_mode, loop_count, 0, 0}
 
 static const struct rom_elem rom_mats_plus[] = {MATS_PLUS, END_ELEM};
 
@@ -85,7 +87,7 @@ static const struct rom_elem rom_lr_ucfdst[] = {
   MARCH_LR_HEAD(1),
   LEVEL_UP(8, 1, CMB_LOOP_LOG2B, 0),
   LEVEL_DOWN(8, 1),
-  {CMB_KIND_MARCH, CMB_ORDER_UP, 1, {OP_R(CMB_SRC_D)}, 8, CMB_BGM_LAST, 0, 1, 0, 0, 0, CMB_LOOP_LOG2B, 1},
+  {CMB_KIND_MARCH, CMB_ORDER_UP, 1, {OP_R(CMB_SRC_D)}, 8, CMB_BGM_LAST, 0, 1, 0, 0, 0, CMB_LOOP_LOG2B, 1, 0, 0},
   SKIPPED_READ(1),
   END_ELEM,
 };
@@ -118,7 +120,7 @@ static const struct rom_elem rom_lr_crcfdst[] = {
   MARCH_LR_HEAD(1),
   LEVEL_UP(9, 2, CMB_LOOP_FIXED, 3),
   LEVEL_DOWN(9, 2),
-  {CMB_KIND_MARCH, CMB_ORDER_UP, 1, {OP_R(CMB_SRC_D)}, 9, CMB_BGM_FIXED, 3, 2, 0, 0, 0, 0, 0},
+  {CMB_KIND_MARCH, CMB_ORDER_UP, 1, {OP_R(CMB_SRC_D)}, 9, CMB_BGM_FIXED, 3, 2, 0, 0, 0, 0, 0, 0, 0},
   SKIPPED_READ(2),
   END_ELEM,
 };
@@ -127,6 +129,35 @@ static const struct rom_elem rom_lr_crcfdst[] = {
 static const struct rom_elem rom_signature[] = {
   SOLID(UP, 1, OP_R(CMB_SRC_D)),
   SOLID(DOWN, 1, OP_R(CMB_SRC_D)),
+  END_ELEM,
+};
+
+/* Paired solid elements: each relation in both orders with all four
+   (written, neighbour) value pairs, the neighbour's source following the
+   walk (a NEXT neighbour is ahead under up order, a PREV one behind) */
+#define PAIRED(order, first, second, pair, pair_src)                                                 \
+  {CMB_KIND_MARCH, CMB_ORDER_##order, 2, {OP_R(CMB_SRC_##first), OP_W(CMB_SRC_##second)}, 0, 0, 0, 0, 0, \
+   0, 0, 0, 0, CMB_PAIR_##pair, CMB_SRC_##pair_src}
+
+#define PAIRED_NEXT(pair)                \
+  PAIRED(UP, D, ND, pair, D),            \
+  PAIRED(UP, ND, D, pair, ND),           \
+  PAIRED(DOWN, D, ND, pair, ND),         \
+  PAIRED(DOWN, ND, D, pair, D)
+
+#define PAIRED_PREV(pair)                \
+  PAIRED(UP, D, ND, pair, ND),           \
+  PAIRED(UP, ND, D, pair, D),            \
+  PAIRED(DOWN, D, ND, pair, D),          \
+  PAIRED(DOWN, ND, D, pair, ND)
+
+static const struct rom_elem rom_two_port[] = {
+  SOLID(EITHER, 1, OP_W(CMB_SRC_D)),
+  PAIRED_NEXT(COL_NEXT),
+  PAIRED_PREV(COL_PREV),
+  PAIRED_NEXT(ROW_NEXT),
+  PAIRED_PREV(ROW_PREV),
+  SOLID(EITHER, 1, OP_R(CMB_SRC_D)),
   END_ELEM,
 };
 
@@ -149,6 +180,7 @@ static const struct {
   ROM(rom_cm_ccfst),
   ROM(rom_lr_crcfdst),
   {rom_signature, (int)(sizeof(rom_signature) / sizeof(rom_signature[0])), 1},
+  ROM(rom_two_port),
 };
 
 #define ROM_PROGRAMS ((int)(sizeof(rom) / sizeof(rom[0])))
@@ -161,7 +193,8 @@ static void rom_words(const struct rom_elem *elem, int signature, uint32_t words
              (uint32_t)elem->set << 10 | (uint32_t)elem->bg_mode << 14 | (uint32_t)elem->bg_index << 16 |
              (uint32_t)elem->intra << 26 | (uint32_t)elem->loop_begin << 28 | (uint32_t)elem->loop_end << 29 |
              (uint32_t)elem->loop_mode << 30;
-  words[1] = (uint32_t)elem->loop_count | (uint32_t)elem->invert << 24;
+  words[1] = (uint32_t)elem->loop_count | (uint32_t)elem->invert << 24 | (uint32_t)elem->pair << 26 |
+             (uint32_t)elem->pair_src << 29;
   if (signature && elem->kind == CMB_KIND_MARCH)
     words[1] |= 1u << 25;
   words[2] = 0;
@@ -236,6 +269,8 @@ void cmb_prog_decode(const uint32_t words[4], struct cmb_elem *elem)
   elem->delay_shift = (int)field(words, 52, 4);
   elem->invert = (int)field(words, 56, 1);
   elem->signature = (int)field(words, 57, 1);
+  elem->pair = (int)field(words, 58, 3);
+  elem->pair_src = (int)field(words, 61, 2);
   for (k = 0; k < CMB_MAX_OPS; k++) {
     uint32_t op = field(words, 64 + 5 * k, 5);
 
@@ -290,6 +325,17 @@ int cmb_prog_check(void)
       for (k = 0; k < elem.op_count; k++)
         if (elem.ops[k].write || elem.ops[k].hammer || elem.ops[k].mask)
           return 1;
+
+    /* Paired reads */
+    if (elem.pair >= CMB_PAIR_RELATIONS)
+      return 1;
+    if (elem.pair != CMB_PAIR_OFF) {
+      if (elem.complement || elem.signature)
+        return 1;
+      for (k = 0; k < elem.op_count; k++)
+        if (elem.ops[k].write && elem.ops[k].mask)
+          return 1;
+    }
 
     if (elem.loop_begin) {
       if (in_loop)

@@ -5,25 +5,26 @@
 
 /* Typed in from the memory-type table of the interface specification */
 const struct cmb_type cmb_types[CMB_SIM_TYPES] = {
-  /* name     depth width kind          mux rows sr sc lat org                 wt mb  bb tw cr om taps */
-  {"spad",    4096, 144, CMB_MEM_1RW,  4, 1024, 2, 2, 2, CMB_ORG_INTERLEAVED, 8, 16, 9, 1, 0, 1, 0},
-  {"cache",   8192, 64,  CMB_MEM_1RW,  8, 1024, 4, 2, 3, CMB_ORG_INTERLEAVED, 6, 8,  8, 0, 1, 0, 0},
-  {"buf",     1536, 128, CMB_MEM_1RW,  4, 384,  2, 1, 2, CMB_ORG_INTERLEAVED, 6, 0,  0, 1, 1, 0, 0},
-  {"fifo",    2048, 72,  CMB_MEM_1R1W, 4, 512,  2, 1, 1, CMB_ORG_SUBARRAY,    4, 8,  9, 0, 0, 1, 0},
-  {"rf",      256,  256, CMB_MEM_1RW,  1, 256,  0, 0, 1, CMB_ORG_ADJACENT,    3, 32, 8, 0, 0, 0, 0},
-  {"ta",      64,   16,  CMB_MEM_1RW,  4, 16,   2, 2, 1, CMB_ORG_INTERLEAVED, 2, 2,  8, 1, 1, 1, 0},
-  {"tb",      40,   8,   CMB_MEM_1RW,  2, 20,   2, 1, 3, CMB_ORG_ADJACENT,    1, 0,  0, 1, 0, 0, 0},
-  {"tc",      32,   12,  CMB_MEM_1R1W, 2, 16,   1, 1, 2, CMB_ORG_SUBARRAY,    1, 2,  6, 0, 0, 1, 0},
-  {"td",      16,   4,   CMB_MEM_1RW,  2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 4,  1, 0, 0, 0, 0},
-  {"la",      256,  32,  CMB_MEM_1RW,  2, 128,  4, 2, 1, CMB_ORG_ADJACENT,    1, 0,  0, 0, 0, 0, 0},
-  {"lb",      2048, 39,  CMB_MEM_1RW,  2, 1024, 0, 0, 1, CMB_ORG_ADJACENT,    2, 0,  0, 0, 0, 0, 0},
-  {"lc",      256,  256, CMB_MEM_1RW,  1, 256,  0, 0, 1, CMB_ORG_ADJACENT,    3, 0,  0, 0, 0, 0, 0},
-  {"ld",      128,  64,  CMB_MEM_1R1W, 2, 64,   0, 0, 1, CMB_ORG_ADJACENT,    2, 8,  8, 0, 0, 0, 0},
-  {"brom",    8192, 32,  CMB_MEM_ROM,  8, 1024, 0, 0, 2, CMB_ORG_ADJACENT,    3, 0,  0, 0, 1, 0, 0x160201},
-  {"lrom",    1536, 80,  CMB_MEM_ROM,  4, 384,  0, 0, 3, CMB_ORG_ADJACENT,    4, 0,  0, 1, 0, 0, 0x4f2b2a},
-  {"ra",      48,   24,  CMB_MEM_ROM,  2, 24,   0, 0, 1, CMB_ORG_ADJACENT,    1, 0,  0, 1, 0, 0, 0x171611},
-  {"rb",      48,   40,  CMB_MEM_ROM,  4, 12,   0, 0, 3, CMB_ORG_ADJACENT,    1, 0,  0, 0, 1, 0, 0x261513},
-  {"w16",     16,   16,  CMB_MEM_1RW,  2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 0,  0, 0, 0, 0, 0},
+  /* name    depth width kind         mux rows  sr sc lat org                 wt pw mb  bb tw cr om taps */
+  {"spad",  4096, 144, CMB_MEM_1RW,  4, 1024, 2, 2, 2, CMB_ORG_INTERLEAVED, 8, 8, 16, 9, 1, 0, 1, 0},
+  {"cache", 8192, 64,  CMB_MEM_1RW,  8, 1024, 4, 2, 3, CMB_ORG_INTERLEAVED, 6, 6, 8,  8, 0, 1, 0, 0},
+  {"buf",   1536, 128, CMB_MEM_1RW,  4, 384,  2, 1, 2, CMB_ORG_INTERLEAVED, 6, 6, 0,  0, 1, 1, 0, 0},
+  {"fifo",  2048, 72,  CMB_MEM_1R1W, 4, 512,  2, 1, 1, CMB_ORG_SUBARRAY,    4, 8, 8,  9, 0, 0, 1, 0},
+  {"rf",    256,  256, CMB_MEM_1RW,  1, 256,  0, 0, 1, CMB_ORG_ADJACENT,    3, 3, 32, 8, 0, 0, 0, 0},
+  {"ta",    64,   16,  CMB_MEM_1RW,  4, 16,   2, 2, 1, CMB_ORG_INTERLEAVED, 2, 2, 2,  8, 1, 1, 1, 0},
+  {"tb",    40,   8,   CMB_MEM_1RW,  2, 20,   2, 1, 3, CMB_ORG_ADJACENT,    1, 1, 0,  0, 1, 0, 0, 0},
+  {"tc",    32,   12,  CMB_MEM_1R1W, 2, 16,   1, 1, 2, CMB_ORG_SUBARRAY,    1, 2, 2,  6, 0, 0, 1, 0},
+  {"td",    16,   4,   CMB_MEM_1RW,  2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 1, 4,  1, 0, 0, 0, 0},
+  {"la",    256,  32,  CMB_MEM_1RW,  2, 128,  4, 2, 1, CMB_ORG_ADJACENT,    1, 1, 0,  0, 0, 0, 0, 0},
+  {"lb",    2048, 39,  CMB_MEM_1RW,  2, 1024, 0, 0, 1, CMB_ORG_ADJACENT,    2, 2, 0,  0, 0, 0, 0, 0},
+  {"lc",    256,  256, CMB_MEM_1RW,  1, 256,  0, 0, 1, CMB_ORG_ADJACENT,    3, 3, 0,  0, 0, 0, 0, 0},
+  {"ld",    128,  64,  CMB_MEM_1R1W, 2, 64,   0, 0, 1, CMB_ORG_ADJACENT,    2, 4, 8,  8, 0, 0, 0, 0},
+  {"brom",  8192, 32,  CMB_MEM_ROM,  8, 1024, 0, 0, 2, CMB_ORG_ADJACENT,    3, 3, 0,  0, 0, 1, 0, 0x160201},
+  {"lrom",  1536, 80,  CMB_MEM_ROM,  4, 384,  0, 0, 3, CMB_ORG_ADJACENT,    4, 4, 0,  0, 1, 0, 0, 0x4f2b2a},
+  {"ra",    48,   24,  CMB_MEM_ROM,  2, 24,   0, 0, 1, CMB_ORG_ADJACENT,    1, 1, 0,  0, 1, 0, 0, 0x171611},
+  {"rb",    48,   40,  CMB_MEM_ROM,  4, 12,   0, 0, 3, CMB_ORG_ADJACENT,    1, 1, 0,  0, 0, 1, 0, 0x261513},
+  {"te",    48,   10,  CMB_MEM_1R1W, 4, 12,   1, 1, 2, CMB_ORG_INTERLEAVED, 1, 2, 2,  5, 1, 1, 0, 0},
+  {"w16",   16,   16,  CMB_MEM_1RW,  2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 1, 0,  0, 0, 0, 0, 0},
 };
 
 void cmb_word_zero(cmb_word *word) { memset(word, 0, sizeof(*word)); }

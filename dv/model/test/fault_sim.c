@@ -5,7 +5,7 @@
 
 #include "../cmb_model_int.h"
 
-enum { TA = 5, TB = 6, TC = 7, TD = 8, W16 = 17 };
+enum { TA = 5, TB = 6, TC = 7, TD = 8, W16 = CMB_TYPE_W16 };
 
 static int failures;
 

@@ -5,7 +5,8 @@
 
 #include "../cmb_model_int.h"
 
-enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, BROM = 13, RA = 15, RB = 16 };
+enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, LD = 12, BROM = 13, RA = 15,
+       RB = 16, TE = 17 };
 
 static int failures;
 static int checks;
@@ -27,6 +28,8 @@ struct elem_spec {
   int op_count;
   unsigned ops[8];
   int signature;
+  int pair;
+  int pair_src;
 };
 
 #define W(src) (1u | ((unsigned)(src) << 1))
@@ -44,7 +47,8 @@ static void load_elem(int index, const struct elem_spec *spec)
              (uint32_t)spec->bg_mode << 14 | (uint32_t)spec->bg_index << 16 | (uint32_t)spec->intra << 26 |
              (uint32_t)spec->loop_begin << 28 | (uint32_t)spec->loop_end << 29 | (uint32_t)spec->loop_mode << 30;
   words[1] = (uint32_t)spec->loop_count | (uint32_t)spec->hammer << 8 | (uint32_t)spec->mask_pattern << 16 |
-             (uint32_t)spec->delay_shift << 20 | (uint32_t)spec->signature << 25;
+             (uint32_t)spec->delay_shift << 20 | (uint32_t)spec->signature << 25 | (uint32_t)spec->pair << 26 |
+             (uint32_t)spec->pair_src << 29;
   for (k = 0; k < 8; k++) {
     int bit = 64 + 5 * k;
     uint64_t op = spec->ops[k] & 31u;
@@ -289,13 +293,121 @@ static void test_check(void)
   spec.kind = 3;
   load_elem(1, &spec);
   expect_ll("reserved kind refused", cmb_model_check_program(), 1);
+
+  /* Paired elements */
+  spec = march(CMB_ORDER_UP, 2, R(CMB_SRC_D), W(CMB_SRC_ND));
+  spec.pair = CMB_PAIR_ROW_PREV;
+  spec.pair_src = CMB_SRC_NP;
+  load_elem(0, &spec);
+  load_end(1);
+  expect_ll("paired element passes", cmb_model_check_program(), 0);
+  {
+    struct cmb_elem elem;
+
+    cmb_prog_element(0, &elem);
+    expect_ll("pair decoded", elem.pair, CMB_PAIR_ROW_PREV);
+    expect_ll("pair source decoded", elem.pair_src, CMB_SRC_NP);
+    expect_ll("ops beside the pair fields", elem.ops[1].write, 1);
+  }
+  for (e = 5; e <= 7; e++) {
+    spec.pair = e;
+    load_elem(0, &spec);
+    expect_ll("reserved pair value refused", cmb_model_check_program(), 1);
+  }
+  spec.pair = CMB_PAIR_COL_NEXT;
+  spec.complement = 1;
+  load_elem(0, &spec);
+  expect_ll("paired element with complement refused", cmb_model_check_program(), 1);
+  spec.pair = CMB_PAIR_OFF;
+  load_elem(0, &spec);
+  expect_ll("complement without a pair passes", cmb_model_check_program(), 0);
+  spec.complement = 0;
+  spec.pair = CMB_PAIR_COL_PREV;
+  spec.ops[1] = W(CMB_SRC_ND) | MASKED;
+  load_elem(0, &spec);
+  expect_ll("paired element with a masked write refused", cmb_model_check_program(), 1);
+  spec.ops[1] = W(CMB_SRC_ND);
+  spec.ops[0] = R(CMB_SRC_D) | MASKED;
+  load_elem(0, &spec);
+  expect_ll("paired element with a masked read passes", cmb_model_check_program(), 0);
+  spec.ops[0] = R(CMB_SRC_D);
+  spec.ops[2] = W(CMB_SRC_D) | MASKED;
+  load_elem(0, &spec);
+  expect_ll("masked write past op_count ignored", cmb_model_check_program(), 0);
+  spec.ops[2] = 0;
+  spec.ops[1] = W(CMB_SRC_ND) | HAMMER;
+  spec.hammer = 3;
+  load_elem(0, &spec);
+  expect_ll("paired hammer passes", cmb_model_check_program(), 0);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  spec.pair = CMB_PAIR_ROW_NEXT;
+  load_elem(0, &spec);
+  expect_ll("paired element without a write passes", cmb_model_check_program(), 0);
+  spec.signature = 1;
+  load_elem(0, &spec);
+  expect_ll("paired signature element refused", cmb_model_check_program(), 1);
+  memset(&spec, 0, sizeof(spec));
+  spec.kind = CMB_KIND_DELAY;
+  spec.delay_count = 4;
+  spec.pair = 7;
+  spec.complement = 1;
+  load_elem(0, &spec);
+  expect_ll("delay element ignores the pair field", cmb_model_check_program(), 0);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  expect_ll("select 11 passes the program check", cmb_model_check_program(), 0);
+  expect_ll("select 11 length", cmb_prog_length(), 19);
+  {
+    static const int pairs[19] = {0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3, 4, 4, 4, 4, 0, 0};
+    static const int sources[19] = {0, 0, 1, 1, 0, 1, 0, 0, 1, 0, 1, 1, 0, 1, 0, 0, 1, 0, 0};
+    struct cmb_elem elem;
+    int bad = 0;
+
+    for (e = 0; e < 19; e++) {
+      cmb_prog_element(e, &elem);
+      bad += elem.pair != pairs[e] || (pairs[e] && elem.pair_src != sources[e]);
+      if (e >= 1 && e <= 16)
+        bad += elem.op_count != 2 || elem.order != ((e - 1) & 2 ? CMB_ORDER_DOWN : CMB_ORDER_UP) ||
+               elem.ops[0].write || !elem.ops[1].write || elem.ops[0].src != ((e - 1) & 1) ||
+               elem.ops[1].src != !((e - 1) & 1) || elem.complement || elem.bg_set != 0;
+    }
+    cmb_prog_element(18, &elem);
+    bad += elem.kind != CMB_KIND_END;
+    expect_ll("select 11 elements as specified", bad, 0);
+  }
+}
+
+/* Type table rows of the inter-port test */
+static void test_two_port_types(void)
+{
+  const struct cmb_type *te = &cmb_types[TE];
+  static const int paired[CMB_NUM_TYPES] = {8, 6, 6, 8, 3, 2, 1, 2, 1, 1, 2, 3, 4, 3, 4, 1, 1, 2};
+  int t;
+
+  expect_ll("te depth", te->depth, 48);
+  expect_ll("te width", te->width, 10);
+  expect_ll("te kind", te->kind, CMB_MEM_1R1W);
+  expect_ll("te mux", te->mux, 4);
+  expect_ll("te rows", te->rows, 12);
+  expect_ll("te spares", te->spare_rows * 10 + te->spare_cols, 11);
+  expect_ll("te latency", te->latency, 2);
+  expect_ll("te organization", te->org, CMB_ORG_INTERLEAVED);
+  expect_ll("te mask", te->mask_bytes * 10 + te->byte_bits, 25);
+  expect_ll("te scramble", te->row_twist * 100 + te->col_reverse * 10 + te->odd_mirror, 110);
+  expect_ll("te weights", te->weight * 10 + te->pair_weight, 12);
+  expect_ll("w16 past the build types", CMB_TYPE_W16, CMB_NUM_TYPES);
+  expect_ll("w16 name", strcmp(cmb_types[CMB_TYPE_W16].name, "w16"), 0);
+  for (t = 0; t < CMB_NUM_TYPES; t++) {
+    expect_ll("paired weight", cmb_types[t].pair_weight, paired[t]);
+    if (cmb_types[t].kind != CMB_MEM_1R1W)
+      expect_ll("paired weight of a type that never pairs", cmb_types[t].pair_weight, cmb_types[t].weight);
+  }
 }
 
 /* Op streams of the ROM programs and a few RAM programs */
 static void test_streams(void)
 {
   static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160,
-                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0};
+                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0, 480};
   struct elem_spec spec;
   int write, addr, t, i, bad;
   uint32_t mask;
@@ -354,8 +466,8 @@ static void test_streams(void)
       snprintf(what, sizeof(what), "March C- launches %s", cmb_types[type].name);
       expect_ll(what, cmb_model_type_launched(type), !cmb_is_rom(type));
     }
-    cmb_model_select_program(11);
-    expect_ll("select 11 refused", cmb_model_check_program(), 1);
+    cmb_model_select_program(12);
+    expect_ll("select 12 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(15);
     expect_ll("select 15 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(CMB_PROG_MATS_PLUS);
@@ -1631,6 +1743,7 @@ int main(void)
   test_scramble();
   test_backgrounds();
   test_check();
+  test_two_port_types();
   test_streams();
   test_fault_free();
   test_detection();
