@@ -224,6 +224,7 @@ void cmb_fmem_clear(struct cmb_fmem *mem)
   int address;
 
   mem->previous = -1;
+  mem->pair_cycle = -1;
   if (mem->content)
     memcpy(mem->cells, mem->content, (size_t)mem->depth * sizeof(cmb_word));
   else
@@ -233,6 +234,17 @@ void cmb_fmem_clear(struct cmb_fmem *mem)
   for (address = 0; address < mem->depth; address++)
     if (mem->head[address] >= 0)
       settle_word(mem, address);
+}
+
+/* Read and write of one cycle on the two ports; both accesses of that cycle look it up */
+void cmb_fmem_pair(struct cmb_fmem *mem, int read_address, int write_address, const cmb_word *data, uint32_t mask,
+                   long long cycle)
+{
+  mem->pair_cycle = cycle;
+  mem->pair_read = read_address;
+  mem->pair_write = write_address;
+  mem->pair_data = *data;
+  cmb_mask_bits(&cmb_types[mem->type], mask, &mem->pair_bits);
 }
 
 static int cell(const struct cmb_fmem *mem, int address, int bit)

@@ -66,6 +66,7 @@ void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long numbe
   record->elem = pass->elem;
   record->iteration = pass->iteration;
   record->op_index = op->op_index;
+  record->paired = op->paired;
   record->low = -1;
 
   for (bit = 0; bit < CMB_DATA_BITS; bit++) {
@@ -142,7 +143,7 @@ void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t wor
   words[0] = ((uint32_t)session & 0x3ffu) | ((uint32_t)record->mem & 0xffu) << 10 |
              ((uint32_t)record->address & 0x1fffu) << 18 | CMB_LOG_VALID;
   words[1] = ((uint32_t)record->elem & 0x3fu) | ((uint32_t)record->iteration & 0x3ffu) << 6 |
-             ((uint32_t)record->op_index & 0x7u) << 16;
+             ((uint32_t)record->op_index & 0x7u) << 16 | ((uint32_t)record->paired & 1u) << 19;
   words[2] = ((uint32_t)record->low & 0xffu) | ((uint32_t)record->high & 0xffu) << 8 |
              ((uint32_t)record->count & 0xfu) << 16;
 }
@@ -156,6 +157,7 @@ void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int 
   record->elem = (int)(words[1] & 0x3fu);
   record->iteration = (int)(words[1] >> 6 & 0x3ffu);
   record->op_index = (int)(words[1] >> 16 & 0x7u);
+  record->paired = (int)(words[1] >> 19 & 1u);
   record->low = (int)(words[2] & 0xffu);
   record->high = (int)(words[2] >> 8 & 0xffu);
   record->count = (int)(words[2] >> 16 & 0xfu);
@@ -216,5 +218,5 @@ int cmb_model_get_log(int mem, int number, svBitVecVal *record)
 
 int cmb_model_log_well_formed(const svBitVecVal *record)
 {
-  return (record[0] & CMB_LOG_VALID) != 0 && (record[1] >> 19) == 0 && (record[2] >> 20) == 0;
+  return (record[0] & CMB_LOG_VALID) != 0 && (record[1] >> 20) == 0 && (record[2] >> 20) == 0;
 }

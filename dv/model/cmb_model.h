@@ -98,6 +98,9 @@ void cmb_model_random_faults(int mem, int kind, int count, int seed);
 void cmb_model_predict(void);
 int cmb_model_op_count(int mem);
 void cmb_model_get_op(int mem, int index, int *write, int *addr, svBitVecVal *data, svBitVecVal *mask);
+int cmb_model_op_paired(int mem, int index);
+long long cmb_model_paired_reads(int mem_type);
+int cmb_model_charged_weight(int mem_type);
 int cmb_model_fail(int mem);
 void cmb_model_col_fail(int mem, svBitVecVal *vector);
 int cmb_model_fail_read_count(int mem);
@@ -173,6 +176,8 @@ void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal
 void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
 void cmb_mem_write_bits(int mem, int addr, const svBitVecVal *data, const svBitVecVal *enables, long long cycle);
 void cmb_mem_read_bits(int mem, int addr, svBitVecVal *data, const svBitVecVal *enables, long long cycle);
+void cmb_mem_pair(int mem, int rd_addr, int wr_addr, const svBitVecVal *data, const svBitVecVal *mask,
+                  long long cycle);
 
 /* Redundancy analysis: one slot per memory or testbench instance */
 void cmb_ra_begin(int slot, int mem_type, const svBitVecVal *live);
@@ -207,6 +212,9 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function void cmb_model_get_op(int mem, int index, output int write,
  *                                                 output int addr, output bit [255:0] data,
  *                                                 output bit [31:0] mask);
+ *   import "DPI-C" function int cmb_model_op_paired(int mem, int index);
+ *   import "DPI-C" function longint cmb_model_paired_reads(int mem_type);
+ *   import "DPI-C" function int cmb_model_charged_weight(int mem_type);
  *   import "DPI-C" function int cmb_model_fail(int mem);
  *   import "DPI-C" function void cmb_model_col_fail(int mem, output bit [255:0] vector);
  *   import "DPI-C" function int cmb_model_fail_read_count(int mem);
@@ -272,6 +280,8 @@ void cmb_ra_map_print(int slot);
  *                                                   input bit [255:0] enables, input longint cycle);
  *   import "DPI-C" function void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data,
  *                                                  input bit [255:0] enables, input longint cycle);
+ *   import "DPI-C" function void cmb_mem_pair(int mem, int rd_addr, int wr_addr, input bit [255:0] data,
+ *                                             input bit [31:0] mask, input longint cycle);
  *   import "DPI-C" function void cmb_ra_begin(int slot, int mem_type, input bit [67:0] live);
  *   import "DPI-C" function void cmb_ra_fail(int slot, int row, input bit [255:0] vector);
  *   import "DPI-C" function int cmb_ra_end(int slot, output bit [67:0] solution, output int new_alloc,

@@ -118,12 +118,19 @@ struct cmb_slot {
   uint8_t op_index;
 };
 
-/* One pass of one memory type, or one retention delay */
+/* One pass of one memory type, or one retention delay. Ops count issue
+   cycles; the listed ops add the paired reads, each right after its write. */
 struct cmb_pass {
   int is_delay;
   long long delay;
   long long start;
   long long ops;
+  long long list_start;
+  long long listed;
+  int pair;
+  int pair_src;
+  int writes;
+  long long *paired_before;
   int elem;
   int iteration;
   int descending;
@@ -141,6 +148,7 @@ struct cmb_stream {
   int npass;
   struct cmb_pass *pass;
   long long total_ops;
+  long long total_listed;
 };
 
 struct cmb_fault {
@@ -175,6 +183,11 @@ struct cmb_fmem {
   uint8_t *written;
   const cmb_word *content;
   int previous;
+  long long pair_cycle;
+  int pair_read;
+  int pair_write;
+  cmb_word pair_data;
+  cmb_word pair_bits;
 };
 
 /* Word helpers */
@@ -202,6 +215,8 @@ int cmb_walk_index(int depth, int complement, int descending, int step);
 void cmb_walk_coord(const struct cmb_type *type, int walk, int index, int *row, int *column);
 int cmb_address_of(const struct cmb_type *type, int row, int column);
 void cmb_coord_of(const struct cmb_type *type, int address, int *row, int *column);
+int cmb_neighbour(const struct cmb_type *type, int relation, int row, int column, int *next_row, int *next_column);
+int cmb_neighbour_address(const struct cmb_type *type, int relation, int address);
 
 /* Backgrounds */
 int cmb_bg_bit(const struct cmb_type *type, int set, int index, int row, int column, int bit);
@@ -210,9 +225,12 @@ void cmb_background(const struct cmb_type *type, int set, int index, int row, in
 /* Op stream */
 struct cmb_stream *cmb_stream_of(int type);
 int cmb_type_launched(int type);
+int cmb_type_paired(int type);
+int cmb_charged_weight(int type);
 void cmb_stream_forget(void);
 struct cmb_op {
   int write;
+  int paired;
   int address;
   int masked;
   int op_index;
@@ -220,7 +238,9 @@ struct cmb_op {
   uint32_t mask;
 };
 void cmb_stream_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
-const struct cmb_pass *cmb_stream_find(const struct cmb_stream *stream, long long index);
+int cmb_stream_pair(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *read);
+void cmb_stream_listed_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
+const struct cmb_pass *cmb_stream_find_listed(const struct cmb_stream *stream, long long index);
 
 /* Faulty memory */
 int cmb_fault_check(const struct cmb_type *type, const struct cmb_fault *fault);
@@ -236,6 +256,8 @@ void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data
                          long long cycle);
 void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const cmb_word *enables,
                         long long cycle);
+void cmb_fmem_pair(struct cmb_fmem *mem, int read_address, int write_address, const cmb_word *data, uint32_t mask,
+                   long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
 
 /* Fail log */
@@ -248,6 +270,7 @@ struct cmb_log_record {
   int elem;
   int iteration;
   int op_index;
+  int paired;
   int low;
   int high;
   int count;

@@ -378,17 +378,51 @@ static void main_read(struct cmb_fmem *work, const struct spare_store *store, co
     cmb_word_zero(data);
 }
 
-/* One run of the program under a repair register, every failing read going
-   to the log and the analysis. Returns the failing reads. */
+/* One read of the prediction against its expected data, a failing one going
+   to the log and the analysis. Returns 1 when it fails. */
+static int check_read(struct memory *memory, int run, struct cmb_fmem *work, struct spare_store *store,
+                      const struct cmb_repair *repair, const struct cmb_pass *pass, long long index,
+                      const struct cmb_op *op, long long cycle)
+{
+  const struct cmb_type *type = &cmb_types[memory->type];
+  int mem = (int)(memory - memories);
+  cmb_word actual, diff;
+  int differs = 0, row, column, i;
+
+  main_read(work, store, repair, op->address, &actual, cycle);
+  spare_read(memory, store, repair, op->address, &actual);
+  for (i = 0; i < CMB_DATA_WORDS; i++) {
+    diff.w[i] = actual.w[i] ^ op->data.w[i];
+    memory->col_fail.w[i] |= diff.w[i];
+    differs |= diff.w[i] != 0;
+  }
+  if (!differs)
+    return 0;
+  memory->fail = 1;
+  cmb_log_fail(mem, run, pass, index, op, &actual);
+  cmb_coord_of(type, op->address, &row, &column);
+  cmb_ra_fail_word(CMB_RA_PREDICT_SLOT, row, &diff);
+  if (memory->fail_reads < CMB_FAIL_KEEP) {
+    struct fail_read *record = &memory->first[memory->fail_reads];
+
+    record->op_index = (int)index;
+    record->address = op->address;
+    record->expected = op->data;
+    record->actual = actual;
+  }
+  memory->fail_reads++;
+  return 1;
+}
+
+/* One run of the program under a repair register. Index counts the listed
+   ops, cycle the issue cycles. Returns the failing reads. */
 static int predict_pass(struct memory *memory, int run, struct cmb_fmem *work, struct spare_store *store,
                         const struct cmb_repair *repair, long long *cycle)
 {
-  const struct cmb_type *type = &cmb_types[memory->type];
   struct cmb_stream *stream = cmb_stream_of(memory->type);
   long long index = 0;
-  int mem = (int)(memory - memories);
   int fails = 0;
-  int p, i;
+  int p;
 
   for (p = 0; p < stream->npass; p++) {
     const struct cmb_pass *pass = &stream->pass[p];
@@ -399,39 +433,24 @@ static int predict_pass(struct memory *memory, int run, struct cmb_fmem *work, s
       continue;
     }
     for (offset = 0; offset < pass->ops; offset++, index++, (*cycle)++) {
-      struct cmb_op op;
-      cmb_word actual, diff;
-      int differs = 0, row, column;
+      struct cmb_op op, paired;
+      int has_pair;
 
       cmb_stream_op(memory->type, pass, offset, &op);
-      if (op.write) {
-        main_write(work, store, repair, &op, *cycle);
-        spare_write(store, repair, op.address, &op.data, op.mask);
+      if (!op.write) {
+        fails += check_read(memory, run, work, store, repair, pass, index, &op, *cycle);
         continue;
       }
-      main_read(work, store, repair, op.address, &actual, *cycle);
-      spare_read(memory, store, repair, op.address, &actual);
-      for (i = 0; i < CMB_DATA_WORDS; i++) {
-        diff.w[i] = actual.w[i] ^ op.data.w[i];
-        memory->col_fail.w[i] |= diff.w[i];
-        differs |= diff.w[i] != 0;
-      }
-      if (!differs)
-        continue;
-      fails++;
-      memory->fail = 1;
-      cmb_log_fail(mem, run, pass, index, &op, &actual);
-      cmb_coord_of(type, op.address, &row, &column);
-      cmb_ra_fail_word(CMB_RA_PREDICT_SLOT, row, &diff);
-      if (memory->fail_reads < CMB_FAIL_KEEP) {
-        struct fail_read *record = &memory->first[memory->fail_reads];
 
-        record->op_index = (int)index;
-        record->address = op.address;
-        record->expected = op.data;
-        record->actual = actual;
+      /* The macro reads before it writes, so the paired read goes first */
+      has_pair = cmb_stream_pair(memory->type, pass, offset, &paired);
+      if (has_pair) {
+        cmb_fmem_pair(work, paired.address, op.address, &op.data, op.mask, *cycle);
+        fails += check_read(memory, run, work, store, repair, pass, index + 1, &paired, *cycle);
       }
-      memory->fail_reads++;
+      main_write(work, store, repair, &op, *cycle);
+      spare_write(store, repair, op.address, &op.data, op.mask);
+      index += has_pair;
     }
   }
   return fails;
@@ -668,28 +687,54 @@ int cmb_model_op_count(int mem)
 
   if (!memory)
     return 0;
-  return (int)cmb_stream_of(memory->type)->total_ops;
+  return (int)cmb_stream_of(memory->type)->total_listed;
+}
+
+static int listed_op(int mem, int index, struct cmb_op *op)
+{
+  struct memory *memory = declared(mem);
+  const struct cmb_pass *pass = NULL;
+
+  memset(op, 0, sizeof(*op));
+  op->address = -1;
+  if (memory && index >= 0) {
+    pass = cmb_stream_find_listed(cmb_stream_of(memory->type), index);
+    if (pass)
+      cmb_stream_listed_op(memory->type, pass, index - pass->list_start, op);
+    if (pass && cmb_is_rom(memory->type)) {
+      content_word(memory, op->address, &op->data);
+      op->mask = 0;
+    }
+  }
+  return pass != NULL;
+}
+
+int cmb_model_op_paired(int mem, int index)
+{
+  struct cmb_op op;
+
+  return listed_op(mem, index, &op) && op.paired;
+}
+
+long long cmb_model_paired_reads(int mem_type)
+{
+  if (!valid_type(mem_type))
+    return -1;
+  return cmb_stream_of(mem_type)->total_listed - cmb_stream_of(mem_type)->total_ops;
+}
+
+int cmb_model_charged_weight(int mem_type)
+{
+  if (!valid_type(mem_type))
+    return -1;
+  return cmb_charged_weight(mem_type);
 }
 
 void cmb_model_get_op(int mem, int index, int *write, int *addr, svBitVecVal *data, svBitVecVal *mask)
 {
-  struct memory *memory = declared(mem);
-  const struct cmb_stream *stream;
-  const struct cmb_pass *pass;
   struct cmb_op op;
 
-  memset(&op, 0, sizeof(op));
-  op.address = -1;
-  if (memory && index >= 0) {
-    stream = cmb_stream_of(memory->type);
-    pass = cmb_stream_find(stream, index);
-    if (pass)
-      cmb_stream_op(memory->type, pass, index - pass->start, &op);
-    if (pass && cmb_is_rom(memory->type)) {
-      content_word(memory, op.address, &op.data);
-      op.mask = 0;
-    }
-  }
+  listed_op(mem, index, &op);
   *write = op.write;
   *addr = op.address;
   cmb_word_to_sv(&op.data, data);
@@ -774,7 +819,8 @@ long long cmb_model_ops_per_memory(int mem_type)
 }
 
 /* max(longest memory, ceil(sum of weight x ops / budget)) over every declared
-   memory whose type takes part in the program */
+   memory whose type takes part in the program. Ops are issue cycles, and a
+   flagged two-port type is charged its paired weight. */
 long long cmb_model_schedule_bound(int budget)
 {
   long long longest = 0, area = 0, spread;
@@ -788,12 +834,12 @@ long long cmb_model_schedule_bound(int budget)
 
     if (!memory->declared || !cmb_type_launched(memory->type))
       continue;
-    if (cmb_types[memory->type].weight > budget)
+    if (cmb_charged_weight(memory->type) > budget)
       return -1;
     ops = cmb_stream_of(memory->type)->total_ops;
     if (ops > longest)
       longest = ops;
-    area += ops * cmb_types[memory->type].weight;
+    area += ops * cmb_charged_weight(memory->type);
   }
   spread = (area + budget - 1) / budget;
   return spread > longest ? spread : longest;
@@ -832,6 +878,19 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle)
   if (memory)
     cmb_fmem_read(&memory->storage, addr, &word, cycle);
   cmb_word_to_sv(&word, data);
+}
+
+/* A cycle with both ports busy, given before its read and its write */
+void cmb_mem_pair(int mem, int rd_addr, int wr_addr, const svBitVecVal *data, const svBitVecVal *mask,
+                  long long cycle)
+{
+  struct memory *memory = declared(mem);
+  cmb_word word;
+
+  if (!memory)
+    return;
+  cmb_word_from_sv(&word, data);
+  cmb_fmem_pair(&memory->storage, rd_addr, wr_addr, &word, mask[0], cycle);
 }
 
 /* Accesses limited to some bits: the macro model leaves out the cells that a live spare replaces */

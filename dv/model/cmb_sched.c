@@ -107,7 +107,7 @@ static int choose(const struct sched_state *state, long long now, long long last
   }
   if (best < 0)
     return -1;
-  if (cmb_types[state->list[best].type].weight <= state->free_budget)
+  if (cmb_charged_weight(state->list[best].type) <= state->free_budget)
     return best;
 
   /* Backfill: the first candidate in the same order that fits and ends in time */
@@ -119,7 +119,7 @@ static int choose(const struct sched_state *state, long long now, long long last
 
     if (!state->pending[i] || free_context(state, group, now) < 0)
       continue;
-    if (cmb_types[memory->type].weight > state->free_budget)
+    if (cmb_charged_weight(memory->type) > state->free_budget)
       continue;
     if (end >= 0 && now + cmb_sched_type_cycles(memory->type) > end)
       continue;
@@ -147,7 +147,7 @@ int cmb_sched_sessions(const struct cmb_sched_memory *list, int count, int colla
   state.collars = collars;
   state.free_budget = budget;
   for (i = 0; i < count; i++) {
-    if (cmb_types[list[i].type].weight > budget)
+    if (cmb_charged_weight(list[i].type) > budget)
       return -1;
     state.pending[i] = list[i].passes > 0;
     left += list[i].passes;
@@ -177,7 +177,7 @@ int cmb_sched_sessions(const struct cmb_sched_memory *list, int count, int colla
     chosen = now - last_choice >= LAUNCH_CYCLES ? choose(&state, now, last_choice) : -1;
     if (chosen >= 0) {
       struct batch *batch = &state.batch[state.batches++];
-      int group = list[chosen].mem / collars, type = list[chosen].type, weight = cmb_types[type].weight;
+      int group = list[chosen].mem / collars, type = list[chosen].type, weight = cmb_charged_weight(type);
 
       batch->group = group;
       batch->context = free_context(&state, group, now);

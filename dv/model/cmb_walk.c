@@ -62,6 +62,43 @@ void cmb_coord_of(const struct cmb_type *type, int address, int *row, int *colum
   *row = twist_row(type, address / type->mux);
 }
 
+/* Physical neighbour at a pair relation; none past the array's edges */
+int cmb_neighbour(const struct cmb_type *type, int relation, int row, int column, int *next_row, int *next_column)
+{
+  *next_row = row;
+  *next_column = column;
+  switch (relation) {
+  case CMB_PAIR_COL_NEXT:
+    (*next_column)++;
+    break;
+  case CMB_PAIR_COL_PREV:
+    (*next_column)--;
+    break;
+  case CMB_PAIR_ROW_NEXT:
+    (*next_row)++;
+    break;
+  case CMB_PAIR_ROW_PREV:
+    (*next_row)--;
+    break;
+  default:
+    return 0;
+  }
+  return *next_row >= 0 && *next_row < type->rows && *next_column >= 0 && *next_column < type->mux &&
+         *next_row * type->mux + *next_column < type->depth;
+}
+
+int cmb_neighbour_address(const struct cmb_type *type, int relation, int address)
+{
+  int row, column, next_row, next_column;
+
+  if (address < 0 || address >= type->depth)
+    return -1;
+  cmb_coord_of(type, address, &row, &column);
+  if (!cmb_neighbour(type, relation, row, column, &next_row, &next_column))
+    return -1;
+  return cmb_address_of(type, next_row, next_column);
+}
+
 void cmb_model_coord(int mem_type, int addr, int *row, int *column)
 {
   *row = -1;
@@ -87,8 +124,10 @@ static void free_stream(struct cmb_stream *stream)
 {
   int i;
 
-  for (i = 0; i < stream->npass; i++)
+  for (i = 0; i < stream->npass; i++) {
     free(stream->pass[i].slots);
+    free(stream->pass[i].paired_before);
+  }
   free(stream->pass);
   memset(stream, 0, sizeof(*stream));
 }
@@ -112,6 +151,7 @@ static struct cmb_pass *new_pass(struct cmb_stream *stream, int *size)
   pass = &stream->pass[stream->npass++];
   memset(pass, 0, sizeof(*pass));
   pass->start = stream->total_ops;
+  pass->list_start = stream->total_listed;
   return pass;
 }
 
@@ -166,7 +206,30 @@ static void add_march(struct cmb_stream *stream, int *size, const struct cmb_typ
   }
   pass->per_address = n;
   pass->ops = (long long)n * type->depth;
+  pass->listed = pass->ops;
   stream->total_ops += pass->ops;
+
+  /* Paired reads per step, one for each write whose neighbour exists */
+  for (k = 0; k < n; k++)
+    pass->writes += pass->slots[k].write;
+  if (type->kind == CMB_MEM_1R1W && elem->pair != CMB_PAIR_OFF && pass->writes > 0) {
+    int step, row, column, next_row, next_column;
+
+    pass->pair = elem->pair;
+    pass->pair_src = elem->pair_src;
+    pass->paired_before = (long long *)malloc((size_t)(type->depth + 1) * sizeof(long long));
+    pass->paired_before[0] = 0;
+    for (step = 0; step < type->depth; step++) {
+      cmb_walk_coord(type, pass->walk, cmb_walk_index(type->depth, pass->complement, pass->descending, step), &row,
+                     &column);
+      pass->paired_before[step + 1] = pass->paired_before[step] +
+                                      (cmb_neighbour(type, pass->pair, row, column, &next_row, &next_column)
+                                           ? pass->writes
+                                           : 0);
+    }
+    pass->listed += pass->paired_before[type->depth];
+  }
+  stream->total_listed += pass->listed;
 
   if (elem->bg_mode == CMB_BGM_LOOP)
     index = iteration + elem->bg_index;
@@ -266,6 +329,34 @@ int cmb_type_launched(int type)
   return 0;
 }
 
+/* Whether the type's memories are charged their paired weight: a two-port
+   type that takes part in a paired march element with a write op */
+int cmb_type_paired(int type)
+{
+  struct cmb_elem elem;
+  int length = cmb_prog_length();
+  int e, k;
+
+  if (type < 0 || type >= CMB_SIM_TYPES || cmb_types[type].kind != CMB_MEM_1R1W || cmb_prog_check())
+    return 0;
+  for (e = 0; e < length; e++) {
+    cmb_prog_element(e, &elem);
+    if (elem.kind == CMB_KIND_END)
+      break;
+    if (elem.kind != CMB_KIND_MARCH || elem.pair == CMB_PAIR_OFF || !takes_part(&cmb_types[type], &elem))
+      continue;
+    for (k = 0; k < elem.op_count; k++)
+      if (elem.ops[k].write)
+        return 1;
+  }
+  return 0;
+}
+
+int cmb_charged_weight(int type)
+{
+  return cmb_type_paired(type) ? cmb_types[type].pair_weight : cmb_types[type].weight;
+}
+
 struct cmb_stream *cmb_stream_of(int type)
 {
   struct cmb_stream *stream = &streams[type];
@@ -275,7 +366,7 @@ struct cmb_stream *cmb_stream_of(int type)
   return stream;
 }
 
-const struct cmb_pass *cmb_stream_find(const struct cmb_stream *stream, long long index)
+const struct cmb_pass *cmb_stream_find_listed(const struct cmb_stream *stream, long long index)
 {
   int low = 0, high = stream->npass;
 
@@ -283,12 +374,82 @@ const struct cmb_pass *cmb_stream_find(const struct cmb_stream *stream, long lon
     int middle = (low + high) / 2;
     const struct cmb_pass *pass = &stream->pass[middle];
 
-    if (pass->start + pass->ops > index)
+    if (pass->list_start + pass->listed > index)
       high = middle;
     else
       low = middle + 1;
   }
   return low < stream->npass ? &stream->pass[low] : NULL;
+}
+
+/* The paired read of the write issued at offset, if it has one. It expects
+   the background at the neighbour under the pass's pair source, unmasked. */
+int cmb_stream_pair(int type_number, const struct cmb_pass *pass, long long offset, struct cmb_op *read)
+{
+  const struct cmb_type *type = &cmb_types[type_number];
+  const struct cmb_slot *slot;
+  int step, row, column, next_row, next_column, i;
+
+  if (!pass->pair)
+    return 0;
+  slot = &pass->slots[offset % pass->per_address];
+  step = (int)(offset / pass->per_address);
+  if (!slot->write)
+    return 0;
+  cmb_walk_coord(type, pass->walk, cmb_walk_index(type->depth, pass->complement, pass->descending, step), &row,
+                 &column);
+  if (!cmb_neighbour(type, pass->pair, row, column, &next_row, &next_column))
+    return 0;
+
+  memset(read, 0, sizeof(*read));
+  read->paired = 1;
+  read->address = cmb_address_of(type, next_row, next_column);
+  read->op_index = slot->op_index;
+  read->data = pass->pattern[pass->pair_src >> 1][next_row & 1][next_column];
+  if (pass->pair_src & 1) {
+    cmb_word ones;
+
+    cmb_word_ones(&ones, type->width);
+    for (i = 0; i < CMB_DATA_WORDS; i++)
+      read->data.w[i] ^= ones.w[i];
+  }
+  return 1;
+}
+
+/* Op at an offset of the listed stream: find the step, then walk its slots */
+void cmb_stream_listed_op(int type_number, const struct cmb_pass *pass, long long offset, struct cmb_op *op)
+{
+  const struct cmb_type *type = &cmb_types[type_number];
+  long long rest;
+  int low, high, step, k;
+
+  if (!pass->paired_before) {
+    cmb_stream_op(type_number, pass, offset, op);
+    return;
+  }
+  low = 0;
+  high = type->depth - 1;
+  while (low < high) {
+    int middle = (low + high + 1) / 2;
+
+    if ((long long)middle * pass->per_address + pass->paired_before[middle] <= offset)
+      low = middle;
+    else
+      high = middle - 1;
+  }
+  step = low;
+  rest = offset - ((long long)step * pass->per_address + pass->paired_before[step]);
+  for (k = 0; k < pass->per_address; k++) {
+    long long cycle = (long long)step * pass->per_address + k;
+
+    if (rest-- == 0) {
+      cmb_stream_op(type_number, pass, cycle, op);
+      return;
+    }
+    if (cmb_stream_pair(type_number, pass, cycle, op) && rest-- == 0)
+      return;
+  }
+  cmb_stream_op(type_number, pass, (long long)step * pass->per_address, op);
 }
 
 void cmb_stream_op(int type_number, const struct cmb_pass *pass, long long offset, struct cmb_op *op)
@@ -302,6 +463,7 @@ void cmb_stream_op(int type_number, const struct cmb_pass *pass, long long offse
   cmb_walk_coord(type, pass->walk, index, &row, &column);
   op->address = cmb_address_of(type, row, column);
   op->write = slot->write;
+  op->paired = 0;
   op->masked = slot->masked;
   op->op_index = slot->op_index;
   op->data = pass->pattern[slot->src >> 1][row & 1][column];

@@ -62,6 +62,9 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function void cmb_model_get_op(int mem, int index, output int write,
                                                 output int addr, output bit [255:0] data,
                                                 output bit [31:0] mask);
+  import "DPI-C" function int cmb_model_op_paired(int mem, int index);
+  import "DPI-C" function longint cmb_model_paired_reads(int mem_type);
+  import "DPI-C" function int cmb_model_charged_weight(int mem_type);
   import "DPI-C" function int cmb_model_fail(int mem);
   import "DPI-C" function void cmb_model_col_fail(int mem, output bit [255:0] vector);
   import "DPI-C" function int cmb_model_fail_read_count(int mem);
@@ -144,6 +147,8 @@ package cmb_model_dpi_pkg;
                                                   input bit [255:0] enables, input longint cycle);
   import "DPI-C" function void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data,
                                                  input bit [255:0] enables, input longint cycle);
+  import "DPI-C" function void cmb_mem_pair(int mem, int rd_addr, int wr_addr, input bit [255:0] data,
+                                            input bit [31:0] mask, input longint cycle);
 
   // Redundancy analysis
   import "DPI-C" function void cmb_ra_begin(int slot, int mem_type, input bit [67:0] live);

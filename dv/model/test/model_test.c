@@ -1737,6 +1737,150 @@ static void test_rom(void)
   expect_ll("ROM storage unchanged by the prediction", mem_read(mem, 5), 0x8005f0u);
 }
 
+/* Paired reads of the two-port program: the listed stream, a failing paired
+   read in the log, and the charged weights */
+static void test_paired_stream(void)
+{
+  static const int types[5] = {TC, TE, LD, FIFO, TA};
+  struct elem_spec spec;
+  uint32_t words[3], mask;
+  cmb_word data;
+  char what[96];
+  int write, addr, op, t, i;
+
+  cmb_model_reset();
+  for (t = 0; t < 5; t++)
+    cmb_model_add_memory(t, types[t]);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  for (t = 0; t < 5; t++) {
+    const struct cmb_type *type = &cmb_types[types[t]];
+    long long pairs = 0;
+
+    if (type->kind == CMB_MEM_1R1W)
+      pairs = 4LL * (2 * type->rows * (type->mux - 1) + 2 * (type->rows - 1) * type->mux);
+    snprintf(what, sizeof(what), "select 11 issue ops on %s", type->name);
+    expect_ll(what, cmb_model_ops_per_memory(types[t]), 34LL * type->depth);
+    snprintf(what, sizeof(what), "select 11 paired reads on %s", type->name);
+    expect_ll(what, cmb_model_paired_reads(types[t]), pairs);
+    snprintf(what, sizeof(what), "select 11 listed ops on %s", type->name);
+    expect_ll(what, cmb_model_op_count(t), 34LL * type->depth + pairs);
+    snprintf(what, sizeof(what), "select 11 charged weight of %s", type->name);
+    expect_ll(what, cmb_model_charged_weight(types[t]), type->kind == CMB_MEM_1R1W ? type->pair_weight : type->weight);
+  }
+
+  /* te element 1 from physical (0, 0): column select 1 is address 2 (reversed) */
+  get_op(1, 48, &write, &addr, &data, &mask);
+  expect_ll("te op 48 reads address 0", write * 100 + addr, 0);
+  get_op(1, 49, &write, &addr, &data, &mask);
+  expect_ll("te op 49 writes not D at 0", write * 100 + addr, 100);
+  expect_ll("te op 49 data", data.w[0], 0x3ff);
+  expect_ll("te op 49 not paired", cmb_model_op_paired(1, 49), 0);
+  get_op(1, 50, &write, &addr, &data, &mask);
+  expect_ll("te op 50 paired read at address 2", write * 100 + addr, 2);
+  expect_ll("te op 50 expects D", data.w[0], 0);
+  expect_ll("te op 50 no mask", mask, 0);
+  expect_ll("te op 50 paired", cmb_model_op_paired(1, 50), 1);
+  get_op(1, 51, &write, &addr, &data, &mask);
+  expect_ll("te op 51 reads address 2", write * 100 + addr, 2);
+  expect_ll("te op 51 not paired", cmb_model_op_paired(1, 51), 0);
+  get_op(1, 57, &write, &addr, &data, &mask);
+  expect_ll("te op 57 reads the last column select (address 3)", write * 100 + addr, 3);
+  get_op(1, 58, &write, &addr, &data, &mask);
+  expect_ll("te op 58 writes address 3 alone", write * 100 + addr, 103);
+  get_op(1, 59, &write, &addr, &data, &mask);
+  expect_ll("te op 59 reads row 1", write * 100 + addr, 4);
+  expect_ll("te op 59 not paired", cmb_model_op_paired(1, 59), 0);
+  expect_ll("ta never pairs", cmb_model_op_paired(4, 49), 0);
+  expect_ll("index past the stream", cmb_model_op_paired(1, cmb_model_op_count(1)), 0);
+  {
+    int paired = 0, bad = 0, previous_write = 0;
+
+    for (i = 0; i < cmb_model_op_count(1); i++) {
+      int is_paired = cmb_model_op_paired(1, i);
+
+      get_op(1, i, &write, &addr, &data, &mask);
+      paired += is_paired;
+      bad += is_paired && (write || !previous_write);
+      previous_write = write;
+    }
+    expect_ll("te paired reads in the listing", paired, cmb_model_paired_reads(TE));
+    expect_ll("te paired reads follow writes", bad, 0);
+  }
+
+  /* Stuck-at 1 at te address 2 bit 0: the paired read of op 50 sees it first */
+  cmb_model_reset();
+  cmb_model_add_memory(3, TE);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  cmb_model_add_fault(3, CMB_FAULT_STUCK_AT, 2, 0, 0, 0, 1, 0);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  cmb_model_predict();
+  log_fields(3, 0, &op, words);
+  expect_ll("te first failing op is the paired read", op, 50);
+  expect_ll("te paired record word 0", words[0], CMB_LOG_VALID | 3 << 10 | 2 << 18);
+  expect_ll("te paired record word 1 (element 1, op 1, paired)", words[1], 1 | 1 << 16 | 1 << 19);
+  expect_ll("te paired record word 2", words[2], 1 << 16);
+  expect_ll("paired record well formed", cmb_model_log_well_formed(words), 1);
+  log_fields(3, 1, &op, words);
+  expect_ll("te next failing op is the read of address 2", op, 51);
+  expect_ll("te plain record word 1", words[1], 1);
+  words[1] |= 1u << 20;
+  expect_ll("bit 20 of word 1 still refused", cmb_model_log_well_formed(words), 0);
+  {
+    svBitVecVal vector[8];
+    int fail_op, fail_addr;
+    svBitVecVal expected[8], actual[8];
+
+    cmb_model_col_fail(3, vector);
+    expect_ll("te column fail bit 0", vector[0], 1);
+    cmb_model_get_fail_read(3, 0, &fail_op, &fail_addr, expected, actual);
+    expect_ll("te first fail read op", fail_op, 50);
+    expect_ll("te first fail read address", fail_addr, 2);
+  }
+
+  /* Budget: te charged 2 under select 11, 1 under March C- */
+  cmb_model_reset();
+  cmb_model_add_memory(0, TE);
+  cmb_model_add_memory(1, TA);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  cmb_model_set_budget(1);
+  cmb_model_predict();
+  expect_ll("te and ta over budget 1 under select 11", cmb_model_sessions(), 0);
+  expect_ll("select 11 bound refused at budget 1", cmb_model_schedule_bound(1), -1);
+  expect_ll("select 11 bound at budget 4", cmb_model_schedule_bound(4),
+            (34LL * 48 * 2 + 34LL * 64 * 2 + 3) / 4 > 34LL * 64 ? (34LL * 48 * 2 + 34LL * 64 * 2 + 3) / 4
+                                                                : 34LL * 64);
+  expect_ll("select 11 bound at budget 2", cmb_model_schedule_bound(2), 34LL * 48 + 34LL * 64);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  expect_ll("te charged its weight under March C-", cmb_model_charged_weight(TE), 1);
+  expect_ll("March C- bound at budget 1 with te and ta", cmb_model_schedule_bound(1), -1);
+  cmb_model_set_enable(1, 0);
+  cmb_model_set_budget(1);
+  cmb_model_predict();
+  expect_ll("te alone at budget 1 under March C-", cmb_model_sessions(), 1);
+
+  /* A paired element without a write flags nothing; one with a write does */
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_D), 0);
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  spec.pair = CMB_PAIR_COL_NEXT;
+  load_elem(1, &spec);
+  load_end(2);
+  expect_ll("paired reads only: not flagged", cmb_model_charged_weight(TE), 1);
+  expect_ll("paired reads only: no paired read", cmb_model_paired_reads(TE), 0);
+  spec = march(CMB_ORDER_DOWN, 2, R(CMB_SRC_D), W(CMB_SRC_ND));
+  spec.pair = CMB_PAIR_ROW_NEXT;
+  spec.walk = 1;
+  load_elem(1, &spec);
+  expect_ll("paired write: flagged", cmb_model_charged_weight(TE), 2);
+  expect_ll("paired write: fifo flagged", cmb_model_charged_weight(FIFO), 8);
+  expect_ll("paired write: spad keeps its weight", cmb_model_charged_weight(SPAD), 8);
+  expect_ll("fast-row ROW_NEXT paired reads on te", cmb_model_paired_reads(TE), 11 * 4);
+  spec.intra = 2;
+  load_elem(1, &spec);
+  expect_ll("paired element te does not take part in: not flagged", cmb_model_charged_weight(TE), 1);
+}
+
 int main(void)
 {
   test_walk();
@@ -1751,6 +1895,7 @@ int main(void)
   test_retention();
   test_results();
   test_log();
+  test_paired_stream();
   test_repair_passes();
   test_spare_storage();
   test_sessions();
