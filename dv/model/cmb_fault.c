@@ -24,7 +24,9 @@ static int is_decoder(int kind)
 
 static int in_range(int value, int low, int high) { return value >= low && value <= high; }
 
-int cmb_is_rom_fault(int kind) { return kind >= CMB_FAULT_ROM_BIT && kind < CMB_FAULT_ALL_KINDS; }
+int cmb_is_rom_fault(int kind) { return kind >= CMB_FAULT_ROM_BIT && kind <= CMB_FAULT_ROM_PREVIOUS; }
+
+int cmb_is_pair_fault(int kind) { return kind >= CMB_FAULT_PAIR_READ && kind <= CMB_FAULT_PAIR_WRITE; }
 
 int cmb_fault_check(const struct cmb_type *type, const struct cmb_fault *fault)
 {
@@ -34,6 +36,10 @@ int cmb_fault_check(const struct cmb_type *type, const struct cmb_fault *fault)
   /* ROM kinds on ROM types only, and SRAM kinds never on them */
   if (cmb_is_rom_fault(fault->kind) != (type->kind == CMB_MEM_ROM))
     return 0;
+  if (cmb_is_pair_fault(fault->kind))
+    return type->kind == CMB_MEM_1R1W && in_range(fault->addr, 0, last_addr) && in_range(fault->bit, 0, last_bit) &&
+           in_range(fault->value, 0, fault->kind == CMB_FAULT_PAIR_WRITE ? 1 : 3) &&
+           in_range(fault->param, CMB_PAIR_COL_NEXT, CMB_PAIR_ROW_PREV);
   if (fault->kind == CMB_FAULT_ROM_COLUMN)
     return in_range(fault->addr, 0, type->mux - 1) && in_range(fault->bit, 0, last_bit) &&
            in_range(fault->value, 0, 1);
@@ -136,6 +142,9 @@ void cmb_fault_random(const struct cmb_type *type, int kind, uint64_t *state, st
       fault->value = pick(state, 3);
   } else if (kind == CMB_FAULT_C_STATE) {
     fault->param = pick(state, 2);
+  } else if (cmb_is_pair_fault(kind)) {
+    fault->value = pick(state, kind == CMB_FAULT_PAIR_WRITE ? 2 : 4);
+    fault->param = CMB_PAIR_COL_NEXT + pick(state, 4);
   }
 }
 
@@ -425,6 +434,11 @@ void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data
       if (fault->kind == CMB_FAULT_TRANSITION && cmb_word_bit(&old, fault->bit) != fault->value &&
           cmb_word_bit(&next, fault->bit) == fault->value)
         cmb_word_set_bit(&next, fault->bit, !fault->value);
+      if (fault->kind == CMB_FAULT_PAIR_WRITE && cmb_word_bit(&old, fault->bit) != fault->value &&
+          cmb_word_bit(&next, fault->bit) == fault->value && mem->pair_cycle == cycle &&
+          mem->pair_write == address &&
+          cmb_neighbour_address(&cmb_types[mem->type], fault->param, w) == mem->pair_read)
+        cmb_word_set_bit(&next, fault->bit, !fault->value);
     }
     mem->cells[w] = next;
 
@@ -514,6 +528,14 @@ static void rom_read(struct cmb_fmem *mem, int address, cmb_word *data)
   rom_word(mem, address, data);
 }
 
+/* A read of the pin address beside a write whose neighbour at the fault's relation is the victim */
+static int beside_write(const struct cmb_fmem *mem, int address, const struct cmb_fault *fault, long long cycle)
+{
+  return mem->pair_cycle == cycle && mem->pair_read == address &&
+         cmb_neighbour_address(&cmb_types[mem->type], fault->param, mem->pair_write) == fault->addr &&
+         cmb_word_bit(&mem->pair_bits, fault->bit) && cmb_word_bit(&mem->pair_data, fault->bit) == (fault->value & 1);
+}
+
 /* Bits not set in enables are not sensed: they read 0, and neither a read
    disturb on them nor a disturb coupling with them as aggressor fires */
 void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const cmb_word *enables,
@@ -562,6 +584,13 @@ void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const
           if (!fault->param)
             cmb_word_set_bit(&seen[n], fault->bit, !held);
         }
+      }
+      if ((fault->kind == CMB_FAULT_PAIR_READ || fault->kind == CMB_FAULT_PAIR_READ_FLIP) && fault->addr == w &&
+          cmb_word_bit(enables, fault->bit) && cell(mem, w, fault->bit) == fault->value >> 1 &&
+          beside_write(mem, address, fault, cycle)) {
+        cmb_word_set_bit(&seen[n], fault->bit, !(fault->value >> 1));
+        if (fault->kind == CMB_FAULT_PAIR_READ_FLIP)
+          set_cell(mem, w, fault->bit, !(fault->value >> 1));
       }
       if (fault->kind == CMB_FAULT_DISTURB_CPL && fault->aggr_addr == w && cmb_word_bit(enables, fault->aggr_bit) &&
           disturbs(fault, 0, &held, &held))

@@ -28,7 +28,12 @@ enum cmb_fault_kind {
   CMB_FAULT_ROM_COLUMN   = 14, /* ROM bit at column select addr reads value in every row */
   CMB_FAULT_ROM_DECODER  = 15, /* ROM addr reads aggr_addr's word (value 0), the AND (1) or the OR (2) of both */
   CMB_FAULT_ROM_PREVIOUS = 16, /* ROM read of addr directly after a read of aggr_addr returns aggr_addr's word */
-  CMB_FAULT_ALL_KINDS    = 17
+  CMB_FAULT_PAIR_READ    = 17, /* two-port: read of addr beside a write at relation param, written bit = value
+                                  bit 0 and cell = value bit 1, returns the inverse of the cell */
+  CMB_FAULT_PAIR_READ_FLIP = 18, /* as PAIR_READ, and the cell flips */
+  CMB_FAULT_PAIR_WRITE   = 19, /* two-port: write of addr beside a read of its neighbour at relation param
+                                  leaves bit unchanged where it would go from the inverse to value */
+  CMB_FAULT_ALL_KINDS    = 20
 };
 
 /* Intra-word fault classes of the fault simulator */

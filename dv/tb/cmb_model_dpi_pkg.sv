@@ -22,7 +22,12 @@ package cmb_model_dpi_pkg;
   localparam int FAULT_ROM_COLUMN   = 14;
   localparam int FAULT_ROM_DECODER  = 15;
   localparam int FAULT_ROM_PREVIOUS = 16;
-  localparam int FAULT_ALL_KINDS    = 17;
+
+  // Inter-port fault kinds, on two-port types only
+  localparam int FAULT_PAIR_READ      = 17;
+  localparam int FAULT_PAIR_READ_FLIP = 18;
+  localparam int FAULT_PAIR_WRITE     = 19;
+  localparam int FAULT_ALL_KINDS      = 20;
 
   // ROM verdicts
   localparam int ROM_NO_VERDICT = 0;

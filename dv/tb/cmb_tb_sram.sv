@@ -8,6 +8,9 @@ module cmb_tb_sram
 ) (
   input  logic                                    clk,
   input  logic                                    check_en,
+  // Functional traffic may read and write one address in a cycle, so only test
+  // mode is held to the two-port rule. Left open, the rule is not checked.
+  input  logic                                    test_mode = 1'b0,
   input  longint                                  cycle,
   input  logic                                    rd_en,
   input  logic [ADDR_W-1:0]                       rd_addr,
@@ -161,6 +164,11 @@ module cmb_tb_sram
         $error("mem %0d: single-port macro sees read and write in one cycle", MEM);
         errors++;
       end
+      if (KIND.kind == MEM_1R1W && test_mode === 1'b1 && rd_en === 1'b1 && wr_en === 1'b1 &&
+          rd_addr === wr_addr) begin
+        $error("mem %0d: two-port macro sees read and write at address %0h in one cycle", MEM, rd_addr);
+        errors++;
+      end
       if (ROM && wr_en !== 1'b0) begin
         $error("mem %0d: ROM sees write enable %b at address %0h", MEM, wr_en, wr_addr);
         errors++;
@@ -198,6 +206,13 @@ module cmb_tb_sram
       foreach (spare_row_data[k, c]) spare_row_data[k][c] = '0;
       foreach (spare_col_data[k, p, c]) spare_col_data[k][p][c] = 1'b0;
       seen_epoch = epoch;
+    end
+
+    // Both ports busy: the model applies the inter-port faults of this cycle's pair
+    if (KIND.kind == MEM_1R1W && rd_en === 1'b1 && wr_en === 1'b1 && !$isunknown({rd_addr, wr_addr}) &&
+        rd_addr < KIND.depth && wr_addr < KIND.depth) begin
+      mask = (KIND.mask_bytes == 0) ? '1 : wr_mask;
+      cmb_mem_pair(MEM, int'(rd_addr), int'(wr_addr), wr_data, mask, cycle);
     end
 
     if (rd_en === 1'b1 && !$isunknown(rd_addr) && rd_addr < KIND.depth) begin

@@ -1881,6 +1881,54 @@ static void test_paired_stream(void)
   expect_ll("paired element te does not take part in: not flagged", cmb_model_charged_weight(TE), 1);
 }
 
+/* Inter-port faults on te: hand-worked firing under select 11, silence under March C- */
+static void test_pair_faults(void)
+{
+  uint32_t words[3];
+  int op;
+
+  cmb_model_reset();
+  cmb_model_add_memory(0, TE);
+  cmb_model_add_memory(1, SPAD);
+  cmb_model_add_memory(2, RA);
+  expect_ll("pair read on a single-port type refused",
+            cmb_model_add_fault(1, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1, CMB_PAIR_COL_NEXT), -1);
+  expect_ll("pair write on a ROM refused", cmb_model_add_fault(2, CMB_FAULT_PAIR_WRITE, 2, 0, 0, 0, 1, 1), -1);
+  expect_ll("relation 0 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1, 0), -1);
+  expect_ll("relation 5 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_READ_FLIP, 2, 0, 0, 0, 1, 5), -1);
+  expect_ll("read value 4 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 4, 1), -1);
+  expect_ll("write value 2 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_WRITE, 2, 0, 0, 0, 2, 1), -1);
+  expect_ll("bit past the width refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_WRITE, 2, 10, 0, 0, 1, 1), -1);
+
+  /* Written 1 beside a victim holding 0: element 1's write at 0 with its paired read of 2 */
+  expect_ll("pair read at te 2 (written 1, cell 0)", detects(CMB_PROG_TWO_PORT, TE, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1,
+                                                           CMB_PAIR_COL_NEXT), 1);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  expect_ll("pair read: one failing read only", cmb_model_log_count(0), 1);
+  log_fields(0, 0, &op, words);
+  expect_ll("pair read: the paired read of op 49", op, 50);
+  expect_ll("pair read: record word 1", words[1], 1 | 1 << 16 | 1 << 19);
+  expect_ll("pair read under March C-", detects(CMB_PROG_MARCH_CM, TE, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1,
+                                                CMB_PAIR_COL_NEXT), 0);
+
+  /* The flipping kind is also seen by the read of address 2 that follows */
+  detects(CMB_PROG_TWO_PORT, TE, CMB_FAULT_PAIR_READ_FLIP, 2, 0, 0, 0, 1, CMB_PAIR_COL_NEXT);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  log_fields(0, 1, &op, words);
+  expect_ll("pair read flip: the next read of address 2 fails too", op, 51);
+  expect_ll("pair read flip: plain record", words[1], 1);
+
+  /* Write of 1 at address 0 beside the read of address 2 does not take; element 2 reads it */
+  expect_ll("pair write at te 0", detects(CMB_PROG_TWO_PORT, TE, CMB_FAULT_PAIR_WRITE, 0, 0, 0, 0, 1,
+                                          CMB_PAIR_COL_NEXT), 1);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  log_fields(0, 0, &op, words);
+  expect_ll("pair write: element 2 reads address 0 first", op, 48 + 48 * 2 + 12 * 3);
+  expect_ll("pair write: record word 1", words[1], 2);
+  expect_ll("pair write under March C-", detects(CMB_PROG_MARCH_CM, TE, CMB_FAULT_PAIR_WRITE, 0, 0, 0, 0, 1,
+                                                 CMB_PAIR_COL_NEXT), 0);
+}
+
 int main(void)
 {
   test_walk();
@@ -1896,6 +1944,7 @@ int main(void)
   test_results();
   test_log();
   test_paired_stream();
+  test_pair_faults();
   test_repair_passes();
   test_spare_storage();
   test_sessions();
