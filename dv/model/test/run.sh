@@ -17,5 +17,8 @@ cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/model_test" "$here/mod
 cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/fault_sim" "$here/fault_sim.c" "$here"/../*.c
 "$out/fault_sim"
 
+cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/pair_sim" "$here/pair_sim.c" "$here"/../*.c
+"$out/pair_sim"
+
 cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/rom_sim" "$here/rom_sim.c" "$here"/../*.c
 "$out/rom_sim" "$root"
