@@ -82,11 +82,15 @@ room.
   end with such an element after their loop, which has to carry the loop's
   count fields again.
 - An element with loop index mode outside a loop runs as iteration 0.
-- A program select other than 0 to 10 holds no program, so the check refuses
+- A program select other than 0 to 11 holds no program, so the check refuses
   it for the missing END.
 - The signature flag (bit 57) is read on march elements only. The check
   refuses a signature element with the write, hammer or byte-mask flag on any
   of its first ``op count`` ops, and ops past the count are not looked at.
+- The pair field (bits 60:58) and pair source (bits 62:61) are read on march
+  elements only, so a delay element with a reserved pair value passes. The
+  check applies the specification's pair refusals to the first ``op count``
+  ops, so a masked write past the count does not refuse a paired element.
 - The ROM encodes ⇕ as order "either".
 
 Op at the pins
@@ -113,6 +117,16 @@ address, the data and a mask.
 
 On a ROM every op is a read, its data is the content word at its address
 (what a fault-free ROM returns) and its mask is 0.
+
+On a two-port type a paired element's writes carry paired reads, and the
+op numbers count them: a paired read is the op right after its write, reads
+the neighbour's logical address, expects the pass's background at the
+neighbour under the pair source, and has mask 0. ``cmb_model_op_paired``
+gives 1 for it, and its write is the op before it, issued in the same cycle.
+Under select 11 the te stream starts element 1 with op 48, a read of address
+0, then op 49 writes ¬D there and op 50 reads D at address 2, which is
+physical (0, 1) after the column reverse. The write of (0, 3) at op 58 has
+no neighbour at column + 1 and goes alone.
 
 A masked read expects the source data in its enabled bytes and the inverse in
 the others. For example, ta (two bytes of 8 bits) reading D = 0 with mask
@@ -237,6 +251,29 @@ the values held and not on the op.
      - forced victim value
      - the state of the other bits
      - while every other bit of the word holds param, the victim holds value
+   * - 17
+     - paired read
+     - victim addr, bit
+     - bit 0 the written bit, bit 1 the victim's state
+     - relation 1 to 4 from the written word to addr
+     - a read of addr in the cycle of a write whose neighbour at relation
+       param is addr, where the write enables bit with value bit 0 and the
+       cell holds value bit 1, returns the inverse of the cell in that bit.
+       The cell keeps its value
+   * - 18
+     - paired read and flip
+     - as 17
+     - as 17
+     - as 17
+     - as 17, and the cell takes the inverse too
+   * - 19
+     - paired write
+     - victim addr, bit
+     - target of the failing transition
+     - relation 1 to 4 from addr to the word read
+     - a write of addr in the cycle of a read of its neighbour at relation
+       param leaves bit unchanged where it would take it from not value to
+       value
 
 The order inside one access matters in a few cases, and the model fixes it as
 follows.
@@ -258,9 +295,10 @@ unknown kind, an address or bit outside the type, a coupling whose two cells
 are the same, a decoder fault from an address to itself, or a value or param
 outside the table. Fields that a kind does not use are ignored.
 
-Kinds 0 to 12 apply to SRAM types and kinds 13 to 16 to ROM types (see
-"ROMs" below). ``cmb_model_add_fault`` refuses a kind on a type of the other
-kind, and ``cmb_model_random_faults`` adds nothing there.
+Kinds 0 to 12 apply to SRAM types, kinds 13 to 16 to ROM types (see "ROMs"
+below) and kinds 17 to 19 to two-port types (see "Two-port memories").
+``cmb_model_add_fault`` refuses a kind on any other type, and
+``cmb_model_random_faults`` adds nothing there.
 
 Random faults
 ~~~~~~~~~~~~~
@@ -268,7 +306,8 @@ Random faults
 ``cmb_model_random_faults`` draws its faults from a SplitMix64 generator
 seeded from the seed, memory number and kind, so a seed always gives the same
 list. Half of the couplings of kinds 5 to 7 are intra-word, and kinds 10 to
-12 always are. Random disturb couplings use param 0 and 1 only. The retention threshold is drawn
+12 always are. Random disturb couplings use param 0 and 1 only, and random
+inter-port faults draw the relation from 1 to 4. The retention threshold is drawn
 from 1 to 64 times the depth, so a march element without a delay never reaches
 it but a delay of the right length does.
 
@@ -307,7 +346,8 @@ record, in op order: memory number, logical address, element index (the
 element's position in the program, delay elements counted), loop iteration (0
 outside a loop), op index within the element (a hammer op repeats its index),
 and the syndrome of the B data bits, which is the lowest and highest failing
-bit and the failing bit count saturating at 15. ``cmb_model_set_diag_mode``
+bit and the failing bit count saturating at 15. A paired read's record has
+the paired bit (word 1 bit 19) set and the op index of its write. ``cmb_model_set_diag_mode``
 takes MODE.DIAG_MODE and decides how many of them the log shows: none in
 go/no-go, the first one in first-fail mode and all of them in full-log mode.
 The mode can be set before or after the prediction.
@@ -387,8 +427,8 @@ ROMs
 ----
 
 The ROM types brom, lrom, ra and rb sit in the type table with their kind,
-scramble, weight and signature polynomial, so the model has 17 types (and
-the fault simulator's 16-bit type after them, as number 17).
+scramble, weight and signature polynomial. With te after them the model has
+18 types, and the fault simulator's 16-bit type w16 follows as number 18.
 
 Content
 ~~~~~~~
@@ -602,8 +642,118 @@ of memory 1 with row 19 comes out as ``0xC3A5_5A3C``, ``0xFFF1_000E``,
 The scheduling bound for a budget is max(longest memory, ceil(sum of weight x
 ops / budget)) over every declared memory, each memory counted as enabled. It
 is -1 where a memory's weight exceeds the budget, since START would then be
-refused with BUDGET_ERR. For the chip table under March C- the bound is
-300,374 cycles at budget 120 and 4,505,600 at budget 8.
+refused with BUDGET_ERR. Ops here are issue cycles, so paired reads add
+nothing, and the weight is the charged one (see "Two-port memories"). For
+the chip table under March C- the bound is 300,374 cycles at budget 120 and
+4,505,600 at budget 8.
+
+Two-port memories
+-----------------
+
+A paired element makes a two-port memory read its read port in the cycle of
+each write, at the written cell's physical neighbour. The pass keeps the
+relation and the pair source, and for each step of its walk the count of
+paired reads before it, so the op stream stays a binary search: first over
+the passes by listed op number, then over the steps of the pass. Issue
+cycles do not move, since a paired read takes the cycle of its write, so the
+retention clock, the scheduler's cycle counts and ``cmb_model_ops_per_memory``
+count the ops without the paired reads. A single-port type and a ROM get no
+paired reads.
+
+The prediction runs a paired cycle as the macro model does: the read first,
+then the write. A failing paired read counts as any failing read: it sets the
+fail flag and the column-fail vector, goes to the RA at the neighbour's
+physical row, and is kept as a fail read and a log record.
+
+Charged weight
+~~~~~~~~~~~~~~
+
+A two-port type is flagged when it takes part (loop counts left out) in a
+march element with a pair other than 0 and a write among its first ``op
+count`` ops. Under select 11 every two-port type is flagged. A flagged type is
+charged its paired weight in the budget check, in the batch weights of the
+sessions and in the scheduling bound, and every other type its weight. So
+under select 11 a te (weight 1, paired weight 2) with a ta (weight 2) refuses
+a budget of 1, and the bound at budget 2 is 34 x 48 + 34 x 64 = 3,808 cycles.
+
+Macro model
+~~~~~~~~~~~
+
+The inter-port faults need both accesses of a cycle. Before the read and the
+write of a cycle with both ports busy, ``cmb_tb_sram`` calls ``cmb_mem_pair``
+with both addresses, the write data, the write mask and the cycle, and the
+storage keeps them for that cycle only. A read or write of another cycle, or
+at another address, does not see them. The macro model also flags a read and
+a write of one address in one cycle on a two-port macro in test mode, from
+its ``test_mode`` input (the collar's ``mem_test``). The testbench's random
+functional traffic can read and write one address in a cycle, so the check is
+off while ``test_mode`` is low or left open.
+
+Inter-port fault simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pair_sim`` first checks select 11 on every type of the table: 34 issue ops
+per word on every SRAM type and none on a ROM, no fail on a fault-free
+memory, and on two-port types one paired read per write where the neighbour
+exists, counted per written word. That is 16 for a word away from the edges
+and 4 fewer for each missing neighbour. Then it places every inter-port fault
+on tc, te and ld: every victim cell and bit for which the relation has a
+neighbour, kinds 17 and 18 with the four values and kind 19 with both, and
+runs select 11 and March C- (select 2) on each. The faults of one word and
+one kind, value and relation touch disjoint bits and each fires on its own
+bit only, so they run together and the column-fail vector tells which ones a
+program detected. On te every fault also runs alone, and the two outcomes
+must agree.
+
+The run fails unless select 11 detects every fault and March C- none. The
+counts below are from ``make model-test``, which takes about 13 seconds of
+CPU for this part.
+
+.. list-table:: Inter-port faults detected (select 11 / March C-)
+   :header-rows: 1
+
+   * - type
+     - relation
+     - paired read
+     - paired read and flip
+     - paired write
+   * - tc (32 x 12, mux 2)
+     - column + 1 or - 1, each
+     - 768 / 0 of 768
+     - 768 / 0 of 768
+     - 384 / 0 of 384
+   * - tc
+     - row + 1 or - 1, each
+     - 1,440 / 0 of 1,440
+     - 1,440 / 0 of 1,440
+     - 720 / 0 of 720
+   * - te (48 x 10, mux 4)
+     - column + 1 or - 1, each
+     - 1,440 / 0 of 1,440
+     - 1,440 / 0 of 1,440
+     - 720 / 0 of 720
+   * - te
+     - row + 1 or - 1, each
+     - 1,760 / 0 of 1,760
+     - 1,760 / 0 of 1,760
+     - 880 / 0 of 880
+   * - ld (128 x 64, mux 2)
+     - column + 1 or - 1, each
+     - 16,384 / 0 of 16,384
+     - 16,384 / 0 of 16,384
+     - 8,192 / 0 of 8,192
+   * - ld
+     - row + 1 or - 1, each
+     - 32,256 / 0 of 32,256
+     - 32,256 / 0 of 32,256
+     - 16,128 / 0 of 16,128
+
+March C- never reads and writes in one cycle, so none of these faults can
+fire under it. Select 11 catches a disturbed read at the paired read itself,
+and a write that did not take at the next element's read of the written word.
+
+Paired reads per memory under select 11 are 368 on tc, 640 on te, 1,520 on ld
+and 28,640 on fifo.
 
 API
 ---
@@ -622,7 +772,7 @@ API
    * - ``void cmb_model_set_program_word(int elem, int word, int value)``
      - writes program RAM word 0 to 3 of element 0 to 31
    * - ``void cmb_model_select_program(int sel)``
-     - 0 program RAM, 1 to 10 the built-in programs
+     - 0 program RAM, 1 to 11 the built-in programs
    * - ``int cmb_model_check_program()``
      - 0 when START would run, 1 when it would be refused with PROG_ERR
    * - ``int cmb_model_add_fault(int mem, int kind, int addr, int bit_index, int aggr_addr, int aggr_bit, int value, int param)``
@@ -632,10 +782,17 @@ API
    * - ``void cmb_model_predict()``
      - runs the prediction
    * - ``int cmb_model_op_count(int mem)``
-     - number of ops of the memory
+     - number of ops of the memory, paired reads included
    * - ``void cmb_model_get_op(int mem, int index, output int write, output int addr, output bit [255:0] data, output bit [31:0] mask)``
      - op number index, as in the table above. An index out of range gives
        address -1
+   * - ``int cmb_model_op_paired(int mem, int index)``
+     - 1 when op index is a paired read, in the cycle of op index - 1
+   * - ``longint cmb_model_paired_reads(int mem_type)``
+     - paired reads of one memory of the type under the selected program
+   * - ``int cmb_model_charged_weight(int mem_type)``
+     - the weight the scheduler charges for the type under the selected
+       program (its paired weight when flagged)
    * - ``int cmb_model_fail(int mem)``
      - 1 when a read of the memory fails
    * - ``void cmb_model_col_fail(int mem, output bit [255:0] vector)``
@@ -661,7 +818,8 @@ API
    * - ``int cmb_model_type_launched(int mem_type)``
      - 1 when the type takes part in a march element of the program
    * - ``longint cmb_model_ops_per_memory(int mem_type)``
-     - op count of one memory of the type under the selected program
+     - issue cycles of one memory of the type under the selected program
+       (its ops without the paired reads)
    * - ``longint cmb_model_schedule_bound(int budget)``
      - the scheduling bound, or -1
    * - ``void cmb_model_set_diag_mode(int mode)``
@@ -740,6 +898,8 @@ API
      - a macro write of the enabled bits only
    * - ``void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data, input bit [255:0] enables, input longint cycle)``
      - a macro read of the enabled bits only, the others read 0
+   * - ``void cmb_mem_pair(int mem, int rd_addr, int wr_addr, input bit [255:0] data, input bit [31:0] mask, input longint cycle)``
+     - a two-port cycle with both ports busy, given before its read and write
 
 Note that a DPI import needs ``input`` written before ``longint cycle`` in
 ``cmb_mem_read``, because an argument without a direction takes the one before
@@ -882,6 +1042,13 @@ The fault simulator's own checks come first: the new fault kinds on short
 hand-worked op lists, and each class's list size against the document's
 counts, with no repeated, illegal or non-restricted entry.
 
+- two-port memories: the te row and the paired weights, the pair decode and
+  every pair refusal of the program check, the elements of select 11, the te
+  stream around element 1 by hand, a stuck-at cell first seen by a paired
+  read with its record, column-fail vector and fail read, the charged weight
+  in the sessions and the bound, the flag rule (a paired element without a
+  write, and one that te takes no part in), and each inter-port kind by hand
+  on te under select 11 and March C-, with its refusals;
 - ROMs: the signature element's program check, the launch rule under a
   delays-only program, a signature program and March C-, the budget and the
   scheduling bound, one register step of ra and rb by hand, the verdict,
@@ -890,8 +1057,9 @@ counts, with no repeated, illegal or non-restricted entry.
 
 ``run.sh`` then builds and runs the intra-word fault simulator (below), which
 prints a coverage line per program and type and ``TEST PASSED`` when nothing
-targeted is missed, and the ROM fault simulator and golden check (above).
-``make model-test`` runs all three in about 20 seconds.
+targeted is missed, the inter-port fault simulator (see "Two-port
+memories"), and the ROM fault simulator and golden check (above).
+``make model-test`` runs all four in about 30 seconds.
 
 Intra-word fault simulator
 --------------------------
