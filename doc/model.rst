@@ -640,8 +640,8 @@ of memory 1 with row 19 comes out as ``0xC3A5_5A3C``, ``0xFFF1_000E``,
 ``0x0000_04D2`` and ``0x0E88_93C3``.
 
 The scheduling bound for a budget is max(longest memory, ceil(sum of weight x
-ops / budget)) over every declared memory, each memory counted as enabled. It
-is -1 where a memory's weight exceeds the budget, since START would then be
+ops / budget)) over every declared memory that ``cmb_model_set_enable`` leaves
+enabled. It is -1 where such a memory's weight exceeds the budget, since START would then be
 refused with BUDGET_ERR. Ops here are issue cycles, so paired reads add
 nothing, and the weight is the charged one (see "Two-port memories"). For
 the chip table under March C- the bound is 300,374 cycles at budget 120 and

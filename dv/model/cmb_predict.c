@@ -819,7 +819,7 @@ long long cmb_model_ops_per_memory(int mem_type)
 }
 
 /* max(longest memory, ceil(sum of weight x ops / budget)) over every declared
-   memory whose type takes part in the program. Ops are issue cycles, and a
+   and enabled memory whose type takes part in the program. Ops are issue cycles, and a
    flagged two-port type is charged its paired weight. */
 long long cmb_model_schedule_bound(int budget)
 {
@@ -832,7 +832,7 @@ long long cmb_model_schedule_bound(int budget)
     const struct memory *memory = &memories[m];
     long long ops;
 
-    if (!memory->declared || !cmb_type_launched(memory->type))
+    if (!memory->declared || memory->disabled || !cmb_type_launched(memory->type))
       continue;
     if (cmb_charged_weight(memory->type) > budget)
       return -1;

@@ -1857,6 +1857,9 @@ static void test_paired_stream(void)
   cmb_model_set_budget(1);
   cmb_model_predict();
   expect_ll("te alone at budget 1 under March C-", cmb_model_sessions(), 1);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  expect_ll("select 11 bound leaves out a disabled memory", cmb_model_schedule_bound(2), 34LL * 48);
+  cmb_model_set_enable(1, 1);
 
   /* A paired element without a write flags nothing; one with a write does */
   cmb_model_select_program(CMB_PROG_RAM);
