@@ -9,9 +9,9 @@
 #define CMB_DATA_BITS  256
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
-#define CMB_NUM_TYPES  17
-#define CMB_SIM_TYPES  18
-#define CMB_TYPE_W16   17
+#define CMB_NUM_TYPES  18
+#define CMB_SIM_TYPES  19
+#define CMB_TYPE_W16   18
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
@@ -36,6 +36,14 @@ enum cmb_org { CMB_ORG_ADJACENT = 0, CMB_ORG_INTERLEAVED = 1, CMB_ORG_SUBARRAY =
 enum cmb_kind { CMB_KIND_MARCH = 0, CMB_KIND_DELAY = 1, CMB_KIND_END = 2, CMB_KIND_RSVD = 3 };
 enum cmb_order { CMB_ORDER_UP = 0, CMB_ORDER_DOWN = 1, CMB_ORDER_EITHER = 2, CMB_ORDER_RSVD = 3 };
 enum cmb_src { CMB_SRC_D = 0, CMB_SRC_ND = 1, CMB_SRC_P = 2, CMB_SRC_NP = 3 };
+enum cmb_pair {
+  CMB_PAIR_OFF = 0,
+  CMB_PAIR_COL_NEXT = 1,
+  CMB_PAIR_COL_PREV = 2,
+  CMB_PAIR_ROW_NEXT = 3,
+  CMB_PAIR_ROW_PREV = 4,
+  CMB_PAIR_RELATIONS = 5
+};
 enum cmb_bg_mode { CMB_BGM_FIXED = 0, CMB_BGM_LOOP = 1, CMB_BGM_LAST = 2, CMB_BGM_RSVD = 3 };
 enum cmb_loop_mode { CMB_LOOP_FIXED = 0, CMB_LOOP_LOG2B = 1, CMB_LOOP_B = 2, CMB_LOOP_RSVD = 3 };
 
@@ -55,6 +63,7 @@ struct cmb_type {
   int latency;
   int org;
   int weight;
+  int pair_weight;
   int mask_bytes;
   int byte_bits;
   int row_twist;
@@ -63,7 +72,7 @@ struct cmb_type {
   uint32_t sig_taps;
 };
 
-/* The chip's types, then a 16-bit adjacent type that only the fault simulator uses */
+/* The build types, then a 16-bit adjacent type that only the fault simulator uses */
 extern const struct cmb_type cmb_types[CMB_SIM_TYPES];
 int cmb_is_rom(int type);
 void cmb_sig_poly(const struct cmb_type *type, cmb_word *poly);
@@ -88,6 +97,8 @@ struct cmb_elem {
   int intra;
   int invert;
   int signature;
+  int pair;
+  int pair_src;
   int loop_begin;
   int loop_end;
   int loop_mode;
@@ -107,12 +118,19 @@ struct cmb_slot {
   uint8_t op_index;
 };
 
-/* One pass of one memory type, or one retention delay */
+/* One pass of one memory type, or one retention delay. Ops count issue
+   cycles; the listed ops add the paired reads, each right after its write. */
 struct cmb_pass {
   int is_delay;
   long long delay;
   long long start;
   long long ops;
+  long long list_start;
+  long long listed;
+  int pair;
+  int pair_src;
+  int writes;
+  long long *paired_before;
   int elem;
   int iteration;
   int descending;
@@ -130,6 +148,7 @@ struct cmb_stream {
   int npass;
   struct cmb_pass *pass;
   long long total_ops;
+  long long total_listed;
 };
 
 struct cmb_fault {
@@ -164,6 +183,11 @@ struct cmb_fmem {
   uint8_t *written;
   const cmb_word *content;
   int previous;
+  long long pair_cycle;
+  int pair_read;
+  int pair_write;
+  cmb_word pair_data;
+  cmb_word pair_bits;
 };
 
 /* Word helpers */
@@ -191,6 +215,8 @@ int cmb_walk_index(int depth, int complement, int descending, int step);
 void cmb_walk_coord(const struct cmb_type *type, int walk, int index, int *row, int *column);
 int cmb_address_of(const struct cmb_type *type, int row, int column);
 void cmb_coord_of(const struct cmb_type *type, int address, int *row, int *column);
+int cmb_neighbour(const struct cmb_type *type, int relation, int row, int column, int *next_row, int *next_column);
+int cmb_neighbour_address(const struct cmb_type *type, int relation, int address);
 
 /* Backgrounds */
 int cmb_bg_bit(const struct cmb_type *type, int set, int index, int row, int column, int bit);
@@ -199,9 +225,12 @@ void cmb_background(const struct cmb_type *type, int set, int index, int row, in
 /* Op stream */
 struct cmb_stream *cmb_stream_of(int type);
 int cmb_type_launched(int type);
+int cmb_type_paired(int type);
+int cmb_charged_weight(int type);
 void cmb_stream_forget(void);
 struct cmb_op {
   int write;
+  int paired;
   int address;
   int masked;
   int op_index;
@@ -209,7 +238,9 @@ struct cmb_op {
   uint32_t mask;
 };
 void cmb_stream_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
-const struct cmb_pass *cmb_stream_find(const struct cmb_stream *stream, long long index);
+int cmb_stream_pair(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *read);
+void cmb_stream_listed_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
+const struct cmb_pass *cmb_stream_find_listed(const struct cmb_stream *stream, long long index);
 
 /* Faulty memory */
 int cmb_fault_check(const struct cmb_type *type, const struct cmb_fault *fault);
@@ -219,12 +250,15 @@ void cmb_fmem_free(struct cmb_fmem *mem);
 void cmb_fmem_clear(struct cmb_fmem *mem);
 void cmb_fmem_set_content(struct cmb_fmem *mem, const cmb_word *content);
 int cmb_is_rom_fault(int kind);
+int cmb_is_pair_fault(int kind);
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
 void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data, const cmb_word *enables,
                          long long cycle);
 void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const cmb_word *enables,
                         long long cycle);
+void cmb_fmem_pair(struct cmb_fmem *mem, int read_address, int write_address, const cmb_word *data, uint32_t mask,
+                   long long cycle);
 uint64_t cmb_random_next(uint64_t *state);
 
 /* Fail log */
@@ -237,6 +271,7 @@ struct cmb_log_record {
   int elem;
   int iteration;
   int op_index;
+  int paired;
   int low;
   int high;
   int count;

@@ -5,7 +5,8 @@
 
 #include "../cmb_model_int.h"
 
-enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, BROM = 13, RA = 15, RB = 16 };
+enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, LD = 12, BROM = 13, RA = 15,
+       RB = 16, TE = 17 };
 
 static int failures;
 static int checks;
@@ -27,6 +28,8 @@ struct elem_spec {
   int op_count;
   unsigned ops[8];
   int signature;
+  int pair;
+  int pair_src;
 };
 
 #define W(src) (1u | ((unsigned)(src) << 1))
@@ -44,7 +47,8 @@ static void load_elem(int index, const struct elem_spec *spec)
              (uint32_t)spec->bg_mode << 14 | (uint32_t)spec->bg_index << 16 | (uint32_t)spec->intra << 26 |
              (uint32_t)spec->loop_begin << 28 | (uint32_t)spec->loop_end << 29 | (uint32_t)spec->loop_mode << 30;
   words[1] = (uint32_t)spec->loop_count | (uint32_t)spec->hammer << 8 | (uint32_t)spec->mask_pattern << 16 |
-             (uint32_t)spec->delay_shift << 20 | (uint32_t)spec->signature << 25;
+             (uint32_t)spec->delay_shift << 20 | (uint32_t)spec->signature << 25 | (uint32_t)spec->pair << 26 |
+             (uint32_t)spec->pair_src << 29;
   for (k = 0; k < 8; k++) {
     int bit = 64 + 5 * k;
     uint64_t op = spec->ops[k] & 31u;
@@ -289,13 +293,121 @@ static void test_check(void)
   spec.kind = 3;
   load_elem(1, &spec);
   expect_ll("reserved kind refused", cmb_model_check_program(), 1);
+
+  /* Paired elements */
+  spec = march(CMB_ORDER_UP, 2, R(CMB_SRC_D), W(CMB_SRC_ND));
+  spec.pair = CMB_PAIR_ROW_PREV;
+  spec.pair_src = CMB_SRC_NP;
+  load_elem(0, &spec);
+  load_end(1);
+  expect_ll("paired element passes", cmb_model_check_program(), 0);
+  {
+    struct cmb_elem elem;
+
+    cmb_prog_element(0, &elem);
+    expect_ll("pair decoded", elem.pair, CMB_PAIR_ROW_PREV);
+    expect_ll("pair source decoded", elem.pair_src, CMB_SRC_NP);
+    expect_ll("ops beside the pair fields", elem.ops[1].write, 1);
+  }
+  for (e = 5; e <= 7; e++) {
+    spec.pair = e;
+    load_elem(0, &spec);
+    expect_ll("reserved pair value refused", cmb_model_check_program(), 1);
+  }
+  spec.pair = CMB_PAIR_COL_NEXT;
+  spec.complement = 1;
+  load_elem(0, &spec);
+  expect_ll("paired element with complement refused", cmb_model_check_program(), 1);
+  spec.pair = CMB_PAIR_OFF;
+  load_elem(0, &spec);
+  expect_ll("complement without a pair passes", cmb_model_check_program(), 0);
+  spec.complement = 0;
+  spec.pair = CMB_PAIR_COL_PREV;
+  spec.ops[1] = W(CMB_SRC_ND) | MASKED;
+  load_elem(0, &spec);
+  expect_ll("paired element with a masked write refused", cmb_model_check_program(), 1);
+  spec.ops[1] = W(CMB_SRC_ND);
+  spec.ops[0] = R(CMB_SRC_D) | MASKED;
+  load_elem(0, &spec);
+  expect_ll("paired element with a masked read passes", cmb_model_check_program(), 0);
+  spec.ops[0] = R(CMB_SRC_D);
+  spec.ops[2] = W(CMB_SRC_D) | MASKED;
+  load_elem(0, &spec);
+  expect_ll("masked write past op_count ignored", cmb_model_check_program(), 0);
+  spec.ops[2] = 0;
+  spec.ops[1] = W(CMB_SRC_ND) | HAMMER;
+  spec.hammer = 3;
+  load_elem(0, &spec);
+  expect_ll("paired hammer passes", cmb_model_check_program(), 0);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  spec.pair = CMB_PAIR_ROW_NEXT;
+  load_elem(0, &spec);
+  expect_ll("paired element without a write passes", cmb_model_check_program(), 0);
+  spec.signature = 1;
+  load_elem(0, &spec);
+  expect_ll("paired signature element refused", cmb_model_check_program(), 1);
+  memset(&spec, 0, sizeof(spec));
+  spec.kind = CMB_KIND_DELAY;
+  spec.delay_count = 4;
+  spec.pair = 7;
+  spec.complement = 1;
+  load_elem(0, &spec);
+  expect_ll("delay element ignores the pair field", cmb_model_check_program(), 0);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  expect_ll("select 11 passes the program check", cmb_model_check_program(), 0);
+  expect_ll("select 11 length", cmb_prog_length(), 19);
+  {
+    static const int pairs[19] = {0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3, 4, 4, 4, 4, 0, 0};
+    static const int sources[19] = {0, 0, 1, 1, 0, 1, 0, 0, 1, 0, 1, 1, 0, 1, 0, 0, 1, 0, 0};
+    struct cmb_elem elem;
+    int bad = 0;
+
+    for (e = 0; e < 19; e++) {
+      cmb_prog_element(e, &elem);
+      bad += elem.pair != pairs[e] || (pairs[e] && elem.pair_src != sources[e]);
+      if (e >= 1 && e <= 16)
+        bad += elem.op_count != 2 || elem.order != ((e - 1) & 2 ? CMB_ORDER_DOWN : CMB_ORDER_UP) ||
+               elem.ops[0].write || !elem.ops[1].write || elem.ops[0].src != ((e - 1) & 1) ||
+               elem.ops[1].src != !((e - 1) & 1) || elem.complement || elem.bg_set != 0;
+    }
+    cmb_prog_element(18, &elem);
+    bad += elem.kind != CMB_KIND_END;
+    expect_ll("select 11 elements as specified", bad, 0);
+  }
+}
+
+/* Type table rows of the inter-port test */
+static void test_two_port_types(void)
+{
+  const struct cmb_type *te = &cmb_types[TE];
+  static const int paired[CMB_NUM_TYPES] = {8, 6, 6, 8, 3, 2, 1, 2, 1, 1, 2, 3, 4, 3, 4, 1, 1, 2};
+  int t;
+
+  expect_ll("te depth", te->depth, 48);
+  expect_ll("te width", te->width, 10);
+  expect_ll("te kind", te->kind, CMB_MEM_1R1W);
+  expect_ll("te mux", te->mux, 4);
+  expect_ll("te rows", te->rows, 12);
+  expect_ll("te spares", te->spare_rows * 10 + te->spare_cols, 11);
+  expect_ll("te latency", te->latency, 2);
+  expect_ll("te organization", te->org, CMB_ORG_INTERLEAVED);
+  expect_ll("te mask", te->mask_bytes * 10 + te->byte_bits, 25);
+  expect_ll("te scramble", te->row_twist * 100 + te->col_reverse * 10 + te->odd_mirror, 110);
+  expect_ll("te weights", te->weight * 10 + te->pair_weight, 12);
+  expect_ll("w16 past the build types", CMB_TYPE_W16, CMB_NUM_TYPES);
+  expect_ll("w16 name", strcmp(cmb_types[CMB_TYPE_W16].name, "w16"), 0);
+  for (t = 0; t < CMB_NUM_TYPES; t++) {
+    expect_ll("paired weight", cmb_types[t].pair_weight, paired[t]);
+    if (cmb_types[t].kind != CMB_MEM_1R1W)
+      expect_ll("paired weight of a type that never pairs", cmb_types[t].pair_weight, cmb_types[t].weight);
+  }
 }
 
 /* Op streams of the ROM programs and a few RAM programs */
 static void test_streams(void)
 {
   static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160,
-                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0};
+                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0, 480};
   struct elem_spec spec;
   int write, addr, t, i, bad;
   uint32_t mask;
@@ -354,8 +466,8 @@ static void test_streams(void)
       snprintf(what, sizeof(what), "March C- launches %s", cmb_types[type].name);
       expect_ll(what, cmb_model_type_launched(type), !cmb_is_rom(type));
     }
-    cmb_model_select_program(11);
-    expect_ll("select 11 refused", cmb_model_check_program(), 1);
+    cmb_model_select_program(12);
+    expect_ll("select 12 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(15);
     expect_ll("select 15 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(CMB_PROG_MATS_PLUS);
@@ -1625,12 +1737,208 @@ static void test_rom(void)
   expect_ll("ROM storage unchanged by the prediction", mem_read(mem, 5), 0x8005f0u);
 }
 
+/* Paired reads of the two-port program: the listed stream, a failing paired
+   read in the log, and the charged weights */
+static void test_paired_stream(void)
+{
+  static const int types[5] = {TC, TE, LD, FIFO, TA};
+  struct elem_spec spec;
+  uint32_t words[3], mask;
+  cmb_word data;
+  char what[96];
+  int write, addr, op, t, i;
+
+  cmb_model_reset();
+  for (t = 0; t < 5; t++)
+    cmb_model_add_memory(t, types[t]);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  for (t = 0; t < 5; t++) {
+    const struct cmb_type *type = &cmb_types[types[t]];
+    long long pairs = 0;
+
+    if (type->kind == CMB_MEM_1R1W)
+      pairs = 4LL * (2 * type->rows * (type->mux - 1) + 2 * (type->rows - 1) * type->mux);
+    snprintf(what, sizeof(what), "select 11 issue ops on %s", type->name);
+    expect_ll(what, cmb_model_ops_per_memory(types[t]), 34LL * type->depth);
+    snprintf(what, sizeof(what), "select 11 paired reads on %s", type->name);
+    expect_ll(what, cmb_model_paired_reads(types[t]), pairs);
+    snprintf(what, sizeof(what), "select 11 listed ops on %s", type->name);
+    expect_ll(what, cmb_model_op_count(t), 34LL * type->depth + pairs);
+    snprintf(what, sizeof(what), "select 11 charged weight of %s", type->name);
+    expect_ll(what, cmb_model_charged_weight(types[t]), type->kind == CMB_MEM_1R1W ? type->pair_weight : type->weight);
+  }
+
+  /* te element 1 from physical (0, 0): column select 1 is address 2 (reversed) */
+  get_op(1, 48, &write, &addr, &data, &mask);
+  expect_ll("te op 48 reads address 0", write * 100 + addr, 0);
+  get_op(1, 49, &write, &addr, &data, &mask);
+  expect_ll("te op 49 writes not D at 0", write * 100 + addr, 100);
+  expect_ll("te op 49 data", data.w[0], 0x3ff);
+  expect_ll("te op 49 not paired", cmb_model_op_paired(1, 49), 0);
+  get_op(1, 50, &write, &addr, &data, &mask);
+  expect_ll("te op 50 paired read at address 2", write * 100 + addr, 2);
+  expect_ll("te op 50 expects D", data.w[0], 0);
+  expect_ll("te op 50 no mask", mask, 0);
+  expect_ll("te op 50 paired", cmb_model_op_paired(1, 50), 1);
+  get_op(1, 51, &write, &addr, &data, &mask);
+  expect_ll("te op 51 reads address 2", write * 100 + addr, 2);
+  expect_ll("te op 51 not paired", cmb_model_op_paired(1, 51), 0);
+  get_op(1, 57, &write, &addr, &data, &mask);
+  expect_ll("te op 57 reads the last column select (address 3)", write * 100 + addr, 3);
+  get_op(1, 58, &write, &addr, &data, &mask);
+  expect_ll("te op 58 writes address 3 alone", write * 100 + addr, 103);
+  get_op(1, 59, &write, &addr, &data, &mask);
+  expect_ll("te op 59 reads row 1", write * 100 + addr, 4);
+  expect_ll("te op 59 not paired", cmb_model_op_paired(1, 59), 0);
+  expect_ll("ta never pairs", cmb_model_op_paired(4, 49), 0);
+  expect_ll("index past the stream", cmb_model_op_paired(1, cmb_model_op_count(1)), 0);
+  {
+    int paired = 0, bad = 0, previous_write = 0;
+
+    for (i = 0; i < cmb_model_op_count(1); i++) {
+      int is_paired = cmb_model_op_paired(1, i);
+
+      get_op(1, i, &write, &addr, &data, &mask);
+      paired += is_paired;
+      bad += is_paired && (write || !previous_write);
+      previous_write = write;
+    }
+    expect_ll("te paired reads in the listing", paired, cmb_model_paired_reads(TE));
+    expect_ll("te paired reads follow writes", bad, 0);
+  }
+
+  /* Stuck-at 1 at te address 2 bit 0: the paired read of op 50 sees it first */
+  cmb_model_reset();
+  cmb_model_add_memory(3, TE);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  cmb_model_add_fault(3, CMB_FAULT_STUCK_AT, 2, 0, 0, 0, 1, 0);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  cmb_model_predict();
+  log_fields(3, 0, &op, words);
+  expect_ll("te first failing op is the paired read", op, 50);
+  expect_ll("te paired record word 0", words[0], CMB_LOG_VALID | 3 << 10 | 2 << 18);
+  expect_ll("te paired record word 1 (element 1, op 1, paired)", words[1], 1 | 1 << 16 | 1 << 19);
+  expect_ll("te paired record word 2", words[2], 1 << 16);
+  expect_ll("paired record well formed", cmb_model_log_well_formed(words), 1);
+  log_fields(3, 1, &op, words);
+  expect_ll("te next failing op is the read of address 2", op, 51);
+  expect_ll("te plain record word 1", words[1], 1);
+  words[1] |= 1u << 20;
+  expect_ll("bit 20 of word 1 still refused", cmb_model_log_well_formed(words), 0);
+  {
+    svBitVecVal vector[8];
+    int fail_op, fail_addr;
+    svBitVecVal expected[8], actual[8];
+
+    cmb_model_col_fail(3, vector);
+    expect_ll("te column fail bit 0", vector[0], 1);
+    cmb_model_get_fail_read(3, 0, &fail_op, &fail_addr, expected, actual);
+    expect_ll("te first fail read op", fail_op, 50);
+    expect_ll("te first fail read address", fail_addr, 2);
+  }
+
+  /* Budget: te charged 2 under select 11, 1 under March C- */
+  cmb_model_reset();
+  cmb_model_add_memory(0, TE);
+  cmb_model_add_memory(1, TA);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  cmb_model_set_budget(1);
+  cmb_model_predict();
+  expect_ll("te and ta over budget 1 under select 11", cmb_model_sessions(), 0);
+  expect_ll("select 11 bound refused at budget 1", cmb_model_schedule_bound(1), -1);
+  expect_ll("select 11 bound at budget 4", cmb_model_schedule_bound(4),
+            (34LL * 48 * 2 + 34LL * 64 * 2 + 3) / 4 > 34LL * 64 ? (34LL * 48 * 2 + 34LL * 64 * 2 + 3) / 4
+                                                                : 34LL * 64);
+  expect_ll("select 11 bound at budget 2", cmb_model_schedule_bound(2), 34LL * 48 + 34LL * 64);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  expect_ll("te charged its weight under March C-", cmb_model_charged_weight(TE), 1);
+  expect_ll("March C- bound at budget 1 with te and ta", cmb_model_schedule_bound(1), -1);
+  cmb_model_set_enable(1, 0);
+  cmb_model_set_budget(1);
+  cmb_model_predict();
+  expect_ll("te alone at budget 1 under March C-", cmb_model_sessions(), 1);
+  cmb_model_select_program(CMB_PROG_TWO_PORT);
+  expect_ll("select 11 bound leaves out a disabled memory", cmb_model_schedule_bound(2), 34LL * 48);
+  cmb_model_set_enable(1, 1);
+
+  /* A paired element without a write flags nothing; one with a write does */
+  cmb_model_select_program(CMB_PROG_RAM);
+  spec = march(CMB_ORDER_UP, 1, W(CMB_SRC_D), 0);
+  load_elem(0, &spec);
+  spec = march(CMB_ORDER_UP, 1, R(CMB_SRC_D), 0);
+  spec.pair = CMB_PAIR_COL_NEXT;
+  load_elem(1, &spec);
+  load_end(2);
+  expect_ll("paired reads only: not flagged", cmb_model_charged_weight(TE), 1);
+  expect_ll("paired reads only: no paired read", cmb_model_paired_reads(TE), 0);
+  spec = march(CMB_ORDER_DOWN, 2, R(CMB_SRC_D), W(CMB_SRC_ND));
+  spec.pair = CMB_PAIR_ROW_NEXT;
+  spec.walk = 1;
+  load_elem(1, &spec);
+  expect_ll("paired write: flagged", cmb_model_charged_weight(TE), 2);
+  expect_ll("paired write: fifo flagged", cmb_model_charged_weight(FIFO), 8);
+  expect_ll("paired write: spad keeps its weight", cmb_model_charged_weight(SPAD), 8);
+  expect_ll("fast-row ROW_NEXT paired reads on te", cmb_model_paired_reads(TE), 11 * 4);
+  spec.intra = 2;
+  load_elem(1, &spec);
+  expect_ll("paired element te does not take part in: not flagged", cmb_model_charged_weight(TE), 1);
+}
+
+/* Inter-port faults on te: hand-worked firing under select 11, silence under March C- */
+static void test_pair_faults(void)
+{
+  uint32_t words[3];
+  int op;
+
+  cmb_model_reset();
+  cmb_model_add_memory(0, TE);
+  cmb_model_add_memory(1, SPAD);
+  cmb_model_add_memory(2, RA);
+  expect_ll("pair read on a single-port type refused",
+            cmb_model_add_fault(1, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1, CMB_PAIR_COL_NEXT), -1);
+  expect_ll("pair write on a ROM refused", cmb_model_add_fault(2, CMB_FAULT_PAIR_WRITE, 2, 0, 0, 0, 1, 1), -1);
+  expect_ll("relation 0 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1, 0), -1);
+  expect_ll("relation 5 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_READ_FLIP, 2, 0, 0, 0, 1, 5), -1);
+  expect_ll("read value 4 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 4, 1), -1);
+  expect_ll("write value 2 refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_WRITE, 2, 0, 0, 0, 2, 1), -1);
+  expect_ll("bit past the width refused", cmb_model_add_fault(0, CMB_FAULT_PAIR_WRITE, 2, 10, 0, 0, 1, 1), -1);
+
+  /* Written 1 beside a victim holding 0: element 1's write at 0 with its paired read of 2 */
+  expect_ll("pair read at te 2 (written 1, cell 0)", detects(CMB_PROG_TWO_PORT, TE, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1,
+                                                           CMB_PAIR_COL_NEXT), 1);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  expect_ll("pair read: one failing read only", cmb_model_log_count(0), 1);
+  log_fields(0, 0, &op, words);
+  expect_ll("pair read: the paired read of op 49", op, 50);
+  expect_ll("pair read: record word 1", words[1], 1 | 1 << 16 | 1 << 19);
+  expect_ll("pair read under March C-", detects(CMB_PROG_MARCH_CM, TE, CMB_FAULT_PAIR_READ, 2, 0, 0, 0, 1,
+                                                CMB_PAIR_COL_NEXT), 0);
+
+  /* The flipping kind is also seen by the read of address 2 that follows */
+  detects(CMB_PROG_TWO_PORT, TE, CMB_FAULT_PAIR_READ_FLIP, 2, 0, 0, 0, 1, CMB_PAIR_COL_NEXT);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  log_fields(0, 1, &op, words);
+  expect_ll("pair read flip: the next read of address 2 fails too", op, 51);
+  expect_ll("pair read flip: plain record", words[1], 1);
+
+  /* Write of 1 at address 0 beside the read of address 2 does not take; element 2 reads it */
+  expect_ll("pair write at te 0", detects(CMB_PROG_TWO_PORT, TE, CMB_FAULT_PAIR_WRITE, 0, 0, 0, 0, 1,
+                                          CMB_PAIR_COL_NEXT), 1);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  log_fields(0, 0, &op, words);
+  expect_ll("pair write: element 2 reads address 0 first", op, 48 + 48 * 2 + 12 * 3);
+  expect_ll("pair write: record word 1", words[1], 2);
+  expect_ll("pair write under March C-", detects(CMB_PROG_MARCH_CM, TE, CMB_FAULT_PAIR_WRITE, 0, 0, 0, 0, 1,
+                                                 CMB_PAIR_COL_NEXT), 0);
+}
+
 int main(void)
 {
   test_walk();
   test_scramble();
   test_backgrounds();
   test_check();
+  test_two_port_types();
   test_streams();
   test_fault_free();
   test_detection();
@@ -1638,6 +1946,8 @@ int main(void)
   test_retention();
   test_results();
   test_log();
+  test_paired_stream();
+  test_pair_faults();
   test_repair_passes();
   test_spare_storage();
   test_sessions();
