@@ -265,29 +265,23 @@ module cmb_ra
     end
   end
 
-  // Lowest key wins; a tie keeps the left node, which holds the lower order
-  localparam int unsigned LEAVES = 1 << $clog2(ORDERS);
-  localparam int unsigned INDEX_W = $clog2(LEAVES);
-
-  logic [  KEY_W-1:0] node_key  [2*LEAVES];
-  logic [INDEX_W-1:0] node_index[2*LEAVES];
+  // Lowest key wins, and a tie goes to the lower order. We compare every pair
+  // of keys at once and give the winner one-hot, because a compare tree with
+  // an index decode behind it missed the clock in the full chip.
+  logic [ORDERS-1:0] rank_less[ORDERS];
+  logic [ORDERS-1:0] pick_select;
 
   always_comb begin
-    for (int unsigned n = 0; n < 2 * LEAVES; n++) begin
-      node_key[n]   = '1;
-      node_index[n] = '0;
-    end
     for (int unsigned s = 0; s < ORDERS; s++) begin
-      node_key[LEAVES+s]   = rank_key[s];
-      node_index[LEAVES+s] = INDEX_W'(s);
+      rank_less[s] = '0;
+      for (int unsigned t = 0; t < s; t++) rank_less[s][t] = rank_key[s] < rank_key[t];
     end
-    for (int unsigned n = LEAVES - 1; n >= 1; n--) begin
-      if (node_key[2*n+1] < node_key[2*n]) begin
-        node_key[n]   = node_key[2*n+1];
-        node_index[n] = node_index[2*n+1];
-      end else begin
-        node_key[n]   = node_key[2*n];
-        node_index[n] = node_index[2*n];
+
+    for (int unsigned s = 0; s < ORDERS; s++) begin
+      pick_select[s] = 1'b1;
+      for (int unsigned t = 0; t < ORDERS; t++) begin
+        if (t < s && !rank_less[s][t]) pick_select[s] = 1'b0;
+        if (t > s && rank_less[t][s]) pick_select[s] = 1'b0;
       end
     end
   end
@@ -301,17 +295,20 @@ module cmb_ra
   logic [     IO_W-1:0] pick_new_cols   [SPARE_COLS];
 
   always_comb begin
-    pick_found = !node_key[1][KEY_W-1];
+    pick_found = 1'b0;
     pick_rows_taken = '0;
     pick_cols_taken = '0;
-    pick_new_rows = sub_new_rows[0];
-    pick_new_cols = sub_new_cols[0];
+    for (int unsigned k = 0; k < SPARE_ROWS; k++) pick_new_rows[k] = '0;
+    for (int unsigned k = 0; k < SPARE_COLS; k++) pick_new_cols[k] = '0;
     for (int unsigned s = 0; s < ORDERS; s++) begin
-      if (node_index[1] == INDEX_W'(s)) begin
-        pick_rows_taken = sub_rows_taken[s];
-        pick_cols_taken = sub_cols_taken[s];
-        pick_new_rows   = sub_new_rows[s];
-        pick_new_cols   = sub_new_cols[s];
+      pick_found |= !rank_key[s][KEY_W-1];
+      pick_rows_taken |= sub_rows_taken[s] & {ROW_CNT_W{pick_select[s]}};
+      pick_cols_taken |= sub_cols_taken[s] & {COL_CNT_W{pick_select[s]}};
+      for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
+        pick_new_rows[k] |= sub_new_rows[s][k] & {ROW_W{pick_select[s]}};
+      end
+      for (int unsigned k = 0; k < SPARE_COLS; k++) begin
+        pick_new_cols[k] |= sub_new_cols[s][k] & {IO_W{pick_select[s]}};
       end
     end
   end
