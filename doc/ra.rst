@@ -341,6 +341,52 @@ them, and the pass window masks whatever the stages hold. We still fix these
 values, so that the analyzer leaves reset in one known state whatever the
 flops held before.
 
+Clock timing
+------------
+
+The end of a pass takes three cycles after the last read reaches the
+sub-analyzers. In the first, each sub-analyzer's ranking key (a dead flag
+above its count of new spares) is registered. In the second, the winner is
+picked and its spare counts and addresses are registered. In the third, they
+are merged into ``live`` and the result registers are loaded, so ``done`` is
+seen in the cycle after.
+
+The pick compares every pair of keys at once. Sub-analyzer s wins when its key
+is lower than that of every sub-analyzer before it and not higher than that
+of any after it, which gives the rule above (fewest new spares, first in the
+order on a tie) as a one-hot select. The winner's spares are then an AND-OR
+over the sub-analyzers. For cache this is 105 four-bit compares, a 14-input
+AND for each select and a 15-input OR for each bit of the winner. An earlier
+form of the pick reduced the keys in a binary tree and decoded the winner's
+index into a multiplexer. It gave the same winner, but in ``make synth
+BUILD=chip`` its path of 36 cells missed the clock by 44.2 ps.
+
+.. list-table:: Analyzer alone (``make synth-unit SYN_LIST=rtl/chip.f UNIT=cmb_ra PARAMS=TYPE=...``)
+   :header-rows: 1
+
+   * - type
+     - cells
+     - worst setup slack
+     - worst endpoint
+   * - ``TYPE=0`` (spad)
+     - 6,269
+     - 488.3 ps
+     - a sub-analyzer's spare column address
+   * - ``TYPE=1`` (cache)
+     - 13,030
+     - 623.3 ps
+     - a sub-analyzer's row count
+   * - ``TYPE=3`` (fifo)
+     - 1,979
+     - 1,008.6 ps
+     - the solution register
+
+In ``make synth-unit UNIT=cmb_group PARAMS=GROUP=6 SYN_UNIT_SDC=syn/group.sdc
+SYN_LIST=rtl/chip.f`` the worst analyzer endpoint has 353.9 ps and lies in a
+sub-analyzer. The winner's registers are no longer among the worst paths
+there. Note that the sub-analyzer paths start at the pass start flag of the
+last pick stage, which fans out to every sub-analyzer's counts.
+
 Examples
 --------
 
