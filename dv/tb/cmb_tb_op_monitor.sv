@@ -82,8 +82,9 @@ module cmb_tb_op_monitor
   int            reset_edges = 0;
   bit            pass_failed = 1'b0;
 
-  localparam bit SPARES = (KIND.spare_rows + KIND.spare_cols) > 0;
-  localparam bit ROM    = KIND.kind == MEM_ROM;
+  localparam bit SPARES   = (KIND.spare_rows + KIND.spare_cols) > 0;
+  localparam bit ROM      = KIND.kind == MEM_ROM;
+  localparam bit TWO_PORT = KIND.kind == MEM_1R1W;
 
   initial begin
     seen        = 0;
@@ -169,7 +170,8 @@ module cmb_tb_op_monitor
 
   // Next op of the stream, checked against the pins
   function automatic void take_op(input bit write, input logic [ADDR_W-1:0] addr,
-                                  input logic [DATA_W-1:0] data, input logic [MASK_W-1:0] mask);
+                                  input logic [DATA_W-1:0] data, input logic [MASK_W-1:0] mask,
+                                  input bit paired = 1'b0);
     int              model_write;
     int              model_addr;
     bit [DATA_W-1:0] model_data;
@@ -190,8 +192,11 @@ module cmb_tb_op_monitor
     last_cycle = cycle;
 
     if (write != (model_write != 0) || addr !== ADDR_W'(model_addr)) begin
-      report($sformatf("op %0d: %s at %0h, model %s at %0h", seen, write ? "write" : "read", addr,
-                       model_write ? "write" : "read", model_addr));
+      report($sformatf("op %0d: %s%s at %0h, model %s at %0h", seen, paired ? "paired " : "",
+                       write ? "write" : "read", addr, model_write ? "write" : "read", model_addr));
+    end else if (paired != (cmb_model_op_paired(MEM, seen) != 0)) begin
+      report($sformatf("op %0d: %s read at %0h, model %s", seen, paired ? "paired" : "lone", addr,
+                       paired ? "a read of its own" : "a paired read"));
     end else if (write && (data !== model_data || mask !== model_mask)) begin
       report($sformatf("op %0d: write at %0h data %h mask %h, model data %h mask %h", seen, addr,
                        data, mask, model_data, model_mask));
@@ -202,6 +207,40 @@ module cmb_tb_op_monitor
       entry.data  = model_data;
       pending.push_back(entry);
     end
+    seen++;
+  endfunction
+
+  // Whether the model's next op is a read paired with the write just taken
+  function automatic bit model_pairs_next();
+    if (repeats && expected > 0 && seen == expected) return 1'b0;
+    return seen < expected && cmb_model_op_paired(MEM, seen) != 0;
+  endfunction
+
+  // Read port beside a write: a paired read, taken only where the model has one
+  function automatic void take_paired(input logic [ADDR_W-1:0] addr,
+                                      input logic [ADDR_W-1:0] write_addr);
+    if (!TWO_PORT) begin
+      report($sformatf("read at %0h beside a write on a single-port memory", addr));
+    end else if (addr === write_addr) begin
+      report($sformatf("paired read at the written address %0h", addr));
+    end else if (!model_pairs_next()) begin
+      report($sformatf("paired read at %0h after op %0d, which the model does not predict", addr,
+                       seen - 1));
+    end else begin
+      take_op(1'b0, addr, '0, '0, 1'b1);
+    end
+  endfunction
+
+  // A paired read that the model predicts and the pins lack is skipped, so that the ops
+  // after it still line up
+  function automatic void missing_paired();
+    int              model_write;
+    int              model_addr;
+    bit [DATA_W-1:0] model_data;
+    bit [31:0]       model_mask;
+    if (!TWO_PORT || !model_pairs_next()) return;
+    cmb_model_get_op(MEM, seen, model_write, model_addr, model_data, model_mask);
+    report($sformatf("op %0d: no paired read beside the write, model reads %0h", seen, model_addr));
     seen++;
   endfunction
 
@@ -258,14 +297,18 @@ module cmb_tb_op_monitor
       if (mem_test === 1'b1) begin
         test_cycles++;
         if ($isunknown({mem_rd_en, mem_wr_en})) report("unknown macro enable in test mode");
-        if (mem_rd_en === 1'b1 && mem_wr_en === 1'b1) report("read and write in one cycle");
         if (ROM && (mem_wr_en !== 1'b0 || mem_wr_addr !== '0 || mem_wr_data !== '0 ||
                     mem_wr_mask !== '0)) begin
           report("test mode: ROM write outputs not 0");
         end
         if ((mem_rd_en === 1'b1 || mem_wr_en === 1'b1) && quiet) report("op issued while held");
-        if (mem_wr_en === 1'b1) take_op(1'b1, mem_wr_addr, mem_wr_data, mem_wr_mask);
-        else if (mem_rd_en === 1'b1) take_op(1'b0, mem_rd_addr, '0, '0);
+        if (mem_wr_en === 1'b1) begin
+          take_op(1'b1, mem_wr_addr, mem_wr_data, mem_wr_mask);
+          if (mem_rd_en === 1'b1) take_paired(mem_rd_addr, mem_wr_addr);
+          else missing_paired();
+        end else if (mem_rd_en === 1'b1) begin
+          take_op(1'b0, mem_rd_addr, '0, '0);
+        end
       end
     end
 

@@ -383,6 +383,11 @@ module tb_top;
     $error("cycle %0d: %s", cycle, message);
   endfunction
 
+  // Types charged their paired weight under the program of the last set-up, found again
+  // whenever a memory enters or leaves test mode
+  bit                  charge_paired [NUM_TYPES];
+  logic [NUM_MEMS-1:0] charge_mem_test = '0;
+
   always @(posedge clk) begin
     int weight;
 
@@ -400,10 +405,14 @@ module tb_top;
     if (check_en && rst_n) begin
       if ($isunknown({pready, irq, repair_ready, tdo_en})) fail("unknown control output");
 
-      // Power budget: every memory in test mode counts its type's weight
+      // Power budget: every memory in test mode counts its type's charged weight
+      if (mem_test !== charge_mem_test) begin
+        for (int t = 0; t < NUM_TYPES; t++) charge_paired[t] = type_charged_paired(t);
+        charge_mem_test = mem_test;
+      end
       weight = 0;
       for (int m = 0; m < NUM_MEMS; m++) begin
-        if (mem_test[m] === 1'b1) weight += MEM_TYPES[type_of(m)].weight;
+        if (mem_test[m] === 1'b1) weight += type_weight(type_of(m), charge_paired[type_of(m)]);
       end
       if (weight > budget_peak) budget_peak = weight;
       if (weight > budget_shadow) begin
@@ -436,6 +445,33 @@ module tb_top;
 
   // Test bodies and their helpers
   `include "tests/cmb_tb_tests.svh"
+
+  // A two-port type that takes part in a march element with pair set and a write among its
+  // ops is charged its paired weight; program 11 pairs every two-port type
+  function automatic bit type_charged_paired(input int unsigned type_id);
+    if (!is_two_port(type_id)) return 1'b0;
+    if (launch_prog_sel == int'(PROG_TWO_PORT)) return 1'b1;
+    if (launch_prog_sel != 0) return 1'b0;
+    for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
+      elem_t elem;
+      logic  has_mask;
+      logic  has_write;
+      elem = program_elems[e];
+      if (elem.kind == KIND_END) break;
+      if (elem.kind != KIND_MARCH || elem.pair == PAIR_OFF) continue;
+      has_mask  = 1'b0;
+      has_write = 1'b0;
+      for (int k = 0; k < int'(elem.op_count) && k < MAX_OPS; k++) begin
+        has_mask  |= elem.ops[k].mask;
+        has_write |= elem.ops[k].write;
+      end
+      if (has_write && elem_takes_part(type_id, elem.intra, elem.intra_invert, has_mask,
+                                       elem.signature)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   initial begin
     if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
