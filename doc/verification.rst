@@ -128,14 +128,17 @@ Per-cycle checks
      - with ``mem_test`` low every ``mem_*`` request equals its ``func_*``
        input, and ``func_rd_data`` equals ``mem_rd_data``
    * - one op per cycle
-     - never a read and a write in one cycle in test mode, and no op while a
-       test holds the memories paused
+     - never a read and a write in one cycle in test mode, except a paired
+       read beside a write on a two-port memory where the model's next op is
+       that paired read, at another address; no op while a test holds the
+       memories paused
    * - system reset
      - ``mem_test`` low from the second edge of reset, ``pready`` and
        ``repair_ready`` low
    * - power budget
-     - the weights of the memories with ``mem_test`` high never exceed the
-       BUDGET that the test wrote
+     - the charged weights of the memories with ``mem_test`` high never
+       exceed the BUDGET that the test wrote (a two-port type that the
+       program pairs is charged its paired weight)
    * - known outputs
      - ``pready``, ``irq``, ``repair_ready``, ``tdo_en`` and every
        ``mem_test`` known after the first reset
@@ -815,6 +818,76 @@ A batch holds memories of one type, so ra and rb cannot share one batch.
 and a 32-entry log, a signature record cannot meet a full log in
 ``tb_rom``, so ``rom_log_full`` and ``rom_ctl_log_hold`` check the
 signatures across log-full holds and ``rom_faults_*`` check the records.
+
+Two-port tests
+~~~~~~~~~~~~~~
+
+The inter-port tests run on ``tb_pair``, whose one group holds fifo, te,
+tc, ta and tb (memories 0 to 4). The first three are two-port, and te (48 x
+10, 12 rows of four column selects) has a row twist and a reversed column
+order, so its neighbours are not neighbouring addresses. In a cycle with
+both enables on a two-port memory the op monitor takes the write as the
+model's next op and the read as the op after it, which the model must mark
+as paired (``cmb_model_op_paired``). The paired read's data is then checked
+at the latency like any read. A read beside a write on a single-port
+memory, a paired read at the written address, a paired read that the model
+does not predict and a predicted paired read missing at the pins are all
+errors.
+
+The stream checks do not take the model's pairing on trust. For every write
+of a paired element, ``pair_stream_check`` finds the neighbour from the
+model's physical coordinates and the spec's relation, and requires a paired
+read of exactly that address where the neighbour exists and none where it
+does not. Under select 11 the expected count of paired reads is four per
+word and existing neighbour, 28,640 on fifo and 368 on tc, and every SRAM
+takes 34 plain ops per word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``pair_program``
+     - select 11 on the whole group without faults: PASS, each op stream
+       equal to the model's with its paired reads, the paired-read count
+       from the spec's rules, none on ta and tb
+     -
+   * - ``pair_faults_full``, ``pair_faults_first``
+     - select 11 with faults of one inter-port kind per round (17, 18, 19),
+       one of each relation in fifo, te and tc, in full-log and first-fail
+       mode: every record equal to the model's (paired bit, neighbour
+       address, op index of the write), the model detecting every fault,
+       every kind 17 record paired
+     - L5
+   * - ``pair_faults_repair``
+     - repair mode with one fault per two-port memory and round (kinds 17,
+       18, 19), then four kind 18 faults, each on a power-up of its own:
+       RESULT_STATUS with REPAIRED and UNREPAIRABLE, the repair words,
+       SESSIONS and the records against the model
+     -
+   * - ``pair_edges_col``, ``pair_edges_row``
+     - user programs over APB (select 0) for each relation, with checkerboard
+       and stripe backgrounds: up and down order in fast-column and fast-row
+       walks, all four pairs of written and neighbour values, a hammered
+       write and a paired element without a write; paired reads exactly
+       where the neighbour exists, op by op; then a kind 17 fault on the
+       edge column or row that only paired reads see
+     -
+   * - ``pair_efficiency``
+     - select 11 on fifo alone: the ops span exactly the 69,632 plain ops,
+       and CYCLES stays within 0.5% of them plus a fill under 64
+     -
+   * - ``pair_march_cm``
+     - March C- with every inter-port kind and relation in the two-port
+       memories: the model and the pins see no failing read
+     - L1
+
+The budget check of the per-cycle table counts paired weights, so every
+select 11 run also checks that the scheduler charges them. Runs at a tight
+budget, PAUSE, ABORT, reset and refused paired programs are the two-port
+control tests of the same build (``cmb_tb_tests_pair_control.svh``).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
