@@ -170,7 +170,7 @@ function automatic void pair_inject(input int kind, input bit [4:1] relations);
   end
 endfunction
 
-// Program 11 finds every inter-port fault, and a kind 17 fault shows only at paired reads
+// The spec's two-port program finds every inter-port fault
 function automatic void pair_expect_detected(input string what);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!is_two_port(type_of(m))) continue;
@@ -178,6 +178,8 @@ function automatic void pair_expect_detected(input string what);
   end
 endfunction
 
+// Paired records on two-port memories only. A kind 17 fault leaves the cell as it was, so it
+// shows at paired reads alone.
 function automatic void pair_check_records(input int kind, input string what);
   for (int m = 0; m < NUM_MEMS; m++) begin
     int paired;
@@ -266,7 +268,8 @@ task automatic test_pair_faults(input diag_mode_e mode, input bit repair, input 
     end
   end
 
-  // Four faults in rows and IOs of their own: more than the spares of te and tc can cover
+  // Four faults at random cells, mostly more than the one spare row and column of te and tc
+  // can cover
   if (repair) begin
     power_up();
     model_setup(int'(PROG_TWO_PORT));
