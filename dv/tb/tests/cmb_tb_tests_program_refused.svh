@@ -137,7 +137,7 @@ function automatic string break_rule(input int rule, output int prog_sel);
       return $sformatf("fixed loop count 0 in element %0d", e);
     end
     default: begin
-      prog_sel = $urandom_range(10, 15);
+      prog_sel = $urandom_range(int'(PROG_SEL_MAX) + 1, 15);
       return $sformatf("program select %0d", prog_sel);
     end
   endcase
