@@ -882,7 +882,7 @@ takes 34 plain ops per word.
    * - ``pair_march_cm``
      - March C- with every inter-port kind and relation in the two-port
        memories: the model and the pins see no failing read
-     - L1
+     -
 
 The budget check of the per-cycle table counts paired weights, so every
 select 11 run also checks that the scheduler charges them. Runs at a tight
