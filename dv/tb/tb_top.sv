@@ -273,6 +273,7 @@ module tb_top;
     ) sram (
       .clk       (clk),
       .check_en  (check_en && rst_n),
+      .test_mode (mem_test[m]),
       .cycle     (cycle),
       .rd_en     (mem_rd_en[m]),
       .rd_addr   (mem_rd_addr[m]),

@@ -200,6 +200,20 @@ function automatic void pair_check_records(input int kind, input string what);
   end
 endfunction
 
+// The testbench's charged weight of each type in the build, which the budget check uses,
+// against the model's
+function automatic void pair_weights_agree(input string what);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int unsigned type_id;
+    type_id = type_of(m);
+    if (int'(type_weight(type_id, type_charged_paired(type_id))) != cmb_model_charged_weight(int'(type_id))) begin
+      fail($sformatf("%s: mem %0d charged weight %0d in the testbench, %0d in the model", what, m,
+                     type_weight(type_id, type_charged_paired(type_id)),
+                     cmb_model_charged_weight(int'(type_id))));
+    end
+  end
+endfunction
+
 // Program 11 on the whole group without faults, op by op, with the paired reads counted from
 // the spec's rules
 task automatic test_pair_program(input int seed);
@@ -224,6 +238,10 @@ task automatic test_pair_program(input int seed);
         end
       end
     end
+    if (longint'(paired[m]) != cmb_model_paired_reads(type_id)) begin
+      fail($sformatf("program 11: mem %0d, %0d paired reads in the stream, model counts %0d per memory", m,
+                     paired[m], cmb_model_paired_reads(type_id)));
+    end
     if (paired[m] != expected_paired) begin
       fail($sformatf("program 11: mem %0d, model pairs %0d reads, spec %0d", m, paired[m], expected_paired));
     end
@@ -233,6 +251,7 @@ task automatic test_pair_program(input int seed);
     end
   end
   run_full(int'(PROG_TWO_PORT), ALL_MEMS, 1'b0, "program 11");
+  pair_weights_agree("program 11");
   for (int m = 0; m < NUM_MEMS; m++) begin
     $display("program 11: mem %0d (%0d x %0d, %s): %0d ops, %0d paired reads", m,
              MEM_TYPES[type_of(m)].depth, MEM_TYPES[type_of(m)].width,

@@ -84,6 +84,7 @@ task automatic test_pair_edges(input int first_relation, input int last_relation
         if (is_two_port(type_of(m)) && paired == 0) fail($sformatf("%s: mem %0d has no paired read", what, m));
       end
       run_full(0, ALL_MEMS, 1'b0, what);
+      pair_weights_agree(what);
     end
 
     // A read fault on a cell of the edge row or column, seen only by paired reads
