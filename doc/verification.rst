@@ -921,6 +921,14 @@ depth) plus 0.5% of it plus 63 cycles. With the RTL of this tree brom takes
 16,426 cycles for 16,384 ops (fill 42) and lrom 3,115 for 3,072 (fill 43)
 (``top_rom_efficiency``).
 
+``pair_efficiency`` runs select 11 alone on fifo of ``tb_pair`` and prints
+one line starting ``FIGURE pair-efficiency``. Paired reads cost no cycle, so
+the op count is the 34 plain ops per word (69,632) and the limit is again
+that count plus 0.5% of it plus 63 cycles. The test also requires the
+memory's ops to span exactly 69,632 cycles. With the RTL of this tree fifo
+takes 69,690 cycles for 69,632 ops and 28,640 paired reads (fill 58, limit
+70,043) (``top_pair_efficiency``).
+
 ``word_efficiency`` runs each ROM program alone on every memory of a chip
 type (buf, rf and fifo in ``tb_mix``), and select 4 also alone on each B = 4
 memory (td). It prints one line starting ``FIGURE word-efficiency`` per run
