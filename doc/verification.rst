@@ -873,7 +873,9 @@ takes 34 plain ops per word.
        walks, all four pairs of written and neighbour values, a hammered
        write and a paired element without a write; paired reads exactly
        where the neighbour exists, op by op; then a kind 17 fault on the
-       edge column or row that only paired reads see
+       edge column or row that only paired reads see. The column test also
+       runs sources P and not P (index 1 of the uCFst set), fault-free and
+       with a kind 17 fault of each relation
      -
    * - ``pair_efficiency``
      - select 11 on fifo alone: the ops span exactly the 69,632 plain ops,

@@ -170,7 +170,8 @@ function automatic void pair_inject(input int kind, input bit [4:1] relations);
   end
 endfunction
 
-// The spec's two-port program finds every inter-port fault
+// Every two-port memory with inter-port faults fails in the model. Program 11 must find
+// each fault, a user program at least one of a memory's faults on this seed.
 function automatic void pair_expect_detected(input string what);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!is_two_port(type_of(m))) continue;

@@ -42,6 +42,32 @@ function automatic void build_pair_program(input int relation, input bg_set_e se
   program_add(end_elem());
 endfunction
 
+// Paired sources P and not P: index 1 of the uCFst set after its index 0, one relation per
+// element
+function automatic void build_pair_previous_program();
+  elem_t elem;
+  program_clear();
+  program_add(march_elem(ORDER_EITHER, WALK_FAST_COL, 1'b0, BG_UCFST, 0, 1, op_w(SRC_D)));
+  elem          = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_UCFST, 1, 2, op_r(SRC_P), op_w(SRC_D));
+  elem.pair     = PAIR_ROW_NEXT;
+  elem.pair_src = SRC_P;
+  program_add(elem);
+  elem          = march_elem(ORDER_UP, WALK_FAST_ROW, 1'b0, BG_UCFST, 1, 2, op_r(SRC_D), op_w(SRC_NP));
+  elem.pair     = PAIR_COL_PREV;
+  elem.pair_src = SRC_NP;
+  program_add(elem);
+  elem          = march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_UCFST, 1, 2, op_r(SRC_NP), op_w(SRC_P));
+  elem.pair     = PAIR_COL_NEXT;
+  elem.pair_src = SRC_P;
+  program_add(elem);
+  elem          = march_elem(ORDER_DOWN, WALK_FAST_ROW, 1'b0, BG_UCFST, 1, 2, op_r(SRC_P), op_w(SRC_NP));
+  elem.pair     = PAIR_ROW_PREV;
+  elem.pair_src = SRC_P;
+  program_add(elem);
+  program_add(march_elem(ORDER_EITHER, WALK_FAST_COL, 1'b0, BG_UCFST, 1, 1, op_r(SRC_NP)));
+  program_add(end_elem());
+endfunction
+
 // Writes whose neighbour lies past an edge, counted in the model's stream
 function automatic int pair_edge_writes(input int mem, input int relation);
   int              count;
@@ -101,6 +127,21 @@ task automatic test_pair_edges(input int first_relation, input int last_relation
       run_diag(0, ALL_MEMS, DIAG_FULL_LOG, what);
       pair_check_records(INTERPORT_READ, what);
     end
+  end
+
+  // Sources P and not P, with a read fault of each relation in every two-port memory
+  if (first_relation == 1) begin
+    build_pair_previous_program();
+    model_setup(0);
+    model_launches(ALL_MEMS);
+    if (cmb_model_check_program() != 0) fail("sources P and not P: model refuses the program");
+    run_full(0, ALL_MEMS, 1'b0, "sources P and not P");
+    model_setup(0);
+    pair_inject(INTERPORT_READ, 4'b1111);
+    cmb_model_predict();
+    pair_expect_detected("sources P and not P, faults");
+    run_diag(0, ALL_MEMS, DIAG_FULL_LOG, "sources P and not P, faults");
+    pair_check_records(INTERPORT_READ, "sources P and not P, faults");
   end
 endtask
 
