@@ -858,8 +858,9 @@ takes 34 plain ops per word.
      - select 11 with faults of one inter-port kind per round (17, 18, 19),
        one of each relation in fifo, te and tc, in full-log and first-fail
        mode: every record equal to the model's (paired bit, neighbour
-       address, op index of the write), the model detecting every fault,
-       every kind 17 record paired
+       address, op index of the write), every faulty memory failing, every
+       kind 17 record paired, and in full-log mode a record at each faulty
+       cell
      - L5
    * - ``pair_faults_repair``
      - repair mode with one fault per two-port memory and round (kinds 17,

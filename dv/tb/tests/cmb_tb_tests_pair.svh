@@ -119,6 +119,23 @@ function automatic int pair_records(input int mem);
   return paired;
 endfunction
 
+// Faulty cells since the last clear, as mem * 65536 + address
+int pair_victims [$];
+
+// In full-log mode every faulty cell of program 11 shows in a record at its address
+function automatic void pair_check_victims(input string what);
+  foreach (pair_victims[i]) begin
+    int mem;
+    int addr;
+    bit found;
+    mem   = pair_victims[i] / 65536;
+    addr  = pair_victims[i] % 65536;
+    found = 1'b0;
+    for (int r = 0; r < diag_seen[mem].size(); r++) if (int'(diag_seen[mem][r][30:18]) == addr) found = 1'b1;
+    if (!found) fail($sformatf("%s: no record of mem %0d at the faulty cell %0d", what, mem, addr));
+  end
+endfunction
+
 // One inter-port fault at a random written word whose neighbour at the relation exists: kinds
 // 17 and 18 on the neighbour, kind 19 on the written word
 function automatic void pair_fault(input int mem, input int kind, input int relation, input bit at_edge = 1'b0);
@@ -156,6 +173,7 @@ function automatic void pair_fault(input int mem, input int kind, input int rela
                    bit_index, value, pair_name(relation)));
   end
   session_fault_kinds[mem][kind] = 1'b1;
+  pair_victims.push_back(mem * 65536 + victim);
   $display("fault mem %0d kind %0d at %0d bit %0d value %0d, %s, written word %0d", mem, kind, victim,
            bit_index, value, pair_name(relation), written);
 endfunction
@@ -280,11 +298,13 @@ task automatic test_pair_faults(input diag_mode_e mode, input bit repair, input 
       pair_check_records(kinds[k], what);
     end else begin
       model_setup(int'(PROG_TWO_PORT));
+      pair_victims.delete();
       pair_inject(kinds[k], 4'b1111);
       cmb_model_predict();
       pair_expect_detected(what);
       run_diag(int'(PROG_TWO_PORT), ALL_MEMS, mode, what);
       pair_check_records(kinds[k], what);
+      if (mode == DIAG_FULL_LOG) pair_check_victims(what);
     end
   end
 
