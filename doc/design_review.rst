@@ -208,8 +208,8 @@ ROM signature test
 
 The plan's ROM signature test was reviewed in the same way before its design
 work, with the requirements, the plan and the released specification. Rows L2
-to L5 are its findings. Row L1 belongs to the two-port inter-port test, which
-is not built yet (doc/known_issues.rst).
+to L5 are its findings. Row L1 belongs to the two-port inter-port test, and
+the paired-read bit of row L5 is covered in that section below.
 
 .. list-table:: Findings on the ROM signature test
    :header-rows: 1
@@ -271,3 +271,46 @@ is not built yet (doc/known_issues.rst).
        against the model's); the fail entry is unchanged in ``cmb_pkg``,
        and the chip build in parts has 585,766 flops against 584,338 before
        the ROM test (``make synth-split BUILD=chip``)
+
+Two-port inter-port test
+------------------------
+
+Row L1 of the same review concerns the two-port inter-port test, and row L5
+also covers the one bit that its paired reads add to the stored fail entry.
+
+.. list-table:: Findings on the two-port inter-port test
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - Chip table, the inter-port program, budget 16: a batch of four fifos
+       is charged 16, but in a paired element each fifo reads and writes in
+       the same cycle, about twice the activity its weight stands for, so the
+       batch draws about 32 units while the budget proof still passes.
+     - serious
+     - A paired weight per two-port type. The scheduler's pass at START flags
+       the two-port types that take part in a paired element with a write and
+       charges their paired weight in the budget check, at launch, in the
+       budget assertion and proof, and in the model's bound.
+     - ``sched_pair_weights`` and ``sched_pair_all`` (charged weights at
+       every launch, a budget filled exactly by paired weights, BUDGET_ERR
+       one below a paired weight); ``top_pair_budget_exact`` and
+       ``top_pair_budget_short`` (select 11 at budgets 8, 4 and 3 with the
+       running charged weight checked every cycle, and BUDGET_ERR at 7 while
+       March C- starts); the budget proofs of ``make formal``
+       (``budget_g2_c2``, ``budget_g1_c4``) with tc, a two-port type, in
+       both tables
+   * - L5
+     - The paired-read bit widens the fail entry of every collar.
+     - minor
+     - Only the one bit is added to the stored entry, and the paired read's
+       record reuses the address and op index fields for the neighbour and
+       the write.
+     - ``top_pair_faults_full`` and ``top_pair_faults_first`` (every record
+       against the model's, paired bit, neighbour address and op index of
+       the write included); ``make synth-split BUILD=chip`` for the flop count

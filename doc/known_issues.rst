@@ -235,10 +235,34 @@ ROM signature test
        type sits the loop out
      - batches hold one type, so no shipped case pays for it; a batch of
        mixed types would spend one empty iteration of walker fetches
-   * - The two-port inter-port test, the transparent periodic in-field test,
-       ECC-aware testing and the TCAM test are not built
-     - the later features come one at a time, and the ROM signature test is
-       the first
+
+Two-port inter-port test
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - A two-port type flagged for paired writes is charged its paired weight
+       for the whole run, in its plain elements too
+     - the specification charges per type and run, which keeps the budget
+       check at START and the launcher's constant tables as they were; a run
+       with few paired elements is scheduled more cautiously than it needs
+   * - The reference model takes an inter-port fault at a cell that has no
+       neighbour at the fault's relation, where it can never fire
+     - ``cmb_model_add_fault`` accepts any cell of a two-port type; the fault
+       simulator (``make model-test``) enumerates only cells whose neighbour
+       exists, so its counts are those of faults that a test can sensitize
+   * - No build holds a two-port type whose depth is not its rows times its
+       column mux, so the edge "past the depth" of the plan never occurs
+     - every type of the table has depth = rows x mux; the paired-read edges
+       are the first and last column select and row, and te (12 rows) gives
+       a last row that is not a power of two
+   * - The transparent periodic in-field test, ECC-aware testing and the TCAM
+       test are not built
+     - the later features come one at a time, and the ROM signature test and
+       the two-port inter-port test are the first two
 
 Fuse, chip build and sign-off
 -----------------------------
