@@ -1,16 +1,10 @@
 // Two-port programs under tight budgets, PAUSE, a full log, ABORT, system reset and refused programs
 
-// Types charged their paired weight under the program set up last
-bit     pair_flag [NUM_TYPES];
-
-// Pin view of each memory in test mode: writes, cycles with both ports busy,
-// and launches. The charged weight of the memories in test mode is checked
-// on every cycle against BUDGET, with flagged types at their paired weight.
+// Pin view of each memory in test mode: writes, cycles with both ports busy, and launches
 int     pair_writes   [NUM_MEMS];
 int     pair_reads    [NUM_MEMS];
 int     pair_launches [NUM_MEMS];
 logic   pair_test_last [NUM_MEMS];
-int     pair_peak = 0;
 bit     pair_quiet = 1'b0;
 bit     pair_moved = 1'b0;
 
@@ -20,15 +14,12 @@ function automatic void pair_clear();
     pair_reads[m]    = 0;
     pair_launches[m] = 0;
   end
-  pair_peak  = 0;
   pair_moved = 1'b0;
 endfunction
 
 initial pair_clear();
 
 always @(posedge clk) begin
-  int charged;
-  charged = 0;
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!rst_n) begin
       pair_test_last[m] = 1'b0;
@@ -37,7 +28,6 @@ always @(posedge clk) begin
     if (mem_test[m] === 1'b1 && pair_test_last[m] !== 1'b1) pair_launches[m]++;
     pair_test_last[m] = mem_test[m];
     if (mem_test[m] !== 1'b1) continue;
-    charged += int'(type_weight(type_of(m), pair_flag[type_of(m)]));
     if (pair_quiet && (mem_rd_en[m] === 1'b1 || mem_wr_en[m] === 1'b1)) pair_moved = 1'b1;
     if (mem_wr_en[m] !== 1'b1) continue;
     pair_writes[m]++;
@@ -48,41 +38,7 @@ always @(posedge clk) begin
       fail($sformatf("mem %0d: read and write of address %0d in one cycle", m, mem_wr_addr[m]));
     end
   end
-  if (check_en && rst_n) begin
-    if (charged > pair_peak) pair_peak = charged;
-    if (charged > budget_shadow) begin
-      fail($sformatf("charged weight %0d in test mode, budget %0d", charged, budget_shadow));
-    end
-  end
 end
-
-// A type is flagged when it is two-port and takes part in a march element
-// with a pair relation and a write among its first op_count ops
-function automatic void pair_flags_set(input int prog_sel);
-  for (int t = 0; t < NUM_TYPES; t++) begin
-    pair_flag[t] = 1'b0;
-    if (!is_two_port(t)) continue;
-    if (prog_sel == int'(PROG_TWO_PORT)) pair_flag[t] = 1'b1;
-    if (prog_sel != 0) continue;
-    for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
-      elem_t elem;
-      bit    writes;
-      bit    masked;
-      elem = program_elems[e];
-      if (elem.kind == KIND_END) break;
-      if (elem.kind != KIND_MARCH || elem.pair == PAIR_OFF) continue;
-      writes = 1'b0;
-      masked = 1'b0;
-      for (int k = 0; k < int'(elem.op_count) && k < MAX_OPS; k++) begin
-        writes |= elem.ops[k].write;
-        masked |= elem.ops[k].mask;
-      end
-      if (writes && elem_takes_part(t, elem.intra, elem.intra_invert, masked, elem.signature)) begin
-        pair_flag[t] = 1'b1;
-      end
-    end
-  end
-endfunction
 
 // Writes of one element pass with a neighbour at the relation. Every type
 // here has depth R x M, so an edge drops exactly one row or one column.
@@ -132,34 +88,6 @@ function automatic int pair_expected(input int mem, input int prog_sel);
   return total;
 endfunction
 
-// An inter-port fault of the given kind on a random cell of mem whose
-// neighbour at a random relation exists
-function automatic void pair_fault(input int mem, input int kind, input int seed);
-  int unsigned type_id;
-  int          relation;
-  int          rows;
-  int          mux;
-  int          row;
-  int          column;
-  int          addr;
-  type_id  = type_of(mem);
-  rows     = int'(MEM_TYPES[type_id].rows);
-  mux      = int'(MEM_TYPES[type_id].mux);
-  relation = 1 + seed % 4;
-  row      = (seed / 4) % rows;
-  column   = (seed / 7) % mux;
-  if (relation == int'(PAIR_COL_NEXT) && column == 0) column = 1;
-  if (relation == int'(PAIR_COL_PREV) && column == mux - 1) column = mux - 2;
-  if (relation == int'(PAIR_ROW_NEXT) && row == 0) row = 1;
-  if (relation == int'(PAIR_ROW_PREV) && row == rows - 1) row = rows - 2;
-  addr = cmb_model_address(int'(type_id), row, column);
-  if (cmb_model_add_fault(mem, kind, addr, (seed / 3) % int'(MEM_TYPES[type_id].width), 0, 0,
-                          (seed / 11) % 4, relation) != 0) begin
-    fail($sformatf("model refuses inter-port fault kind %0d on mem %0d at row %0d column %0d", kind,
-                   mem, row, column));
-  end
-endfunction
-
 function automatic logic [NUM_MEMS-1:0] two_port_set();
   logic [NUM_MEMS-1:0] mems;
   for (int m = 0; m < NUM_MEMS; m++) mems[m] = is_two_port(type_of(m));
@@ -177,9 +105,8 @@ task automatic pair_start(input int prog_sel, input logic [NUM_MEMS-1:0] enables
   cmb_model_set_diag_mode(int'(mode));
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!is_two_port(type_of(m))) continue;
-    for (int f = 0; f < faults; f++) pair_fault(m, 17 + (seed + f) % 3, seed * 37 + 13 * f + m);
+    for (int f = 0; f < faults; f++) pair_fault(m, 17 + (seed + f) % 3, 1 + (seed + f + m) % 4);
   end
-  pair_flags_set(prog_sel);
   predict_and_arm(enables, faults > 0);
   host_setup(prog_sel, enables, budget);
   set_diag_mode(mode);
@@ -229,7 +156,9 @@ task automatic pair_budget_run(input logic [NUM_MEMS-1:0] enables, input int bud
   pair_counts(PROG_TWO_PORT, enables, what);
   reg_expect(REG_ERROR, 32'h0, '1, {what, ": ERROR"});
   reg_expect(REG_SESSIONS, 32'(cmb_model_sessions()), '1, {what, ": SESSIONS"});
-  if (pair_peak != peak) fail($sformatf("%s: charged weight peaked at %0d, expected %0d", what, pair_peak, peak));
+  if (budget_peak != peak) begin
+    fail($sformatf("%s: charged weight peaked at %0d, expected %0d", what, budget_peak, peak));
+  end
 
   // Bound from the type table: 34 cycles per word, paired reads cost none
   longest = 0;
@@ -243,7 +172,7 @@ task automatic pair_budget_run(input logic [NUM_MEMS-1:0] enables, input int bud
                      what, cmb_model_op_count(m), m, run, pair_expected(m, PROG_TWO_PORT)));
     end
     if (run > longest) longest = run;
-    area += run * longint'(type_weight(type_of(m), pair_flag[type_of(m)]));
+    area += run * longint'(type_weight(type_of(m), type_charged_paired(type_of(m))));
   end
   spread = (area + budget - 1) / budget;
   bound  = cmb_model_schedule_bound(budget);
@@ -256,7 +185,7 @@ task automatic pair_budget_run(input logic [NUM_MEMS-1:0] enables, input int bud
   reg_read(REG_CYCLES_HI, word);
   cycles += longint'(word[7:0]) << 32;
   $display("%s: %0d cycles, bound %0d, ratio %0.3f, charged peak %0d", what, cycles, bound,
-           real'(cycles) / real'(bound), pair_peak);
+           real'(cycles) / real'(bound), budget_peak);
   if (cycles < bound) fail($sformatf("%s: %0d cycles, below the bound %0d", what, cycles, bound));
   clear_irq();
 endtask
@@ -289,7 +218,6 @@ task automatic pair_refused_start(input int prog_sel, input logic [NUM_MEMS-1:0]
                                   input int budget, input int error_bit, input string what);
   model_setup(prog_sel);
   predict_and_arm('0, 1'b0);
-  pair_flags_set(prog_sel);
   pair_clear();
   host_setup(prog_sel, enables, budget);
   expect_start_error(error_bit, what);
@@ -310,7 +238,6 @@ task automatic test_pair_budget_short(input int seed);
   // One below fifo's paired weight, then the same budget under March C-
   pair_refused_start(PROG_TWO_PORT, ALL_MEMS, 7, ERR_BUDGET, "two-port program at budget 7");
   model_setup(2);
-  pair_flags_set(2);
   pair_clear();
   run_full(2, ALL_MEMS, 1'b0, "March C- at budget 7", 7);
   pair_counts(2, ALL_MEMS, "March C- at budget 7");
@@ -318,7 +245,6 @@ task automatic test_pair_budget_short(input int seed);
   // te and tc alone at budget 1
   pair_refused_start(PROG_TWO_PORT, pairs, 1, ERR_BUDGET, "two-port program, te and tc at budget 1");
   model_setup(2);
-  pair_flags_set(2);
   run_full(2, pairs, 1'b0, "March C-, te and tc at budget 1", 1);
 
   // A paired element of reads only charges the plain weight
@@ -330,7 +256,6 @@ task automatic test_pair_budget_short(input int seed);
   program_add(elem);
   program_add(end_elem());
   model_setup(0);
-  pair_flags_set(0);
   pair_clear();
   run_full(0, ALL_MEMS, 1'b0, "paired element without writes at budget 7", 7);
   pair_counts(0, ALL_MEMS, "paired element without writes at budget 7");
