@@ -889,6 +889,75 @@ select 11 run also checks that the scheduler charges them. Runs at a tight
 budget, PAUSE, ABORT, reset and refused paired programs are the two-port
 control tests of the same build (``cmb_tb_tests_pair_control.svh``).
 
+Two-port control tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run select 11 and paired user programs on ``tb_pair`` under
+tight budgets, commands, a full log, system reset and the program check.
+Beside the op monitor, each test counts at the pins the writes of every
+memory in test mode and the cycles in which a read goes beside a write. It
+uses the write count to place a command inside a chosen paired element
+(under select 11 a memory of depth N is in element k from write k x N on, for
+k from 1 to 16), and the count of paired reads is compared with the number
+the element table gives: the writes of each paired element times the cells
+that have a neighbour at its relation, R x (M - 1) for a column relation and
+(R - 1) x M for a row relation. The charged weight is checked on every cycle
+by the per-cycle budget check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 8
+
+   * - test
+     - what it checks
+     - review
+   * - ``pair_budget_exact``
+     - select 11 at budget 8 with every memory (fifo's paired weight fills
+       it alone), with te and tc at budget 4 (their two paired weights fill
+       it) and at budget 3 (they must run apart): the charged peak equal to
+       8, 4 and 2, SESSIONS as the model says, the model's op count of 34
+       per word plus the paired reads, the model's schedule bound equal to
+       one computed from the paired weights, and CYCLES not below it
+     - L1
+   * - ``pair_budget_short``
+     - select 11 at budget 7 with fifo enabled, and with te and tc at budget
+       1: BUDGET_ERR, nothing enters test mode; March C- at the same budgets
+       runs; a paired element without a write is charged the plain weight
+       and runs at 7, the same element with a write is refused at 7 and runs
+       at 8
+     - L1
+   * - ``pair_pause``
+     - PAUSE and RESUME at four points of fifo's paired elements with
+       inter-port faults in first-fail mode: no macro access while paused,
+       results, paired-read counts and records as the model says
+     -
+   * - ``pair_log_full_continue``
+     - a looped user program whose paired reads expect the wrong value, in
+       full-log mode without fifo: the log fills several times, an early
+       CONTINUE holds, every record is paired, carries op index 1 of element
+       1 or 2, and the record count is the one the element table gives
+     - L5
+   * - ``pair_abort``
+     - ABORT at four neighbouring cycles of one paired element of fifo, near
+       the first or last write of one element of each relation, in te, and
+       while paused, with inter-port faults in full-log mode: op streams and
+       records a prefix of the model's; then a whole run
+     -
+   * - ``pair_reset``
+     - system reset while fifo issues paired reads (functional mode from the
+       first edge in reset, an APB read and write in the first cycle after
+       it, every result cleared), then a whole run with faults in full-log
+       mode
+     -
+   * - ``pair_refused``
+     - a paired element with complement, with a masked write (also as a
+       hammered last op), a paired signature element, and pair values 5 to
+       7: PROG_ERR, nothing enters test mode; a paired element with a masked
+       read, one without a write (a masked write past its op count), and a
+       delay element with a pair field: accepted, fail-free as the model
+       predicts, with the paired reads the table gives
+     -
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 

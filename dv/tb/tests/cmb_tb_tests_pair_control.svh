@@ -520,6 +520,9 @@ task automatic pair_good_program(input string what);
   model_setup(0);
   if (cmb_model_check_program() != 0) fail($sformatf("%s: model refuses the program", what));
   pair_start(0, ALL_MEMS, DIAG_FULL_LOG);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (cmb_model_fail(m) != 0) fail($sformatf("%s: model predicts fails on mem %0d", what, m));
+  end
   diag_drain(4 * model_total_ops(ALL_MEMS) + 200000, 1'b0, what);
   check_results(ALL_MEMS, 1'b0, what);
   pair_counts(0, ALL_MEMS, what);
@@ -566,14 +569,18 @@ task automatic test_pair_refused(input int seed);
   elem.pair = pair_e'(5 + seed % 3);
   pair_bad_element(elem, "reserved pair value without a write");
 
-  // A masked read and a plain write: paired reads on every type with a write mask
+  // A masked read and a plain write, after a masked write that leaves the
+  // pattern the read expects. The paired read looks back at a passed cell,
+  // which holds the plain write's value in every byte.
   elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D, 1'b0, 1'b1),
                     op_w(SRC_ND));
-  elem.pair         = PAIR_COL_NEXT;
-  elem.pair_src     = SRC_D;
+  elem.pair         = PAIR_COL_PREV;
+  elem.pair_src     = SRC_ND;
   elem.mask_pattern = 4'h3;
   program_clear();
-  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_ND)));
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D, 1'b0, 1'b1)));
+  program_elems[1].mask_pattern = 4'h3;
   program_add(elem);
   program_add(march_elem(ORDER_DOWN, WALK_FAST_ROW, 1'b0, BG_SOLID, 0, 1, op_r(SRC_ND)));
   program_add(end_elem());
