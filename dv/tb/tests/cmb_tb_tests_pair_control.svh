@@ -94,10 +94,11 @@ function automatic logic [NUM_MEMS-1:0] two_port_set();
   return mems;
 endfunction
 
-// Model, faults on the two-port memories when asked, host set-up and START
+// Model, faults on the two-port memories when asked, host set-up and START. Set
+// fails for a program that fails without faults.
 task automatic pair_start(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
                           input diag_mode_e mode, input int budget = 16'hFFFF,
-                          input int faults = 0, input int seed = 1);
+                          input int faults = 0, input int seed = 1, input bit fails = 1'b0);
   model_setup(prog_sel);
   cmb_model_set_collars(NUM_COLLARS);
   for (int m = 0; m < NUM_MEMS; m++) cmb_model_set_enable(m, int'(enables[m]));
@@ -107,7 +108,7 @@ task automatic pair_start(input int prog_sel, input logic [NUM_MEMS-1:0] enables
     if (!is_two_port(type_of(m))) continue;
     for (int f = 0; f < faults; f++) pair_fault(m, 17 + (seed + f) % 3, 1 + (seed + f + m) % 4);
   end
-  predict_and_arm(enables, faults > 0);
+  predict_and_arm(enables, faults > 0 || fails);
   host_setup(prog_sel, enables, budget);
   set_diag_mode(mode);
   clear_irq();
@@ -342,7 +343,7 @@ task automatic test_pair_log_full_continue(input int seed);
   program_add(march_elem(ORDER_DOWN, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
   program_add(end_elem());
 
-  pair_start(0, enables, DIAG_FULL_LOG, 16'hFFFF, 0, seed);
+  pair_start(0, enables, DIAG_FULL_LOG, 16'hFFFF, 0, seed, 1'b1);
   diag_drain(4 * model_total_ops(enables) + 400000, 1'b1, "paired fails in full-log mode");
   check_results(enables, 1'b0, "paired fails in full-log mode");
   diag_compare(enables, DIAG_FULL_LOG, "paired fails in full-log mode");
