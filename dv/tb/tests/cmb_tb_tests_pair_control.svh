@@ -1,4 +1,4 @@
-// Two-port programs under tight budgets, PAUSE, a full log, ABORT, system reset and refused programs
+// Two-port programs under tight budgets, commands, a full log, reset and refused programs
 
 // Pin view of each memory in test mode: writes, cycles with both ports busy, and launches
 int     pair_writes   [NUM_MEMS];
@@ -33,7 +33,9 @@ always @(posedge clk) begin
     pair_writes[m]++;
     if (mem_rd_en[m] !== 1'b1) continue;
     pair_reads[m]++;
-    if (!is_two_port(type_of(m))) fail($sformatf("mem %0d: read beside a write on a single-port type", m));
+    if (!is_two_port(type_of(m))) begin
+      fail($sformatf("mem %0d: read beside a write on a single-port type", m));
+    end
     if (mem_rd_addr[m] === mem_wr_addr[m]) begin
       fail($sformatf("mem %0d: read and write of address %0d in one cycle", m, mem_wr_addr[m]));
     end
@@ -63,7 +65,9 @@ function automatic int pair_expected(input int mem, input int prog_sel);
   total   = 0;
   if (!is_two_port(type_id)) return 0;
   if (prog_sel == int'(PROG_TWO_PORT)) begin
-    for (int relation = 1; relation <= 4; relation++) total += 4 * pair_neighbours(type_id, pair_e'(relation));
+    for (int relation = 1; relation <= 4; relation++) begin
+      total += 4 * pair_neighbours(type_id, pair_e'(relation));
+    end
     return total;
   end
   if (prog_sel != 0) return 0;
@@ -203,7 +207,8 @@ task automatic test_pair_budget_exact(input int seed);
   func_random = 1'b1;
 
   // fifo's paired weight alone fills 8, so it runs by itself
-  pair_budget_run(ALL_MEMS, int'(MEM_TYPES[TYPE_FIFO].pair_weight), 8, "two-port program at budget 8");
+  pair_budget_run(ALL_MEMS, int'(MEM_TYPES[TYPE_FIFO].pair_weight), 8,
+                  "two-port program at budget 8");
 
   // te and tc together fill 4 at their paired weights
   pair_budget_run(mems_of(TYPE_TE, TYPE_TC),
@@ -244,7 +249,8 @@ task automatic test_pair_budget_short(input int seed);
   pair_counts(2, ALL_MEMS, "March C- at budget 7");
 
   // te and tc alone at budget 1
-  pair_refused_start(PROG_TWO_PORT, pairs, 1, ERR_BUDGET, "two-port program, te and tc at budget 1");
+  pair_refused_start(PROG_TWO_PORT, pairs, 1, ERR_BUDGET,
+                     "two-port program, te and tc at budget 1");
   model_setup(2);
   run_full(2, pairs, 1'b0, "March C-, te and tc at budget 1", 1);
 
@@ -328,7 +334,8 @@ task automatic test_pair_log_full_continue(input int seed);
   program_clear();
   program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
 
-  // Up order: the next column is not yet reached and holds D, the previous row was passed and holds D
+  // Under up order the next column still holds D and the previous row holds the
+  // element's last write (D), so a source of not D fails at every paired read
   elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D), op_w(SRC_ND));
   elem.pair       = PAIR_COL_NEXT;
   elem.pair_src   = SRC_ND;
@@ -352,8 +359,11 @@ task automatic test_pair_log_full_continue(input int seed);
   // Every record is a paired read of the write (op 1) of element 1 or 2
   for (int m = 0; m < NUM_MEMS; m++) begin
     int expected;
-    expected = enables[m] && is_two_port(type_of(m)) ?
-        loops * (pair_neighbours(type_of(m), PAIR_COL_NEXT) + pair_neighbours(type_of(m), PAIR_ROW_PREV)) : 0;
+    expected = 0;
+    if (enables[m] && is_two_port(type_of(m))) begin
+      expected = loops * (pair_neighbours(type_of(m), PAIR_COL_NEXT) +
+                          pair_neighbours(type_of(m), PAIR_ROW_PREV));
+    end
     if (diag_seen[m].size() != expected) begin
       fail($sformatf("paired fails: mem %0d exported %0d records, expected %0d", m,
                      diag_seen[m].size(), expected));
@@ -361,7 +371,8 @@ task automatic test_pair_log_full_continue(input int seed);
     for (int r = 0; r < diag_seen[m].size(); r++) begin
       bit [95:0] record;
       record = diag_seen[m][r];
-      if (record[51] !== 1'b1 || record[50:48] !== 3'd1 || !(record[37:32] inside {6'd1, 6'd2})) begin
+      if (record[51] !== 1'b1 || record[50:48] !== 3'd1 ||
+          !(record[37:32] inside {6'd1, 6'd2})) begin
         fail($sformatf("paired fails: mem %0d record %0d %s, expected a paired read of op 1", m, r,
                        record_text(record)));
         break;
@@ -463,7 +474,9 @@ task automatic test_pair_reset(input int seed);
   rst_n = 1'b0;
   @(posedge clk);
   #0.2;
-  if (mem_test !== '0) fail($sformatf("mem_test %b after the first edge in system reset", mem_test));
+  if (mem_test !== '0) begin
+    fail($sformatf("mem_test %b after the first edge in system reset", mem_test));
+  end
   repeat (9) @(posedge clk);
 
   apb.idle_max = 0;
@@ -565,7 +578,7 @@ task automatic test_pair_refused(input int seed);
     pair_bad_element(elem, $sformatf("reserved pair value %0d", value));
   end
 
-  // Reserved pair value on an element of reads only, and beside a good element
+  // Reserved pair value on an element of reads only
   elem = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D));
   elem.pair = pair_e'(5 + seed % 3);
   pair_bad_element(elem, "reserved pair value without a write");
