@@ -259,6 +259,28 @@ Two-port inter-port test
      - every type of the table has depth = rows x mux; the paired-read edges
        are the first and last column select and row, and te (12 rows) gives
        a last row that is not a power of two
+   * - Inter-port faults at the array's edges are tried with kind 17 only
+     - ``top_pair_edges_col`` and ``top_pair_edges_row`` place a kind 17
+       fault at an edge cell; kinds 18 and 19 run in the fault tests away
+       from the edges, and the fault simulator covers every kind at every cell
+       that has the neighbour
+   * - No two-port memory of tb_pair has read latency 3, and type ld runs only
+       in the layout build
+     - the two-port types of the table have latency 1 (fifo, ld) or 2 (tc,
+       te); ld runs select 11 in ``pnr_march`` and at gate level
+       (``make pnr``)
+   * - Pair sources P and not P run in one program, outside a loop
+     - ``top_pair_edges_col`` uses them on striped backgrounds; select 11 uses
+       D and not D only
+   * - The testbench's rule for the types charged a paired weight is written a
+       second time in ``tb_top``
+     - it is cross-checked against the model's charged weights in the program
+       and edge tests only; the scheduler checker has a third copy, checked
+       against the RTL on every launch
+   * - The faults tests check detection per memory; detection per fault is
+       shown only in full-log mode
+     - ``top_pair_faults_full`` expects a record at each faulty cell; in
+       first-fail and repair mode the check is that of the model per memory
    * - The transparent periodic in-field test, ECC-aware testing and the TCAM
        test are not built
      - the later features come one at a time, and the ROM signature test and

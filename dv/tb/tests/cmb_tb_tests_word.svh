@@ -37,6 +37,7 @@ function automatic int spec_ops_per_word(input int prog_sel, input int width, in
     7:       return org == ORG_ADJACENT ? 22 : 10;
     8:       return org == ORG_SUBARRAY ? 10 : 10 + 4 * width;
     9:       return org == ORG_ADJACENT ? 37 : 16;
+    11:      return 34;
     default: return 0;
   endcase
 endfunction
