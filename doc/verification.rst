@@ -128,14 +128,17 @@ Per-cycle checks
      - with ``mem_test`` low every ``mem_*`` request equals its ``func_*``
        input, and ``func_rd_data`` equals ``mem_rd_data``
    * - one op per cycle
-     - never a read and a write in one cycle in test mode, and no op while a
-       test holds the memories paused
+     - never a read and a write in one cycle in test mode, except a paired
+       read beside a write on a two-port memory where the model's next op is
+       that paired read, at another address; no op while a test holds the
+       memories paused
    * - system reset
      - ``mem_test`` low from the second edge of reset, ``pready`` and
        ``repair_ready`` low
    * - power budget
-     - the weights of the memories with ``mem_test`` high never exceed the
-       BUDGET that the test wrote
+     - the charged weights of the memories with ``mem_test`` high never
+       exceed the BUDGET that the test wrote (a two-port type that the
+       program pairs is charged its paired weight)
    * - known outputs
      - ``pready``, ``irq``, ``repair_ready``, ``tdo_en`` and every
        ``mem_test`` known after the first reset
@@ -816,6 +819,148 @@ and a 32-entry log, a signature record cannot meet a full log in
 ``tb_rom``, so ``rom_log_full`` and ``rom_ctl_log_hold`` check the
 signatures across log-full holds and ``rom_faults_*`` check the records.
 
+Two-port tests
+~~~~~~~~~~~~~~
+
+The inter-port tests run on ``tb_pair``, whose one group holds fifo, te,
+tc, ta and tb (memories 0 to 4). The first three are two-port, and te (48 x
+10, 12 rows of four column selects) has a row twist and a reversed column
+order, so its neighbours are not neighbouring addresses. In a cycle with
+both enables on a two-port memory the op monitor takes the write as the
+model's next op and the read as the op after it, which the model must mark
+as paired (``cmb_model_op_paired``). The paired read's data is then checked
+at the latency like any read. A read beside a write on a single-port
+memory, a paired read at the written address, a paired read that the model
+does not predict and a predicted paired read missing at the pins are all
+errors.
+
+The stream checks do not take the model's pairing on trust. For every write
+of a paired element, ``pair_stream_check`` finds the neighbour from the
+model's physical coordinates and the spec's relation, and requires a paired
+read of exactly that address where the neighbour exists and none where it
+does not. Under select 11 the expected count of paired reads is four per
+word and existing neighbour, 28,640 on fifo and 368 on tc, and every SRAM
+takes 34 plain ops per word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``pair_program``
+     - select 11 on the whole group without faults: PASS, each op stream
+       equal to the model's with its paired reads, the paired-read count
+       from the spec's rules, none on ta and tb
+     -
+   * - ``pair_faults_full``, ``pair_faults_first``
+     - select 11 with faults of one inter-port kind per round (17, 18, 19),
+       one of each relation in fifo, te and tc, in full-log and first-fail
+       mode: every record equal to the model's (paired bit, neighbour
+       address, op index of the write), every faulty memory failing, every
+       kind 17 record paired, and in full-log mode a record at each faulty
+       cell
+     - L5
+   * - ``pair_faults_repair``
+     - repair mode with one fault per two-port memory and round (kinds 17,
+       18, 19), then four kind 18 faults, each on a power-up of its own:
+       RESULT_STATUS with REPAIRED and UNREPAIRABLE, the repair words,
+       SESSIONS and the records against the model
+     -
+   * - ``pair_edges_col``, ``pair_edges_row``
+     - user programs over APB (select 0) for each relation, with checkerboard
+       and stripe backgrounds: up and down order in fast-column and fast-row
+       walks, all four pairs of written and neighbour values, a hammered
+       write and a paired element without a write; paired reads exactly
+       where the neighbour exists, op by op; then a kind 17 fault on the
+       edge column or row that only paired reads see. The column test also
+       runs sources P and not P (index 1 of the uCFst set), fault-free and
+       with a kind 17 fault of each relation
+     -
+   * - ``pair_efficiency``
+     - select 11 on fifo alone: the ops span exactly the 69,632 plain ops,
+       and CYCLES stays within 0.5% of them plus a fill under 64
+     -
+   * - ``pair_march_cm``
+     - March C- with every inter-port kind and relation in the two-port
+       memories: the model and the pins see no failing read
+     -
+
+The budget check of the per-cycle table counts paired weights, so every
+select 11 run also checks that the scheduler charges them. Runs at a tight
+budget, PAUSE, ABORT, reset and refused paired programs are the two-port
+control tests of the same build (``cmb_tb_tests_pair_control.svh``).
+
+Two-port control tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run select 11 and paired user programs on ``tb_pair`` under
+tight budgets, commands, a full log, system reset and the program check.
+Beside the op monitor, each test counts at the pins the writes of every
+memory in test mode and the cycles in which a read goes beside a write. It
+uses the write count to place a command inside a chosen paired element
+(under select 11 a memory of depth N is in element k from write k x N on, for
+k from 1 to 16), and the count of paired reads is compared with the number
+the element table gives: the writes of each paired element times the cells
+that have a neighbour at its relation, R x (M - 1) for a column relation and
+(R - 1) x M for a row relation. The charged weight is checked on every cycle
+by the per-cycle budget check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 8
+
+   * - test
+     - what it checks
+     - review
+   * - ``pair_budget_exact``
+     - select 11 at budget 8 with every memory (fifo's paired weight fills
+       it alone), with te and tc at budget 4 (their two paired weights fill
+       it) and at budget 3 (they must run apart): the charged peak equal to
+       8, 4 and 2, SESSIONS as the model says, the model's op count of 34
+       per word plus the paired reads, the model's schedule bound equal to
+       one computed from the paired weights, and CYCLES not below it
+     - L1
+   * - ``pair_budget_short``
+     - select 11 at budget 7 with fifo enabled, and with te and tc at budget
+       1: BUDGET_ERR, nothing enters test mode; March C- at the same budgets
+       runs; a paired element without a write is charged the plain weight
+       and runs at 7, the same element with a write is refused at 7 and runs
+       at 8
+     - L1
+   * - ``pair_pause``
+     - PAUSE and RESUME at four points of fifo's paired elements with
+       inter-port faults in first-fail mode: no macro access while paused,
+       results, paired-read counts and records as the model says
+     -
+   * - ``pair_log_full_continue``
+     - a looped user program whose paired reads expect the wrong value, in
+       full-log mode without fifo: the log fills several times, an early
+       CONTINUE holds, every record is paired, carries op index 1 of element
+       1 or 2, and the record count is the one the element table gives
+     - L5
+   * - ``pair_abort``
+     - ABORT at four neighbouring cycles of one paired element of fifo, near
+       the first or last write of one element of each relation, in te, and
+       while paused, with inter-port faults in full-log mode: op streams and
+       records a prefix of the model's; then a whole run
+     -
+   * - ``pair_reset``
+     - system reset while fifo issues paired reads (functional mode from the
+       first edge in reset, an APB read and write in the first cycle after
+       it, every result cleared), then a whole run with faults in full-log
+       mode
+     -
+   * - ``pair_refused``
+     - a paired element with complement, with a masked write (also as a
+       hammered last op), a paired signature element, and pair values 5 to
+       7: PROG_ERR, nothing enters test mode; a paired element with a masked
+       read, one without a write (a masked write past its op count), and a
+       delay element with a pair field: accepted, fail-free as the model
+       predicts, with the paired reads the table gives
+     -
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -847,6 +992,14 @@ line starting ``FIGURE rom-efficiency`` each. The limit is the op count (2 x
 depth) plus 0.5% of it plus 63 cycles. With the RTL of this tree brom takes
 16,426 cycles for 16,384 ops (fill 42) and lrom 3,115 for 3,072 (fill 43)
 (``top_rom_efficiency``).
+
+``pair_efficiency`` runs select 11 alone on fifo of ``tb_pair`` and prints
+one line starting ``FIGURE pair-efficiency``. Paired reads cost no cycle, so
+the op count is the 34 plain ops per word (69,632) and the limit is again
+that count plus 0.5% of it plus 63 cycles. The test also requires the
+memory's ops to span exactly 69,632 cycles. With the RTL of this tree fifo
+takes 69,690 cycles for 69,632 ops and 28,640 paired reads (fill 58, limit
+70,043) (``top_pair_efficiency``).
 
 ``word_efficiency`` runs each ROM program alone on every memory of a chip
 type (buf, rf and fifo in ``tb_mix``), and select 4 also alone on each B = 4
