@@ -1,5 +1,5 @@
 // Bound assertions inside one sequencer context: held flag in a retention delay, reset state,
-// descriptor pair fields
+// descriptor pair fields, end flags and queue order
 module cmb_seq_context_checker
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -36,7 +36,22 @@ module cmb_seq_context_checker
     input logic [    ISSUE_W-1:0] issue_count,
     input logic [    DELAY_W-1:0] delay_count,
     input logic                   pass_started,
-    input logic                   desc_allowed
+    input logic                   desc_allowed,
+
+    // End flags against the compares they stand for
+    input logic       head_valid,
+    input logic       last_op,
+    input logic       last_repeat,
+    input logic       last_step,
+    input logic       last_unit,
+    input logic       last_tick,
+    input logic       compare_op,
+    input logic       compare_repeat,
+    input logic       compare_step,
+    input logic       compare_unit,
+    input logic       compare_tick,
+    input logic [1:0] older,
+    input logic [1:0] younger
 );
 
   default clocking cb @(posedge clk);
@@ -117,6 +132,30 @@ module cmb_seq_context_checker
                    && !desc_allowed)
   else $error("context issuer not cleared before its first launch");
 
+  // Registered end flags equal the compares of the head and its counters
+  a_end_flags :
+  assert property (head_valid |-> last_op == compare_op && last_repeat == compare_repeat
+                   && last_step == compare_step && last_unit == compare_unit
+                   && last_tick == compare_tick)
+  else $error("end flags op %0b repeat %0b step %0b unit %0b tick %0b, compares %0b %0b %0b %0b %0b",
+              $sampled(last_op), $sampled(last_repeat), $sampled(last_step), $sampled(last_unit),
+              $sampled(last_tick), $sampled(compare_op), $sampled(compare_repeat),
+              $sampled(compare_step), $sampled(compare_unit), $sampled(compare_tick));
+
+  // The queue fills from the head, then the older slot behind it, then the younger
+  a_queue_order :
+  assert property ((!slot_valid[older] || slot_valid[0])
+                   && (!slot_valid[younger] || slot_valid[older])
+                   && older != younger && older != 2'd0 && younger != 2'd0)
+  else $error("pass queue valid %b out of order, older slot %0d", $sampled(slot_valid),
+              $sampled(older));
+
+  // An empty slot carries no descriptor mark
+  a_described_valid :
+  assert property ((slot_described & ~slot_valid) == '0)
+  else $error("pass queue marks an empty slot described: valid %b described %b",
+              $sampled(slot_valid), $sampled(slot_described));
+
 endmodule
 
 bind cmb_seq_context cmb_seq_context_checker #(
@@ -149,5 +188,18 @@ bind cmb_seq_context cmb_seq_context_checker #(
     .issue_count   ({step, op_index, repeat_count}),
     .delay_count   ({delay_units, delay_ticks}),
     .pass_started  (pass_started),
-    .desc_allowed  (desc_allowed)
+    .desc_allowed  (desc_allowed),
+    .head_valid    (slot_valid[0]),
+    .last_op       (last_op),
+    .last_repeat   (last_repeat),
+    .last_step     (last_step),
+    .last_unit     (last_unit),
+    .last_tick     (last_tick),
+    .compare_op    (op_index == slot[0].op_last),
+    .compare_repeat(!head_op.hammer || (repeat_count == slot[0].repeat_last)),
+    .compare_step  (step == slot[0].step_last),
+    .compare_unit  (delay_units == slot[0].delay_last),
+    .compare_tick  (delay_ticks == slot[0].tick_last),
+    .older         (older),
+    .younger       (younger)
 );

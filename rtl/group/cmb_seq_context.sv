@@ -1,7 +1,8 @@
 // One sequencer context runs the program over the collars of one batch. Its walker fetches the
-// elements and plans the passes, which wait in a three-slot queue. The issuer sends one op per
-// cycle from the head slot and each descriptor ahead of its pass, and the context state follows
-// the batch from launch through the drain of its last ops to done.
+// elements and plans the passes, which wait in a three-slot queue: a head register and a pair of
+// slots behind it, read through a pointer. The issuer sends one op per cycle from the head and
+// each descriptor ahead of its pass, and the context state follows the batch from launch through
+// the drain of its last ops to done.
 module cmb_seq_context
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -66,13 +67,21 @@ module cmb_seq_context
   logic push;
   logic walk_stopped;
 
-  // Pass queue
+  // Pass queue, slot 0 the head and slots 1 and 2 behind it
   pass_t [SLOTS-1:0] slot;
   logic [SLOTS-1:0] slot_valid;
   logic [SLOTS-1:0] slot_described;
-  pass_t [SLOTS-1:0] slot_next;
   logic [SLOTS-1:0] slot_valid_next;
   logic [SLOTS-1:0] slot_described_next;
+  logic behind_first;
+  logic queue_full;
+  logic [1:0] older;
+  logic [1:0] younger;
+  logic behind_any;
+  logic [1:0] write_slot;
+  logic [1:0] push_slot;
+  logic head_load;
+  pass_t head_source;
   logic pop;
 
   // Issuer
@@ -91,6 +100,9 @@ module cmb_seq_context
   logic last_repeat;
   logic last_op;
   logic last_step;
+  logic last_unit;
+  logic last_tick;
+  logic next_hammer;
   logic issue;
   logic pass_end;
   logic delay_end;
@@ -127,7 +139,7 @@ module cmb_seq_context
       .fetch_take   (fetch_take),
       .elem_valid   (elem_valid),
       .elem         (elem),
-      .room         (!slot_valid[SLOTS-1]),
+      .room         (!queue_full),
       .plan         (plan),
       .push         (push),
       .stopped      (walk_stopped)
@@ -139,23 +151,33 @@ module cmb_seq_context
   assign head_delay = slot_valid[0] && (slot[0].kind == KIND_DELAY);
   assign head_end = slot_valid[0] && (slot[0].kind == KIND_END);
 
-  assign last_repeat = !head_op.hammer || (repeat_count == slot[0].repeat_last);
-  assign last_op = (op_index == slot[0].op_last);
-  assign last_step = (step == slot[0].step_last);
-
   assign issue = (state == CTX_RUN) && !stopping && !hold && head_march && slot_described[0]
       && (pass_started || desc_ripe);
   assign pass_end = issue && last_repeat && last_op && last_step;
-  assign delay_end = (state == CTX_RUN) && !stopping && head_delay
-      && (delay_units == slot[0].delay_last) && (delay_ticks == slot[0].tick_last);
+  assign delay_end = (state == CTX_RUN) && !stopping && head_delay && last_unit && last_tick;
   assign pop = pass_end || delay_end;
+
+  // Order behind the head
+  assign older = behind_first ? 2'd2 : 2'd1;
+  assign younger = behind_first ? 2'd1 : 2'd2;
+  assign behind_any = slot_valid[older];
+  assign write_slot = behind_any ? younger : older;
+  assign push_slot = slot_valid[0] ? write_slot : 2'd0;
 
   // Next descriptor: the oldest march slot not yet described
   always_comb begin
+    logic [SLOTS-1:0] ordered;
+
     for (int unsigned i = 0; i < SLOTS; i++) begin
       desc_candidate[i] = slot_valid[i] && (slot[i].kind == KIND_MARCH) && !slot_described[i];
     end
-    desc_pick = desc_candidate & ~(desc_candidate - SLOTS'(1));
+
+    ordered = {desc_candidate[younger], desc_candidate[older], desc_candidate[0]};
+    ordered = ordered & ~(ordered - SLOTS'(1));
+    desc_pick = '0;
+    desc_pick[0] = ordered[0];
+    desc_pick[older] = ordered[1];
+    desc_pick[younger] = ordered[2];
   end
 
   assign desc_send = (state == CTX_RUN) && !stopping && desc_allowed && (desc_candidate != '0);
@@ -169,31 +191,24 @@ module cmb_seq_context
 
   // Queue update: mark, pop, push
   always_comb begin
-    pass_t [SLOTS-1:0] marked_slot;
-    logic  [SLOTS-1:0] marked_valid;
-    logic  [SLOTS-1:0] marked_described;
+    logic [SLOTS-1:0] marked_described;
 
-    marked_slot = slot;
-    marked_valid = slot_valid;
     marked_described = slot_described | (desc_send ? desc_pick : '0);
+    slot_valid_next = slot_valid;
+    slot_described_next = marked_described;
 
     if (pop) begin
-      marked_slot = {pass_t'('0), slot[SLOTS-1:1]};
-      marked_valid = {1'b0, slot_valid[SLOTS-1:1]};
-      marked_described = {1'b0, marked_described[SLOTS-1:1]};
-    end
-
-    slot_next = marked_slot;
-    slot_valid_next = marked_valid;
-    slot_described_next = marked_described;
-    if (push) begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (!marked_valid[i] && (i == 0 || marked_valid[i-1])) begin
-          slot_next[i] = plan;
-          slot_valid_next[i] = 1'b1;
-          slot_described_next[i] = 1'b0;
-        end
+      slot_valid_next[0] = behind_any || push;
+      slot_described_next[0] = behind_any && marked_described[older];
+      slot_valid_next[older] = 1'b0;
+      slot_described_next[older] = 1'b0;
+      if (push && behind_any) begin
+        slot_valid_next[younger] = 1'b1;
+        slot_described_next[younger] = 1'b0;
       end
+    end else if (push) begin
+      slot_valid_next[push_slot] = 1'b1;
+      slot_described_next[push_slot] = 1'b0;
     end
   end
 
@@ -201,19 +216,39 @@ module cmb_seq_context
     if (!rst_n) begin
       slot_valid <= '0;
       slot_described <= '0;
+      behind_first <= 1'b0;
+      queue_full <= 1'b0;
     end else if (launch_now) begin
       slot_valid <= '0;
       slot_described <= '0;
+      behind_first <= 1'b0;
+      queue_full <= 1'b0;
     end else begin
       slot_valid <= slot_valid_next;
       slot_described <= slot_described_next;
+      queue_full <= &slot_valid_next;
+      if (pop && behind_any) begin
+        behind_first <= !behind_first;
+      end
     end
   end
+
+  // The pop only loads the head. The slots behind it take a plan on push alone, and a plan
+  // that a pop moves straight to the head lands in a slot that stays invalid.
+  assign head_load   = pop || !slot_valid[0];
+  assign head_source = behind_any ? slot[older] : plan;
 
   // The slots are data qualified by slot_valid, so they take no reset, which keeps the reset
   // tree off the whole pass queue
   always_ff @(posedge clk) begin
-    slot <= slot_next;
+    if (head_load) begin
+      slot[0] <= head_source;
+    end
+    for (int unsigned i = 1; i < SLOTS; i++) begin
+      if (push && slot_valid[0] && (write_slot == 2'(i))) begin
+        slot[i] <= plan;
+      end
+    end
   end
 
   // Issue counters
@@ -250,11 +285,52 @@ module cmb_seq_context
 
       // A delay keeps counting under hold
       if ((state == CTX_RUN) && !stopping && head_delay) begin
-        if (delay_ticks == slot[0].tick_last) begin
+        if (last_tick) begin
           delay_ticks <= '0;
           delay_units <= delay_units + DELAY_W'(1);
         end else begin
           delay_ticks <= delay_ticks + TICK_W'(1);
+        end
+      end
+    end
+  end
+
+  // End flags, one cycle ahead of the counters they compare. A new head starts from zero counts.
+  assign next_hammer = slot[0].ops[op_index+OP_INDEX_W'(1)].hammer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_op <= 1'b0;
+      last_repeat <= 1'b0;
+      last_step <= 1'b0;
+      last_unit <= 1'b0;
+      last_tick <= 1'b0;
+    end else if (head_load) begin
+      last_op <= (head_source.op_last == '0);
+      last_repeat <= !head_source.ops[0].hammer || (head_source.repeat_last == '0);
+      last_step <= (head_source.step_last == '0);
+      last_unit <= (head_source.delay_last == '0);
+      last_tick <= (head_source.tick_last == '0);
+    end else begin
+      if (issue) begin
+        if (!last_repeat) begin
+          last_repeat <= !head_op.hammer || (repeat_count + REPEAT_W'(1) == slot[0].repeat_last);
+        end else if (!last_op) begin
+          last_op <= (op_index + OP_INDEX_W'(1) == slot[0].op_last);
+          last_repeat <= !next_hammer || (slot[0].repeat_last == '0);
+        end else begin
+          last_op <= (slot[0].op_last == '0);
+          last_repeat <= !slot[0].ops[0].hammer || (slot[0].repeat_last == '0);
+          last_step <= (step + ADDR_W'(1) == slot[0].step_last);
+        end
+      end
+
+      if ((state == CTX_RUN) && !stopping && head_delay) begin
+        if (last_tick) begin
+          last_tick <= (slot[0].tick_last == '0);
+          last_unit <= (delay_units + DELAY_W'(1) == slot[0].delay_last);
+        end else begin
+          last_tick <= (delay_ticks + TICK_W'(1) == slot[0].tick_last);
         end
       end
     end
