@@ -90,7 +90,7 @@ cycles are dropped by the walker and never reach the queue.
 
 The walker is a module of its own, ``cmb_seq_walker``, inside the context.
 The context tells it of the launch, of its own state (idle or running), of an
-abort and of room in the last queue slot. The walker offers the planned pass
+abort and of room in the queue. The walker offers the planned pass
 with ``push``, and it reports ``stopped`` from END or an abort until the next
 START or launch, so that the drain can wait for a fetch still in flight.
 
@@ -200,6 +200,51 @@ last step goes out the slot is popped, and the next slot's first op can go out
 in the next cycle. A retention delay at the head counts ``delay_count``
 units of ``2^delay_shift`` cycles and is then popped, so the gap between the
 ops on either side is exactly the delay.
+
+Queue and pop timing
+~~~~~~~~~~~~~~~~~~~~
+
+The pop decides in one cycle whether the head pass ends, so it has to be
+close to a flop. The issuer therefore keeps the end of each counter in a
+register of its own instead of comparing in the pop cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - equals
+   * - ``last_op``
+     - op index equal to the head's ``op_last``
+   * - ``last_repeat``
+     - current op without the hammer flag, or repeat equal to ``repeat_last``
+   * - ``last_step``
+     - step equal to ``step_last``
+   * - ``last_unit``, ``last_tick``
+     - delay units and ticks equal to ``delay_last`` and ``tick_last``
+
+Each flag is worked out a cycle ahead from the head and the counter's next
+value. A head that is loaded starts from zero counts, so its flags are the
+compares of its own limits with zero. The pop is then the AND of ``issue``
+and three flags, or of the delay condition and two flags.
+
+The queue is a head register (slot 0) with a pair of slots behind it.
+``behind_first`` names the older of the pair. A pop loads the head from the
+older slot, or from the walker's plan when the pair is empty, and flips
+``behind_first`` when it took a slot. A push writes the plan into the first
+free slot behind the head, or into the head when the queue is empty. The pop
+thus drives only the head's load enable, the valid and described bits and the
+flags. The slots behind the head take a plan on push alone. When a pop empties
+the queue in the cycle of a push, the plan goes to the head and is also
+written into a slot behind it that stays invalid. The walker's ``room`` comes
+from a registered full flag.
+
+On group 7 alone (``make synth-unit UNIT=cmb_group PARAMS=GROUP=7
+SYN_UNIT_SDC=syn/group.sdc SYN_LIST=rtl/chip.f``) the worst of the four
+contexts went from 261.3 ps to 659.1 ps. On a context alone (``make synth-unit
+SYN_LIST=rtl/chip.f UNIT=cmb_seq_context PARAMS=GROUP=7``) it went from
+-97.0 ps to 312.6 ps. There every port has 30% of the period outside, so the
+worst path starts at ``abort_req`` and runs through ``issue`` and the pop to
+the head's load enable. syn/README.rst gives the endpoints.
 
 Descriptors
 ~~~~~~~~~~~
@@ -435,7 +480,10 @@ held, and that the context keeps the reset state in the table above from the
 first cycle after reset up to and including the cycle of its first launch. It
 also keeps the pair fields of every element that reaches the context, by
 element index, and checks that each descriptor carries those of its own
-element.
+element. It holds the registered end flags to the compares
+that they stand for whenever the head is valid, and it checks that the queue
+fills from the head through the older slot to the younger and that no empty
+slot is marked described.
 
 A third, ``cmb_group_hold_checker``, is bound to ``cmb_group``. While one
 context holds on its own queue threshold, it checks that every other context
