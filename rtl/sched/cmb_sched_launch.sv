@@ -141,80 +141,80 @@ module cmb_sched_launch
     LS_LAUNCH
   } launch_state_e;
 
-  launch_state_e                                    state;
-  logic                                             running;
+  launch_state_e state;
+  logic running;
 
   // Per-test state
-  logic          [  NUM_MEMS-1:0]                   pending;
-  logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mine;
-  logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_free;
-  logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] busy_seen;
-  logic          [  BUDGET_W-1:0]                   ctx_weight     [NUM_GROUPS][NUM_CONTEXTS];
-  logic          [   CYCLE_W-1:0]                   run_end        [NUM_GROUPS][NUM_CONTEXTS];
-  logic          [  BUDGET_W-1:0]                   free_budget;
-  logic          [  BUDGET_W-1:0]                   budget_next;
+  logic [NUM_MEMS-1:0] pending;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] mine;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] ctx_free;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] busy_seen;
+  logic [BUDGET_W-1:0] ctx_weight[NUM_GROUPS][NUM_CONTEXTS];
+  logic [CYCLE_W-1:0] run_end[NUM_GROUPS][NUM_CONTEXTS];
+  logic [BUDGET_W-1:0] free_budget;
+  logic [BUDGET_W-1:0] budget_next;
 
   // Release pipeline
-  logic          [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] released;
-  logic          [NUM_GROUPS-1:0][    BUDGET_W-1:0] group_sum;
-  logic          [NUM_GROUPS-1:0][    BUDGET_W-1:0] group_release;
-  logic          [  BUDGET_W-1:0]                   total_release;
-  logic          [  BUDGET_W-1:0]                   release_sum;
+  logic [NUM_GROUPS-1:0][NUM_CONTEXTS-1:0] released;
+  logic [NUM_GROUPS-1:0][BUDGET_W-1:0] group_sum;
+  logic [NUM_GROUPS-1:0][BUDGET_W-1:0] group_release;
+  logic [BUDGET_W-1:0] total_release;
+  logic [BUDGET_W-1:0] release_sum;
 
   // Candidates
-  logic          [ NUM_TYPES-1:0][  NUM_GROUPS-1:0] cand_now;
-  logic          [ NUM_TYPES-1:0]                   fits_now;
-  logic          [ NUM_TYPES-1:0]                   short_now;
-  logic          [ NUM_TYPES-1:0][  NUM_GROUPS-1:0] cand;
-  logic          [ NUM_TYPES-1:0]                   fits;
-  logic          [ NUM_TYPES-1:0]                   short_enough;
-  logic          [  SETTLE_W-1:0]                   settle;
-  logic                                             backfill_ok;
+  logic [NUM_TYPES-1:0][NUM_GROUPS-1:0] cand_now;
+  logic [NUM_TYPES-1:0] fits_now;
+  logic [NUM_TYPES-1:0] short_now;
+  logic [NUM_TYPES-1:0][NUM_GROUPS-1:0] cand;
+  logic [NUM_TYPES-1:0] fits;
+  logic [NUM_TYPES-1:0] short_enough;
+  logic [SETTLE_W-1:0] settle;
+  logic backfill_ok;
 
   // Earliest end of a running batch
-  logic          [NUM_GROUPS-1:0][     CYCLE_W-1:0] group_min_end;
-  logic          [  4*BLOCKS-1:0][     CYCLE_W-1:0] group_min_pad;
-  logic          [    BLOCKS-1:0][     CYCLE_W-1:0] block_min_end;
-  logic          [   CYCLE_W-1:0]                   earliest_block;
-  logic          [   CYCLE_W-1:0]                   min_end;
-  logic          [   CYCLE_W-1:0]                   min_end_late;
+  logic [NUM_GROUPS-1:0][1:0][CYCLE_W-1:0] pair_min_end;
+  logic [NUM_GROUPS-1:0][CYCLE_W-1:0] group_min_end;
+  logic [4*BLOCKS-1:0][CYCLE_W-1:0] group_min_pad;
+  logic [BLOCKS-1:0][CYCLE_W-1:0] block_min_end;
+  logic [CYCLE_W-1:0] earliest_block;
+  logic [CYCLE_W-1:0] min_end_late;
 
   // Backfill limit: earliest end plus a share of the top type's cycles
-  logic          [   CYCLE_W-1:0]                   top_cycles;
-  logic          [   CYCLE_W-1:0]                   top_share;
-  logic          [       LOW_W:0]                   limit_low;
-  logic          [    HIGH_W-1:0]                   limit_base;
-  logic          [    HIGH_W-1:0]                   share_high;
-  logic          [      HIGH_W:0]                   limit_high;
-  logic          [   CYCLE_W-1:0]                   limit;
+  logic [CYCLE_W-1:0] top_cycles;
+  logic [CYCLE_W-1:0] top_share;
+  logic [LOW_W:0] limit_low;
+  logic [HIGH_W-1:0] limit_base;
+  logic [HIGH_W-1:0] share_high;
+  logic [HIGH_W:0] limit_high;
+  logic [CYCLE_W-1:0] limit;
 
   // now + T of each type, low half a cycle ahead of the high half
-  logic          [ NUM_TYPES-1:0][         LOW_W:0] reach_low;
-  logic          [    HIGH_W-1:0]                   now_high;
-  logic          [ NUM_TYPES-1:0][        HIGH_W:0] reach_high;
-  logic          [ NUM_TYPES-1:0][       CYCLE_W:0] reach;
+  logic [NUM_TYPES-1:0][LOW_W:0] reach_low;
+  logic [HIGH_W-1:0] now_high;
+  logic [NUM_TYPES-1:0][HIGH_W:0] reach_high;
+  logic [NUM_TYPES-1:0][CYCLE_W:0] reach;
 
   // Choice and batch
-  logic                                             pick_valid;
-  logic          [   GROUP_W-1:0]                   pick_group;
-  logic          [    TYPE_W-1:0]                   pick_type;
-  logic          [   GROUP_W-1:0]                   sel_group;
-  logic          [    TYPE_W-1:0]                   sel_type;
-  logic                                             sel_paired;
-  logic          [        NC-1:0]                   batch_pending;
-  logic          [   CYCLE_W-1:0]                   batch_cycles;
-  logic          [        NC-1:0]                   batch_collars;
-  logic          [          NC:0]                   count_fits;
-  logic          [        NC-1:0][     COUNT_W-1:0] upto;
-  logic          [        NC-1:0][     COUNT_W-1:0] chosen_upto;
-  logic          [  BUDGET_W-1:0]                   batch_weight;
-  logic          [       LOW_W:0]                   end_low;
-  logic          [    HIGH_W-1:0]                   end_base;
-  logic          [      HIGH_W:0]                   end_high;
-  logic          [   CYCLE_W-1:0]                   batch_end;
-  logic                                             ctx_found;
-  logic          [     CTX_W-1:0]                   ctx_pick;
-  logic                                             launching;
+  logic pick_valid;
+  logic [GROUP_W-1:0] pick_group;
+  logic [TYPE_W-1:0] pick_type;
+  logic [GROUP_W-1:0] sel_group;
+  logic [TYPE_W-1:0] sel_type;
+  logic sel_paired;
+  logic [NC-1:0] batch_pending;
+  logic [CYCLE_W-1:0] batch_cycles;
+  logic [NC-1:0] batch_collars;
+  logic [NC:0] count_fits;
+  logic [NC-1:0][COUNT_W-1:0] upto;
+  logic [NC-1:0][COUNT_W-1:0] chosen_upto;
+  logic [BUDGET_W-1:0] batch_weight;
+  logic [LOW_W:0] end_low;
+  logic [HIGH_W-1:0] end_base;
+  logic [HIGH_W:0] end_high;
+  logic [CYCLE_W-1:0] batch_end;
+  logic ctx_found;
+  logic [CTX_W-1:0] ctx_pick;
+  logic launching;
 
   // ctx_busy comes from the groups across the floorplan, so it is registered before the
   // context pick. The lag costs no launch: mine is set from the cycle after a launch through
@@ -309,23 +309,24 @@ module cmb_sched_launch
     end
   end
 
-  // Earliest expected end, one or two compares per stage
+  // Earliest expected end, four stages. The contexts of a group take one
+  // compare per stage, because each 40-bit select drives the next compare.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
+      pair_min_end  <= '1;
       group_min_end <= '1;
       block_min_end <= '1;
-      min_end <= '1;
-      min_end_late <= '1;
+      min_end_late  <= '1;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_min_end[g] <=
-            min_of_four({run_end[g][3], run_end[g][2], run_end[g][1], run_end[g][0]});
+        pair_min_end[g][0] <= min_of(run_end[g][0], run_end[g][1]);
+        pair_min_end[g][1] <= min_of(run_end[g][2], run_end[g][3]);
+        group_min_end[g]   <= min_of(pair_min_end[g][0], pair_min_end[g][1]);
       end
       for (int b = 0; b < BLOCKS; b++) begin
         block_min_end[b] <= min_of_four(group_min_pad[4*b+:4]);
       end
-      min_end <= earliest_block;
-      min_end_late <= min_end;
+      min_end_late <= earliest_block;
     end
   end
 
