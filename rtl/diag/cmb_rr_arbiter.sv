@@ -14,17 +14,38 @@ module cmb_rr_arbiter #(
     output logic [N-1:0] grant
 );
 
+  localparam int unsigned LEVELS = (N > 1) ? $clog2(N) : 1;
+
   logic [N-1:0] eligible;
   logic [N-1:0] upper;
-  logic [N-1:0] candidates;
+  logic         take_upper;
+  logic [N-1:0] below_upper;
+  logic [N-1:0] below_eligible;
   logic [N-1:0] pick;
+  logic [N-1:0] above_pick;
   logic [N-1:0] above_last;
 
-  // Lowest eligible requester above the last winner, else the lowest of all
-  assign eligible   = valid & ~(grant & ~more);
-  assign upper      = eligible & above_last;
-  assign candidates = (upper != '0) ? upper : eligible;
-  assign pick       = candidates & (~candidates + N'(1));
+  // Bits with a set bit somewhere below them, as a log-depth prefix OR, so that
+  // 24 requesters do not make a ripple chain of the lowest-bit search. Above the
+  // lowest set bit every bit is marked, so the same mask gives the new above_last.
+  function automatic logic [N-1:0] set_below(input logic [N-1:0] bits);
+    logic [N-1:0] spread;
+    spread = bits << 1;
+    for (int level = 0; level < LEVELS; level++) begin
+      spread = spread | (spread << (1 << level));
+    end
+    return spread;
+  endfunction
+
+  // Lowest eligible requester above the last winner, else the lowest of all.
+  // Both searches run side by side and the select comes last.
+  assign eligible       = valid & ~(grant & ~more);
+  assign upper          = eligible & above_last;
+  assign take_upper     = (upper != '0);
+  assign below_upper    = set_below(upper);
+  assign below_eligible = set_below(eligible);
+  assign pick           = take_upper ? (upper & ~below_upper) : (eligible & ~below_eligible);
+  assign above_pick     = take_upper ? below_upper : below_eligible;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -33,7 +54,7 @@ module cmb_rr_arbiter #(
     end else begin
       grant <= room ? pick : '0;
       if (room && (pick != '0)) begin
-        above_last <= ~(pick | (pick - N'(1)));
+        above_last <= above_pick;
       end
     end
   end
