@@ -1549,6 +1549,12 @@ reached it in any test of the coverage run.
      - a ROM collar gives a passing verdict, a failing verdict, a failing
        verdict with a signature record queued, and ends an aborted pass with
        no verdict
+   * - ``c_paired_read_issued``, ``c_paired_read_edge_skip``,
+       ``c_paired_read_fail``, ``c_pair_edge``
+     - a two-port collar issues a paired read beside a write, issues a
+       paired-element write alone because its neighbour lies past an edge,
+       and compares a failing paired read; the address generator finds no
+       neighbour at an edge
    * - ``c_down_complement_buf``, ``c_down_complement_tb``
      - a descending pass with address complement on depth 1,536 (buf) and
        depth 40 (tb)
