@@ -259,7 +259,7 @@ Synthesis
 ---------
 
 Units alone at the slow corner, from ``make synth-unit SYN_LIST=rtl/chip.f
-UNIT=... PARAMS=...``:
+UNIT=... PARAMS=...`` on release 1.1:
 
 .. list-table::
    :header-rows: 1
@@ -271,29 +271,31 @@ UNIT=... PARAMS=...``:
      - worst setup slack
    * - ``cmb_diag_log``
      - chip (8 groups)
-     - 8,708
-     - 2,347
-     - 423.5 ps
+     - 8,847
+     - 2,380
+     - 434.5 ps
    * - ``cmb_fail_collect``
      - ``GROUP=4`` (24 collars)
-     - 2,024
-     - 330
-     - 386.0 ps
+     - 2,068
+     - 334
+     - -16.1 ps
    * - ``cmb_collar`` with its queue
      - ``TYPE=1`` (cache, 13 entries)
-     - 7,776
-     - 1,711
-     - 684.5 ps
+     - 21,368
+     - 3,369
+     - 257.3 ps
    * - ``cmb_collar`` with its queue
      - ``TYPE=4`` (rf, 11 entries)
-     - 12,178
-     - 2,351
-     - 395.9 ps
+     - 12,259
+     - 2,362
+     - 397.1 ps
 
-The whole chip build has not been synthesized with the log in place. These
-figures were taken before the ``paired`` bit was added to the entry and
-before the round-robin grant moved into ``cmb_rr_arbiter``
-and have not been taken again since. The logic is the same.
+The collector alone misses because the unit constraints give its queue flags
+30% of the period outside. In the chip those flags come from the collars'
+queue counters in the same group, and the whole chip in one run (``make
+synth BUILD=chip``) gives every collector 599.1 ps or more at the same
+round-robin endpoint. The fail queues hold 139,648 flops in that run, 687 to
+783 per collar.
 
 Verification
 ------------

@@ -303,50 +303,6 @@ Fuse, chip build and sign-off
      - each marker costs a header read, and during a burn an invalid image
        found in mid-payload costs a full chain rotation (about 23,000 cycles
        on the chip), so 256 of them would take about 6 million cycles
-   * - The chip build synthesized whole in one run misses the 2,353 ps
-       clock after two attempts: -36.7 ps at one analyzer endpoint
-       (``win_new_cols``) with ``make synth BUILD=chip SYN_MAX_FANOUT=16``,
-       and -139.8 ps (TNS -30,703.7 ps) in six units without the limit
-     - synthesis sizes for its own layout estimate, which meets the clock
-       in every run, while the timing of record charges each unbuffered wide
-       net in full; without the limit three sequencer contexts' slot queues
-       (behind ``op_index`` and the pop), one analyzer and one comparator
-       miss, and each meets in its group's own run by 247 ps or more. The
-       build in parts (``make synth-split``) and the joined netlist (``make
-       synth-join``) meet and stay the method of record (syn/README.rst)
-   * - The chip build in parts misses the clock in one group with the ROM
-       signature test: ``make synth-split BUILD=chip`` gives -44.7 ps (TNS
-       -3,170 ps) at the slot queue of group 7's fourth sequencer context,
-       on the pop path below, while groups 0 to 6 meet by 38.2 to 144.9 ps
-       and the top by 239.3 ps
-     - the context's own RTL is unchanged, its slots carry one more bit
-       (the descriptor's signature flag), and groups 4 to 6, with the same
-       collars, meet by 97.4 ps or more; the pop fans out to every slot bit
-       and synthesis times that net almost unbuffered, so small changes move
-       this path by tens of picoseconds from group to group. With a fan-out
-       limit of 16 every part meets by 141.1 ps (``make synth-split
-       BUILD=chip SYN_MAX_FANOUT=16``), and the layout estimate of group 7
-       meets by 41 ps. Registering the end-of-repeat, end-of-op and
-       end-of-step flags a cycle ahead was tried and gave -216.7 ps in that
-       group, because the next head's select then loads ``slot_valid``; it
-       was not kept. A queue whose pop moves a head pointer instead of every
-       slot would remove the fan-out
-   * - The sequencer context's pop decision runs from ``op_index`` through
-       the head-op select and the last-op compare to every slot bit, 15
-       stages
-     - registering ``last_op`` and the head op's hammer bit a cycle ahead
-       was tried and did not shorten it (above); the pop's fan-out to the
-       slot queue is the larger part of the path
-   * - The chip-size release runs (``make chip-sim``, ``make synth-join``,
-       ``make synth-unit`` and ``make synth`` with ``BUILD=chip``) ran before
-       the last two RTL fixes of release 1.0 and before the ROM signature
-       test; ``make synth-split`` and ``make synth-boxed`` ran on this tree
-     - the fixes (the end-of-run ABORT taken from the register block's
-       decode, the collar's saturating loop index) change a few gates, and
-       the ROM signature test widens the scheduler's per-type tables to 17
-       types and moves the take-part decision into one function; all of it
-       is tested in CI, but the chip-size runs take 15 to 50 minutes and up
-       to 16 GB each and were not repeated
    * - Joined timing is taken as written: on tb_mix it shows -77.9 ps inside
        a sequencer context of group 1, where the group's own run finds
        256.6 ps
@@ -358,20 +314,22 @@ Fuse, chip build and sign-off
      - a flop there would delay ``so`` by a cycle, which the fuse walk's
        fixed three-cycle wait after a shift (``SHIFT_WAIT``) does not allow
        for
-   * - Fail queues take 137,408 flops on the chip table (676 to 770 per
+   * - Fail queues take 139,648 flops on the chip table (687 to 783 per
        collar)
      - the depth follows from the hold loop and each entry keeps the
-       session captured at the fail (doc/diag.rst); measured by ``make
-       synth-split BUILD=chip``
-   * - The chip build has 585,766 flops against the review's raised
+       session captured at the fail and the paired bit (doc/diag.rst);
+       measured by ``make synth BUILD=chip``
+   * - The chip build has 595,315 flops against the review's raised
        estimate of about 500,000 (R13); release 1.0 had 584,338
-     - the collars hold 89% of them: their own pipeline registers, the
-       fail queues and the analyzers (syn/README.rst, ``make synth-split
-       BUILD=chip``)
-   * - Synthesis figures of ``cmb_diag_log`` and ``cmb_fail_collect`` in
-       doc/diag.rst
-     - taken before the round robin moved into ``cmb_rr_arbiter``; not
-       taken again
+     - the collars hold most of them: their own pipeline registers, the
+       fail queues and the analyzers (syn/README.rst, ``make synth
+       BUILD=chip``); the build in parts has 589,944
+   * - The fail collector alone misses by 16.1 ps under the unit
+       constraints (``make synth-unit SYN_LIST=rtl/chip.f
+       UNIT=cmb_fail_collect PARAMS=GROUP=4``)
+     - the unit constraints put its queue flags 30% of the period late; in
+       the chip they come from registers in the same group and every
+       collector meets with 599.1 ps or more (``make synth BUILD=chip``)
    * - Layout hold slack at the BC corner is 23.5 ps, 3.5 ps over the
        20 ps sign-off margin
      - the flow repairs hold to 30 ps on global routes, so a netlist change
