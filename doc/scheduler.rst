@@ -239,9 +239,10 @@ The launcher takes six cycles per launch, one per state:
    * - ``LS_LAUNCH``
      - launches, takes the weight off the free budget and records the end
 
-The earliest end of the running batches is a minimum over every context, one
-or two compares per stage: per group, per block of four groups, overall, and
-then a copy aligned with ``now``. A context not running counts as never
+The earliest end of the running batches is a minimum over every context in
+four stages: per pair of contexts, per group, per block of four groups, and
+overall. Within a group each stage holds one compare, because a 40-bit select
+that feeds the next compare in the same cycle was the chip's longest path. A context not running counts as never
 ending. The top's T is picked from the registered candidate rows and shifted
 right by two, and the limit adds it to the earliest end in two halves over
 two cycles, saturating at 2^40-1, so it lags the earliest end by two cycles.
