@@ -145,10 +145,10 @@ the plan.
      - The flop estimate of 350,000 is short of the real count.
      - minor
      - Estimate raised to about 500,000.
-     - measured at 585,766 flops, over the raised estimate, in the chip
-       synthesized in parts (``make synth-split BUILD=chip``, syn/README.rst);
-       the fail queues hold 137,408 of them. The whole build
-       (``make synth BUILD=chip``) has not finished a run.
+     - measured at 595,315 flops, over the raised estimate, in the chip
+       synthesized whole (``make synth BUILD=chip``, syn/README.rst), of
+       which the fail queues hold 139,648; 589,944 in parts (``make
+       synth-split BUILD=chip``)
    * - S1
      - One bad fuse in an image's length field hides every later image at
        power-up.
@@ -268,9 +268,9 @@ the paired-read bit of row L5 is covered in that section below.
        of the difference in its address and syndrome fields, so the stored
        entry keeps its width.
      - ``top_rom_faults_first`` and ``top_rom_faults_full`` (each record
-       against the model's); the fail entry is unchanged in ``cmb_pkg``,
-       and the chip build in parts has 585,766 flops against 584,338 before
-       the ROM test (``make synth-split BUILD=chip``)
+       against the model's); the ROM test left the fail entry unchanged in
+       ``cmb_pkg``, and the chip build in parts had 585,766 flops against
+       584,338 before it (``make synth-split BUILD=chip`` on that tree)
 
 Two-port inter-port test
 ------------------------
@@ -313,4 +313,6 @@ also covers the one bit that its paired reads add to the stored fail entry.
        the write.
      - ``top_pair_faults_full`` and ``top_pair_faults_first`` (every record
        against the model's, paired bit, neighbour address and op index of
-       the write included); ``make synth-split BUILD=chip`` for the flop count
+       the write included); ``make synth BUILD=chip`` for the flop count
+       (the fail queues hold 139,648 flops, 687 to 783 per collar, one bit
+       per entry more than before)
