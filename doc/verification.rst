@@ -2201,6 +2201,17 @@ lint`` 361 s, ``make elab`` 13 s, ``make test`` 2,651 s, ``make coverage``
 four-state tests used the other six cores of the machine during part of
 that run.
 
+Release 1.1 (the two-port test, 19 top-level tests on tb_pair, seven more
+unit tests and 17 more mutant rows) took 56.8 minutes (3,407 s) and 107 CPU
+minutes (97.6 user, 9.7 system) on two cores (``taskset -c 0,1``): ``make
+lint`` 310 s, ``make elab`` 9 s, ``make test`` 2,685 s, ``make coverage``
+6 s, ``make formal`` 134 s and ``make mutants`` 260 s. Synthesis, layout and
+chip simulations used the other six cores during its first 20 minutes. The
+same RTL and tests on all eight cores of an otherwise idle machine took 15.6
+minutes (938 s) and 107 CPU minutes: ``make test`` 849 s with ``make lint``
+(621 s) and ``make formal`` (451 s) beside it, ``make elab`` 10 s, ``make
+coverage`` 6 s and ``make mutants`` 71 s.
+
 Scheduler tests and mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
