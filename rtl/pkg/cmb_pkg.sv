@@ -68,6 +68,7 @@ package cmb_pkg;
     int unsigned col_reverse;
     int unsigned odd_mirror;
     int unsigned sig_taps;
+    int unsigned transparent;
   } mem_type_t;
 
   // Type numbers
@@ -89,20 +90,25 @@ package cmb_pkg;
   localparam int unsigned TYPE_RA = 15;
   localparam int unsigned TYPE_RB = 16;
   localparam int unsigned TYPE_TE = 17;
-  localparam int unsigned NUM_TYPES = 18;
+  localparam int unsigned TYPE_TF = 18;
+  localparam int unsigned TYPE_TG = 19;
+  localparam int unsigned TYPE_TH = 20;
+  localparam int unsigned NUM_TYPES = 21;
   localparam int unsigned TYPE_W = 5;
 
   // Type fa is read only by the analysis proofs. It lies past NUM_TYPES, so no build
   // and no per-type table of the scheduler or fuse walk counts it.
-  localparam int unsigned TYPE_FA = 18;
+  localparam int unsigned TYPE_FA = 21;
   localparam int unsigned NUM_FORMAL_TYPES = 1;
 
   // Memory-type table (chip types, small test types, the layout build's
   // types, whose shapes are those of the ASAP7 platform macros, the ROM types,
-  // the scrambled two-port test type, then type fa). A two-port type's
-  // pair_weight is charged instead of its weight in a program with paired
-  // writes. A ROM's sig_taps holds the three middle taps of its signature
-  // polynomial, x^width + x^a + x^b + x^c + 1, as {a, b, c} in bytes 2 to 0.
+  // the scrambled two-port test type, the transparent test types, then type
+  // fa). A two-port type's pair_weight is charged instead of its weight in a
+  // program with paired writes. sig_taps holds the three middle taps of the
+  // signature polynomial of a ROM or a transparent-capable type,
+  // x^width + x^a + x^b + x^c + 1, as {a, b, c} in bytes 2 to 0; a
+  // polynomial with one middle tap repeats it.
   localparam mem_type_t MEM_TYPES[NUM_TYPES+NUM_FORMAL_TYPES] = '{
       '{
           depth: 4096,
@@ -121,7 +127,8 @@ package cmb_pkg;
           row_twist: 1,
           col_reverse: 0,
           odd_mirror: 1,
-          sig_taps: 0
+          sig_taps: 32'h8F4B4A,
+          transparent: 1
       },
       '{
           depth: 8192,
@@ -140,7 +147,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 1,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 32'h3F3D3C,
+          transparent: 1
       },
       '{
           depth: 1536,
@@ -159,7 +167,8 @@ package cmb_pkg;
           row_twist: 1,
           col_reverse: 1,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 32'h7E6563,
+          transparent: 1
       },
       '{
           depth: 2048,
@@ -178,7 +187,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 1,
-          sig_taps: 0
+          sig_taps: 32'h421913,
+          transparent: 1
       },
       '{
           depth: 256,
@@ -197,7 +207,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 64,
@@ -216,7 +227,8 @@ package cmb_pkg;
           row_twist: 1,
           col_reverse: 1,
           odd_mirror: 1,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 40,
@@ -235,7 +247,8 @@ package cmb_pkg;
           row_twist: 1,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 32,
@@ -254,7 +267,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 1,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 16,
@@ -273,7 +287,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 256,
@@ -292,7 +307,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 2048,
@@ -311,7 +327,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 256,
@@ -330,7 +347,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 128,
@@ -349,7 +367,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       },
       '{
           depth: 8192,
@@ -368,7 +387,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 1,
           odd_mirror: 0,
-          sig_taps: 32'h160201
+          sig_taps: 32'h160201,
+          transparent: 0
       },
       '{
           depth: 1536,
@@ -387,7 +407,8 @@ package cmb_pkg;
           row_twist: 1,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 32'h4F2B2A
+          sig_taps: 32'h4F2B2A,
+          transparent: 0
       },
       '{
           depth: 48,
@@ -406,7 +427,8 @@ package cmb_pkg;
           row_twist: 1,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 32'h171611
+          sig_taps: 32'h171611,
+          transparent: 0
       },
       '{
           depth: 48,
@@ -425,7 +447,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 1,
           odd_mirror: 0,
-          sig_taps: 32'h261513
+          sig_taps: 32'h261513,
+          transparent: 0
       },
       '{
           depth: 48,
@@ -444,7 +467,68 @@ package cmb_pkg;
           row_twist: 1,
           col_reverse: 1,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
+      },
+      '{
+          depth: 32,
+          width: 16,
+          kind: MEM_1RW,
+          mux: 2,
+          rows: 16,
+          spare_rows: 1,
+          spare_cols: 1,
+          latency: 1,
+          org: ORG_INTERLEAVED,
+          weight: 1,
+          pair_weight: 1,
+          mask_bytes: 2,
+          byte_bits: 8,
+          row_twist: 0,
+          col_reverse: 1,
+          odd_mirror: 0,
+          sig_taps: 32'h0F0D04,
+          transparent: 1
+      },
+      '{
+          depth: 24,
+          width: 8,
+          kind: MEM_1RW,
+          mux: 2,
+          rows: 12,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 2,
+          org: ORG_ADJACENT,
+          weight: 1,
+          pair_weight: 1,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 1,
+          col_reverse: 0,
+          odd_mirror: 0,
+          sig_taps: 32'h060504,
+          transparent: 1
+      },
+      '{
+          depth: 16,
+          width: 12,
+          kind: MEM_1R1W,
+          mux: 2,
+          rows: 8,
+          spare_rows: 0,
+          spare_cols: 0,
+          latency: 3,
+          org: ORG_SUBARRAY,
+          weight: 1,
+          pair_weight: 2,
+          mask_bytes: 2,
+          byte_bits: 6,
+          row_twist: 0,
+          col_reverse: 0,
+          odd_mirror: 1,
+          sig_taps: 32'h060401,
+          transparent: 1
       },
       '{
           depth: 8,
@@ -463,7 +547,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0
+          sig_taps: 0,
+          transparent: 0
       }
   };
 
@@ -578,6 +663,7 @@ package cmb_pkg;
   typedef struct packed {
     logic       valid;
     logic       first;
+    logic       lead;
     logic       last;
     logic       write;
     src_e       src;
@@ -605,6 +691,7 @@ package cmb_pkg;
     logic                  signature;
     pair_e                 pair;
     src_e                  pair_src;
+    logic                  restore;
   } desc_t;
 
   // Compressed syndrome of one failing read
@@ -679,7 +766,9 @@ package cmb_pkg;
   localparam logic [PROG_SEL_W-1:0] PROG_LR_CRCFDST = 4'd9;
   localparam logic [PROG_SEL_W-1:0] PROG_ROM_SIG = 4'd10;
   localparam logic [PROG_SEL_W-1:0] PROG_TWO_PORT = 4'd11;
-  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TWO_PORT;
+  localparam logic [PROG_SEL_W-1:0] PROG_TRANS_CM = 4'd12;
+  localparam logic [PROG_SEL_W-1:0] PROG_TRANS_LR = 4'd13;
+  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TRANS_LR;
 
   // A ROM's signature record carries an element index that no program reaches
   localparam logic [ELEM_IDX_W-1:0] SIG_RECORD_ELEM = '1;
@@ -752,13 +841,22 @@ package cmb_pkg;
   // signature elements only, and SRAM types never do. The collar, the context and the
   // scheduler's pass all decide through this function; the loop iteration limit per width
   // comes on top of it.
+  function automatic logic is_transparent(input int unsigned type_id);
+    return MEM_TYPES[type_id].transparent != 0;
+  endfunction
+
+  // In transparent mode a signature element also runs on the transparent-capable SRAM types,
+  // which read their content into a prediction register there
   function automatic logic elem_takes_part(input int unsigned type_id, input intra_e intra,
                                            input logic invert, input logic has_mask,
-                                           input logic signature);
+                                           input logic signature, input logic transparent = 1'b0);
     if (is_rom(type_id)) begin
       return signature;
     end
-    return !signature && intra_runs(
+    if (signature) begin
+      return transparent && is_transparent(type_id);
+    end
+    return intra_runs(
         type_id, intra, invert
     ) && ((MEM_TYPES[type_id].mask_bytes != 0) || !has_mask);
   endfunction
@@ -775,6 +873,12 @@ package cmb_pkg;
   // Budget weight of a memory of the type, with or without paired writes in the program
   function automatic int unsigned type_weight(input int unsigned type_id, input logic paired);
     return paired ? MEM_TYPES[type_id].pair_weight : MEM_TYPES[type_id].weight;
+  endfunction
+
+  // Idle cycles that a transparent-mode context leaves before the first write of an element at
+  // each word, so that the word's first read has been captured when the write needs it
+  function automatic int unsigned write_gap(input int unsigned type_id);
+    return MEM_TYPES[type_id].latency + 1;
   endfunction
 
   // Signature register polynomial without its x^width term, and its seed at launch
