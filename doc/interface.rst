@@ -289,8 +289,52 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
      - yes
      - yes
      - no
+   * - tf
+     - 18
+     - 32 x 16
+     - 1RW
+     - 2
+     - 16
+     - 1 / 1
+     - 1
+     - interleaved
+     - 1
+     - 2 x 8
+     - no
+     - yes
+     - no
+   * - tg
+     - 19
+     - 24 x 8
+     - 1RW
+     - 2
+     - 12
+     - none
+     - 2
+     - adjacent
+     - 1
+     - none
+     - yes
+     - no
+     - no
+   * - th
+     - 20
+     - 16 x 12
+     - 1R1W
+     - 2
+     - 8
+     - none
+     - 3
+     - sub-array
+     - 1
+     - 2 x 6
+     - no
+     - no
+     - yes
 
-Types ta to td and te exist for tests. Type te is a two-port type with both
+Types ta to td, te and tf to th exist for tests. Types spad, cache, buf,
+fifo, tf, tg and th are transparent-capable (see "Transparent in-field
+test"). Type te is a two-port type with both
 scrambles and a row count that is not a power of two, for the paired-read
 tests. Type fa (8 x 4, 1RW, mux 1, 8 rows, one
 spare row and one spare column, latency 1, adjacent) exists only for the
@@ -336,6 +380,10 @@ types have no spares. The builds are:
      - ``rtl/tb_pair.f``
      - 1 x 5
      - fifo, te, tc, ta, tb
+   * - tb_tran
+     - ``rtl/tb_tran.f``
+     - 2 x 4
+     - tf, tg, th, ta, tf, ra, td, tg
 
 Memory number m belongs to group ``m / NUM_COLLARS`` at collar
 ``m % NUM_COLLARS``.
@@ -393,6 +441,9 @@ charged a paired weight.
      - 2
      - 4
    * - te
+     - 1
+     - 2
+   * - th
      - 1
      - 2
 
@@ -541,6 +592,14 @@ mode every bit passes through as the functional side drives it.
      - out
      - 1
      - the memory is taken over by a test
+   * - ``mem_req``
+     - out
+     - 1
+     - request for the memory in INFIELD mode (see "Request and grant")
+   * - ``mem_grant``
+     - in
+     - 1
+     - grant from the functional logic, read in INFIELD mode only
    * - ``mem_rd_en``, ``mem_wr_en``
      - out
      - 1
@@ -718,13 +777,14 @@ busy" means refused while STATUS.BUSY is set.
      - RW1C
      - 0
      - [0] PROG_ERR, [1] BUDGET_ERR, [2] NOT_READY, [3] CMD_ERR,
-       [4] BURN_ERR, [5] IMAGE_ERR
+       [4] BURN_ERR, [5] IMAGE_ERR, [6] MODE_ERR, [7] GRANT_ERR
    * - 0x010
      - MODE
      - RW, refused while busy
      - 0x0000_0300
      - [1:0] DIAG_MODE (0 go/no-go, 1 first fail, 2 full log), [4]
-       REPAIR_MODE (soft repair and re-test), [11:8] MAX_PASSES (passes per
+       REPAIR_MODE (soft repair and re-test), [5] TRANSPARENT, [6] INFIELD
+       (see "Transparent in-field test"), [11:8] MAX_PASSES (passes per
        memory in repair mode, counting the first; 0 acts as 1)
    * - 0x014
      - BUDGET
@@ -735,7 +795,7 @@ busy" means refused while STATUS.BUSY is set.
      - PROG_SEL
      - RW, refused while busy
      - 2
-     - [3:0] program: 0 program RAM, 1 to 11 a ROM program (see Built-in
+     - [3:0] program: 0 program RAM, 1 to 13 a ROM program (see Built-in
        programs)
    * - 0x01C
      - IRQ_EN
@@ -768,6 +828,22 @@ busy" means refused while STATUS.BUSY is set.
      - 0
      - bit g: a memory of group g failed in the last test and was not
        repaired (see "Repair passes")
+   * - 0x034
+     - PERIOD
+     - RW
+     - 0
+     - [15:0] period timer in units of 65,536 cycles, 0 off; a write
+       restarts the count (see "Period timer")
+   * - 0x038
+     - TIMER_RUNS
+     - RO
+     - 0
+     - [15:0] expiries that started a run, saturating at 65,535
+   * - 0x03C
+     - TIMER_OVERRUNS
+     - RO
+     - 0
+     - [15:0] expiries that started nothing, saturating at 65,535
    * - 0x040 + 4w, w = 0 to 7
      - MEM_EN[w]
      - RW, refused while busy
@@ -801,6 +877,18 @@ busy" means refused while STATUS.BUSY is set.
        holds a live snapshot of it, and is refused otherwise (see "Reading
        the log"); a write with bit 0 clear does nothing; other bits are
        ignored; accepted while busy; reads return 0
+   * - 0x074
+     - GRANT_TIMEOUT
+     - RW, refused while busy
+     - 0x0000_1000
+     - [15:0] cycles from a launch in INFIELD mode to the grant deadline
+       (0 acts as 1)
+   * - 0x078
+     - GRANT_ERRS
+     - RO
+     - 0
+     - [7:0] memories that reported GRANT_TIMEOUT or GRANT_LOST since the
+       last accepted START, saturating at 255
    * - 0x080
      - RESULT_SEL
      - RW
@@ -814,7 +902,7 @@ busy" means refused while STATUS.BUSY is set.
      - RO
      - 0
      - [0] TESTED, [1] FAIL, [2] REPAIRED, [3] UNREPAIRABLE, [7:4] PASSES,
-       [25:16] SESSION
+       [8] GRANT_TIMEOUT, [9] GRANT_LOST, [25:16] SESSION
    * - 0x088, 0x08C
      - RESULT_REPAIR_ROW[k], k = 0 to 1
      - RO
@@ -922,8 +1010,8 @@ accepted after the last op of the run has issued holds nothing: the run ends
 with DONE as usual and needs no RESUME. PAUSED may be seen set before DONE in
 that case, and it clears in the cycle after DONE sets.
 
-STATUS.PASS is set with DONE when no memory failed and the test was not
-aborted. STATUS.FAIL is set as soon as any memory fails. In repair mode a
+STATUS.PASS is set with DONE when no memory failed, the test was not
+aborted and no memory reported GRANT_TIMEOUT or GRANT_LOST. STATUS.FAIL is set as soon as any memory fails. In repair mode a
 memory that REPAIRED marks does not count as failed for STATUS.PASS,
 STATUS.FAIL and GROUP_FAIL, as "Repair passes" explains. STATUS.ERROR is the OR
 of the ERROR register. The test cycle count runs from the cycle after START is
@@ -1094,7 +1182,7 @@ one with loop end, which may be the same element, and its count comes from the
 loop-begin element. Loop marks are read on march elements only, and a delay
 element between the marks is part of the loop body. Outside a loop, index mode
 1 runs as iteration 0, and index mode 2 takes the element's own count mode and
-count. Inside a loop both take the loop's. A program select other than 0 to 11
+count. Inside a loop both take the loop's. A program select other than 0 to 13
 reads as elements of the reserved kind, so START is refused with PROG_ERR.
 
 Program check
@@ -1116,7 +1204,8 @@ with PROG_ERR when any of these hold:
 - a march element with a reserved pair value;
 - a paired march element (pair not 0) with complement, with the signature
   flag, or with a write op that has the byte-mask flag among its first
-  ``op count`` ops.
+  ``op count`` ops;
+- with MODE.TRANSPARENT set, any rule of "Transparent programs".
 
 The check reads the elements in order and stops at the first END, so
 elements after it are never checked or run.
@@ -1133,7 +1222,7 @@ refused element.
 Built-in programs
 ~~~~~~~~~~~~~~~~~
 
-The ROM holds eleven programs. The bit-oriented tests (MATS+, March C- and
+The ROM holds thirteen programs. The bit-oriented tests (MATS+, March C- and
 March LR) run on the solid background D = 0. The word-oriented tests append
 an intra-word part to a bit-oriented one, as in Converting March Tests for
 Bit-Oriented Memories into Tests for Word-Oriented Memories (Sections 5 and
@@ -1191,6 +1280,14 @@ pattern (P). A final read checks the last level.
      - ⇕(wD); then for each relation x of column + 1, column - 1, row + 1
        and row - 1, four elements paired at x: ⇑(rD, w¬D); ⇑(r¬D, wD);
        ⇓(rD, w¬D); ⇓(r¬D, wD); then ⇕(rD)
+   * - 12
+     - transparent March C-
+     - ⇑(r), ⇓(r) as signature elements; ⇑(rD, w¬D, r¬D); ⇑(r¬D, wD, rD);
+       ⇓(rD, w¬D, r¬D); ⇓(r¬D, wD, rD); ⇕(rD)
+   * - 13
+     - transparent March LR
+     - ⇑(r), ⇓(r) as signature elements; ⇓(rD, w¬D); ⇑(r¬D, wD, rD, w¬D);
+       ⇑(r¬D, wD); ⇑(rD, w¬D, r¬D, wD); ⇕(rD)
 
 Every element walks fast column with no complement, and every program ends
 with an END element. The table below gives each element's fields, and fields
@@ -1333,6 +1430,13 @@ those of select 4.
      - 0 to 17
      - see the next table
      - see the next table
+     - 0, fixed, 0
+     - 0
+     - none
+   * - 12, 13
+     - 0 to 6
+     - see "Built-in transparent programs"
+     - see "Built-in transparent programs"
      - 0, fixed, 0
      - 0
      - none
@@ -1536,13 +1640,24 @@ through the intra-word classes. With L = ceil(log2 B):
      - 34
      - 34
      - 34
+   * - 12, 13
+     - 15 (2 on a ROM), transparent mode only
+     - 15
+     - 15
+     - 15
+     - 15
+     - \-
+     - 15
+     - 15
+     - 15
 
 The columns B = 4, 8 and 16 are for an adjacent type of that width, such as
 the 16 x 4 test type. A type of another organization runs the figure of its
 organization in the general column. A ROM takes part only in select 10, at 2
 ops per word, and an SRAM type takes no part in it. On a two-port type select
 11 also issues up to 16 paired reads per word, in the cycles of its writes,
-which the table does not count.
+which the table does not count. Selects 12 and 13 also leave four write gaps
+per word (see "Write gap"), which the table does not count either.
 
 Test execution
 --------------
@@ -1561,7 +1676,8 @@ in mode 2. One run of one march element (in one iteration) is a pass.
 
 A ROM takes part in a pass exactly when its element is a signature element
 and the iteration is below the ROM's own count. An SRAM type never takes part
-in a signature element. Otherwise an SRAM type takes part in a pass unless one
+in a signature element, except a transparent-capable type in transparent mode
+(see "Transparent in-field test"). Otherwise an SRAM type takes part in a pass unless one
 of these holds:
 
 - the element's intra-word class excludes the type's organization (class 1
@@ -1763,8 +1879,9 @@ Results
 Each memory keeps, from START on: TESTED (it was launched), FAIL (a read
 failed in any of its passes), SESSION (the session number of its last batch),
 PASSES (the number of times it was launched, saturating at 15), the
-column-fail vector (bit i set when data bit i failed on any read), and, in
-repair mode, REPAIRED and UNREPAIRABLE. The session number counts launches
+column-fail vector (bit i set when data bit i failed on any read), in
+repair mode REPAIRED and UNREPAIRABLE, and in INFIELD mode GRANT_TIMEOUT
+and GRANT_LOST (see "Request and grant"). The session number counts launches
 from 0 at START. RESULT_REPAIR_ROW and RESULT_REPAIR_COL show the memory's
 repair register as it stood at the last RESULT_SEL fetch (all 0 for a type
 without spares). STATUS.FAIL
@@ -2424,6 +2541,324 @@ address.
      - 58
      - 5
 
+Transparent in-field test
+-------------------------
+
+In the field the memories hold live data. A transparent test runs a march
+test on a memory without losing it: the content c of each word stands in for
+the background that the original test would have written first, every write
+is c XOR a pattern, and the program ends with every word back at c. The host
+starts a run by a START write or from the period timer, and a four-phase
+request and grant per memory lets the functional logic decide when a memory
+is handed over.
+
+Modes
+~~~~~
+
+MODE.TRANSPARENT runs the program transparently, as this chapter describes.
+MODE.INFIELD adds the request and grant handshake at launch. The two bits are
+independent, and the built-in transparent programs (selects 12 and 13) are
+meant for runs with both. An accepted START is refused with ERROR.MODE_ERR
+when any of these hold:
+
+- REPAIR_MODE is set together with TRANSPARENT or INFIELD;
+- PROG_SEL is 12 or 13 and TRANSPARENT is clear;
+- TRANSPARENT is set and an enabled memory is an SRAM whose type is not
+  transparent-capable.
+
+A mode error is reported at the same time as a program or budget error would
+be, together with them when they also apply, and like them it raises
+IRQ_STATUS.ERROR, clears BUSY and runs nothing. Soft repair is refused in
+both modes because a spare row holds no content, and a re-test would need a
+second handshake. A ROM runs its signature elements in any mode, because it
+never writes.
+
+Transparent-capable types
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transparent datapath costs about four words of flops per collar, so only
+the types that need it carry it. Each transparent-capable type has a
+signature polynomial of its own width from the maximal-length taps of Efficient
+Shift Registers, LFSR Counters, and Long Pseudo-Random Sequence Generators
+(Xilinx XAPP052), and a write gap G of its read latency plus one.
+
+.. list-table:: Transparent-capable types
+   :header-rows: 1
+
+   * - type
+     - width
+     - polynomial
+     - latency
+     - G
+   * - spad
+     - 144
+     - x^144 + x^143 + x^75 + x^74 + 1
+     - 2
+     - 3
+   * - cache
+     - 64
+     - x^64 + x^63 + x^61 + x^60 + 1
+     - 3
+     - 4
+   * - buf
+     - 128
+     - x^128 + x^126 + x^101 + x^99 + 1
+     - 2
+     - 3
+   * - fifo
+     - 72
+     - x^72 + x^66 + x^25 + x^19 + 1
+     - 1
+     - 2
+   * - tf
+     - 16
+     - x^16 + x^15 + x^13 + x^4 + 1
+     - 1
+     - 2
+   * - tg
+     - 8
+     - x^8 + x^6 + x^5 + x^4 + 1
+     - 2
+     - 3
+   * - th
+     - 12
+     - x^12 + x^6 + x^4 + x + 1
+     - 3
+     - 4
+
+Every other type, rf included, is not transparent-capable. Types tf, tg
+(a depth of 24, not a power of two) and th (two-port) exist for tests.
+
+Transparent programs
+~~~~~~~~~~~~~~~~~~~~
+
+A transparent program is a solid-background march test without its
+initializing write. D stands for pattern zero, which is the content itself,
+and not D for the all-ones pattern. The program's signature elements come
+first and give the predictions (see "Predictions and element signatures").
+With TRANSPARENT set, the program check refuses a program with PROG_ERR,
+besides the rules of "Program check", when any of these hold for an element
+before the first END:
+
+- a march element with loop begin or loop end set;
+- a march element with an op (among its first ``op count``) whose source is
+  P or not P, or that has the byte-mask flag;
+- a march element with a background set other than solid, an index mode
+  other than fixed, or an index other than 0;
+- a march element with an intra-word class other than 0, or with class
+  invert set;
+- a march element with complement set or a pair field other than 0;
+- a march element whose walk differs from the walk of the first march
+  element of the program (signature elements included);
+- a signature element after a march element that is not a signature
+  element, or a signature element with an op whose source is not D;
+- a march element that is not a signature element and whose order has no
+  signature element of the same order earlier in the program, where either
+  counts as up;
+- a march element that is not a signature element and whose first op is not
+  a read whose source is the current polarity;
+- the END element found while the current polarity is not D.
+
+The check carries one polarity bit through the program. It starts at D, and
+after each march element that is not a signature element and has a write op
+it is the source of the element's last write op. Retention delays leave it as
+it is. So every SRAM type takes part in every march element, the polarity of
+every word is known at every step, and the content is back at c when the
+program ends. With TRANSPARENT clear none of these rules apply.
+
+In transparent mode a signature element runs on the ROMs and on every
+transparent-capable SRAM of the batch, and a march element that is not a
+signature element runs on every SRAM (the take-part rule of "Element passes"
+with class 0 and no mask). ROMs compress their reads into their signature
+register as in any mode, and give a verdict only under select 10.
+
+Data
+~~~~
+
+In transparent mode an op's source gives a pattern x: zero for D, all ones
+(B bits) for not D. At each word of a pass the first op issued (op 0, its
+first repeat where it has the hammer flag) is a read, called the first read.
+It captures c = read data XOR x into the collar's capture register and is not
+compared. Every later read at that word, hammer repeats of op 0 included,
+expects c XOR x for its own source and is compared exactly, with the fail
+vector, column-fail accumulation, compressed syndrome, records and the RA as
+in any test. A write drives c XOR x for its own source, with every byte
+enabled.
+
+One capture entry is enough. A word's c is last used by the expected data of
+the word's last read, which is formed when that read returns, and the next
+word's first read returns one cycle after that at the earliest.
+
+Predictions and element signatures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A first read cannot be compared directly, because c is not known before it.
+A transparent-capable collar has three signature registers as wide as the
+word, updated with the rule of "ROM signatures" under the type's polynomial:
+the prediction registers UP and DOWN, and the element signature E.
+
+- A signature element pass loads the seed (W ones) into the prediction
+  register of its order (either counts as up) at its start and compresses
+  the c of every first read into it.
+- A march element pass that is not a signature element loads the seed into
+  E at its start, compresses the c of every first read into it, and after
+  its last first read compares E with the prediction register of its order.
+  A fault-free memory gives every element of one order the same first-read
+  stream, its content, so E equals the prediction.
+
+A mismatch sets FAIL (not the column-fail vector), and in first-fail and
+full-log modes it makes one signature record, whatever other records the
+memory made. The signature record carries the element index, iteration 0, op
+index 0 and PAIRED 1 as its marker (no paired read exists in transparent
+mode), the session of the launch, and the low 32 bits of the difference
+D = E XOR prediction in the address and syndrome fields as a ROM's record
+does: word 0 bits 30:18 hold D[12:0] and word 2 bits 18:0 hold D[31:13]. The
+polynomials are primitive and as wide as the word, so an error confined to
+one word always changes E. A signature record follows the records of the
+element's own reads of that memory and precedes the records of its later
+passes.
+
+Write gap
+~~~~~~~~~
+
+A write needs its word's captured c, so in transparent mode a context leaves
+exactly G idle cycles before the first issue of the first write op of an
+element at each word, with G from the table of transparent-capable types.
+Reads are not delayed, and there is no other gap: ops go out one per cycle,
+and the barrier and the absence of bubbles between passes hold as in any
+test. Under a hold the gap is at least G. A batch holds memories of one type,
+so it has one G. A transparent pass of an element with a write op costs
+``depth x (ops per word + G)`` cycles on its type, and the scheduler's START
+pass counts each type at its own G. An ordinary (non-transparent) run has no
+gap.
+
+With G = L + 1 the write reaches the macro's input register one cycle after
+the first read's data has been registered. For a cache word (L = 3) under
+⇑(rD, w¬D, r¬D) the ops leave the context at cycles t (read), t + 5 (write)
+and t + 6 (verify read), and the next word's first read at t + 7.
+
+ABORT and restore
+~~~~~~~~~~~~~~~~~
+
+An ABORT in transparent mode leaves every memory's content as it was. From
+the cycle in which the ABORT is accepted, no hold applies to the running
+contexts (PAUSE, LOG_FULL and the queue thresholds), ABORT is no longer a
+hold, and no failing read of a transparent run makes a record. FAIL, the
+column-fail vector and the signature compares still work, so a memory that
+fails at every word cannot stall the restore. For a failing read issued up to
+16 cycles before the ABORT is accepted, either outcome may be seen: a record
+or none. Each context of an SRAM batch then acts by where it stands:
+
+- in a march element pass with a write op: it finishes the ops of the
+  current step (every op and hammer repeat at that address, its gap
+  included), so that each word is either passed, under the polarity P1 that
+  the element leaves, or not reached, under the polarity P0 it started from.
+  Let p be the first step not reached. When P0 and P1 are both D it stops
+  there. Otherwise it runs one restore pass in the element's order (either
+  as up): at step s it reads under P1 for s < p and under P0 for s >= p,
+  waits G cycles and writes D, which puts c back;
+- in a pass without a write op, between passes or in a retention delay: it
+  stops at the next op boundary, and when the current polarity is not D it
+  runs one restore pass in up order that reads every word under that
+  polarity and writes D;
+- before its batch's first op, or with the current polarity D: it stops at
+  once, as in any test.
+
+The restore read is a first read. The restore pass compresses it into E and
+compares E with the prediction of its order at the pass's end, so a mismatch
+sets FAIL, with no record. ROM batches stop at once. When every context has
+ended, BUSY clears and ABORTED and DONE set as for any ABORT. A memory
+waiting for its grant drops its request and reports neither GRANT_TIMEOUT
+nor GRANT_LOST.
+
+PAUSE and LOG_FULL outside an ABORT hold the memories in test under their
+current polarity, as in any test. A system reset during a transparent run
+leaves the content of the memories under test undefined, because the run
+stops at once and nothing restores them. TRST does not stop a run.
+
+Request and grant
+~~~~~~~~~~~~~~~~~
+
+Each memory m has a request output ``mem_req[m]`` and a grant input
+``mem_grant[m]`` in a four-phase handshake with the functional logic. The
+grant may rise only while the request is high, and may fall only after the
+request has fallen. The collar samples the grant at rising edges of ``clk``.
+In INFIELD mode, at each launch of a memory:
+
+#. The collar waits until it samples the grant low, so a grant left high
+   from an earlier handshake is never taken as a new one. The request rises
+   in the cycle after that sample.
+#. In the cycle after the collar samples the grant high with the request
+   high, it takes the macro (``mem_test`` rises).
+#. The context issues its batch's first op once every memory of the batch
+   has taken its macro or has timed out.
+#. A memory that has not sampled its grant high within GRANT_TIMEOUT cycles
+   of the launch (0 counts as 1) times out. Its request falls in the next
+   cycle, it takes part in nothing for the rest of the launch, and its
+   results show GRANT_TIMEOUT set and TESTED clear. A batch in which every
+   memory timed out ends without issuing an op.
+#. A grant sampled low while the request is high and the macro is taken is
+   the functional side's protocol error. The memory reports GRANT_LOST and
+   keeps the macro until its pass ends.
+#. The request falls in the first cycle in which ``mem_test`` is low after
+   the memory's last op has completed.
+
+Each GRANT_TIMEOUT and each GRANT_LOST sets ERROR.GRANT_ERR, raises
+IRQ_STATUS.ERROR, clears STATUS.PASS for the run and counts in GRANT_ERRS,
+so the host need not fetch every result to see it. The run goes on. With
+INFIELD clear the grant is ignored, the request stays low and the collar
+takes the macro at launch as in any test. A system reset drops every request
+at the first rising edge of ``clk`` with ``rst_n`` low.
+
+Period timer
+~~~~~~~~~~~~
+
+PERIOD sets the timer in units of 65,536 cycles, and 0 stops it. A PERIOD
+write restarts the count, and the timer expires every PERIOD x 65,536 cycles
+after the cycle of the write. An expiry starts a run exactly as an accepted
+START write, with its checks and errors, when all of these hold in its cycle:
+BUSY clear, FUSE_BUSY clear, IRQ_STATUS.DONE clear, STATUS.ERROR clear, the
+log empty (LOG_STATUS.COUNT 0), and no START write taking effect in the same
+cycle. It then counts in TIMER_RUNS. Any other expiry starts nothing and
+counts in TIMER_OVERRUNS. So a run never overwrites results that the host has
+not taken, and the host re-arms the timer by clearing IRQ_STATUS.DONE (and
+ERROR) after reading them.
+
+Built-in transparent programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Select 12 is transparent March C- with a verify read in each writing element,
+so that transparent runs also make exact compares. Select 13 is transparent
+March LR, March LR without its initializing write. Both begin with the two
+signature elements, walk fast column with no complement and end with an END
+element. Other fields are 0.
+
+.. list-table:: Elements of selects 12 and 13
+   :header-rows: 1
+
+   * - select
+     - element
+     - order
+     - ops
+   * - 12, 13
+     - 0, 1
+     - up, down
+     - (rD), (rD), signature
+   * - 12
+     - 2 to 6
+     - up, up, down, down, either
+     - (rD, w¬D, r¬D), (r¬D, wD, rD), (rD, w¬D, r¬D), (r¬D, wD, rD), (rD)
+   * - 13
+     - 2 to 6
+     - down, up, up, up, either
+     - (rD, w¬D), (r¬D, wD, rD, w¬D), (r¬D, wD), (rD, w¬D, r¬D, wD), (rD)
+
+Both cost 15 ops per word on an SRAM (2 in the signature elements and 13 in
+the others), and four gaps of G per word, and 2 ops per word on a ROM. Their
+cycles per word on a transparent-capable type are 15 + 4G: 23 on fifo, tf,
+27 on spad, buf, tg and 31 on cache, th. The issue-efficiency target is
+measured against that sum.
+
 Internal formats
 ----------------
 
@@ -2445,6 +2880,9 @@ Each context drives one op word per cycle to the collars of its batch.
    * - first
      - first op of a pass; the collar starts the walk of the descriptor it
        received last
+   * - lead
+     - first issue at this address (op 0, its first repeat); in transparent
+       mode the first read, which the collar captures
    * - last
      - last op at this address; the collar moves to the next address after it
    * - write
@@ -2465,7 +2903,8 @@ previous pass's first op. It carries the element index, the iteration and
 whether the element is in a loop, the order (either resolved to up), walk,
 complement, background set, index mode and index, intra-word class and class
 invert, loop count mode and count, whether any op has the byte-mask flag, the
-mask pattern, the signature flag, and the pair field and pair source. The
+mask pattern, the signature flag, the pair field and pair source, and the
+restore flag, which marks the restore pass of a transparent ABORT. The
 take-part rule of "Element passes" is one function in ``cmb_pkg``
 (``elem_takes_part``) that the collars, the contexts and the scheduler's pass
 at START all call. The collar decides from it and its own type whether it
@@ -2473,6 +2912,49 @@ takes part, and which index is its last level. The context computes the same
 to set the element barrier, the number of steps of the pass, which is the
 largest depth among the collars that take part. A pass in which no collar
 takes part costs no cycle.
+
+Transparent and handshake signals
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run's TRANSPARENT and INFIELD bits and GRANT_TIMEOUT go from the register
+block to the scheduler on ``cmb_ctrl_if`` and from the scheduler to the groups
+on ``cmb_launch_if`` (``transparent``, ``infield``, ``grant_timeout``), held
+for the whole run like REPAIR_MODE. The group registers them once more and
+gives them to its contexts and, on ``cmb_op_if``, to its collars. The other
+new signals are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - interface, direction
+     - meaning
+   * - ``grant_expire``
+     - ``cmb_op_if``, group to collar
+     - the collar's context has reached its grant deadline; high from then
+       until the context is done
+   * - ``grant_wait``
+     - ``cmb_op_if``, collar to group
+     - launched in INFIELD mode, and neither holding the macro nor timed out;
+       the context issues its first op when no collar of its batch waits
+   * - ``grant_event``
+     - ``cmb_op_if``, collar to group
+     - one-cycle pulse for a GRANT_TIMEOUT or a GRANT_LOST
+   * - ``grant_events``
+     - ``cmb_launch_if``, group to scheduler
+     - registered count of the group's grant events in one cycle
+   * - ``grant_events``
+     - ``cmb_ctrl_if``, scheduler to register block
+     - registered sum of the groups' counts
+   * - ``mode_err``
+     - ``cmb_ctrl_if``, scheduler to register block
+     - a START refused for its mode, in the cycle of ``prog_err``
+   * - ``mem_req``, ``mem_grant``
+     - collar ports
+     - the memory's request and grant (see "Request and grant")
+
+``result_t`` gains ``grant_timeout`` and ``grant_lost``, which the results
+window shows in RESULT_STATUS.
 
 Fail queue, collector and log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

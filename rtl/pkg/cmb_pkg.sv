@@ -25,6 +25,11 @@ package cmb_pkg;
   localparam int unsigned MAX_OPS = 8;
   localparam int unsigned PROG_RAM_ELEMS = 32;
   localparam int unsigned PROG_SEL_W = 4;
+  localparam int unsigned GRANT_TIMEOUT_W = 16;
+  localparam int unsigned PERIOD_W = 16;
+  localparam int unsigned PERIOD_UNIT_W = 16;
+  localparam int unsigned TIMER_COUNT_W = 16;
+  localparam int unsigned GRANT_ERRS_W = 8;
   localparam int unsigned IDCODE = 32'h1C3B_0001;
 
   // eFuse array and image words
