@@ -12,11 +12,16 @@ interface cmb_op_if;
   logic                     repair_mode;
   logic     [   PASS_W-1:0] max_passes;
   logic                     golden;
+  logic                     transparent;
+  logic                     infield;
+  logic                     grant_expire;
 
   logic                     busy;
   logic                     fail;
   logic                     retest;
   result_t                  result;
+  logic                     grant_wait;
+  logic                     grant_event;
 
   modport group(
       output op,
@@ -29,10 +34,15 @@ interface cmb_op_if;
       output repair_mode,
       output max_passes,
       output golden,
+      output transparent,
+      output infield,
+      output grant_expire,
       input busy,
       input fail,
       input retest,
-      input result
+      input result,
+      input grant_wait,
+      input grant_event
   );
 
   modport collar(
@@ -46,9 +56,14 @@ interface cmb_op_if;
       input repair_mode,
       input max_passes,
       input golden,
+      input transparent,
+      input infield,
+      input grant_expire,
       output busy,
       output fail,
       output retest,
-      output result
+      output result,
+      output grant_wait,
+      output grant_event
   );
 endinterface

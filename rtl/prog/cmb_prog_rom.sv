@@ -1,6 +1,6 @@
 // Built-in march programs as a constant table of elements: MATS+, March C-, March LR, the
-// word-oriented conversions, the ROM signature test and the inter-port test of two-port
-// memories, each closed by an END element. An index past a program's end reads END, and a select
+// word-oriented conversions, the ROM signature test, the inter-port test of two-port
+// memories and the transparent March C- and March LR, each closed by an END element. An index past a program's end reads END, and a select
 // with no program reads a reserved-kind element so that the program check refuses it.
 module cmb_prog_rom
   import cmb_pkg::*;
@@ -15,7 +15,7 @@ module cmb_prog_rom
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
 
   // Elements used per program, END included
-  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10, 3, 19};
+  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10, 3, 19, 8, 8};
 
   // Neighbour relations of the inter-port test in program order, and the data each paired read
   // expects in the four March C- steps. A neighbour the walk has not reached still holds the
@@ -324,6 +324,34 @@ module cmb_prog_rom
               result = end_elem();
             end
           end
+        endcase
+      end
+
+      // Transparent March C- with verify reads
+      11: begin
+        case (position)
+          0: result = signature(ORDER_UP);
+          1: result = signature(ORDER_DOWN);
+          2: result = march(ORDER_UP, 4'd3, seq(R_D, W_ND, R_ND));
+          3: result = march(ORDER_UP, 4'd3, seq(R_ND, W_D, R_D));
+          4: result = march(ORDER_DOWN, 4'd3, seq(R_D, W_ND, R_ND));
+          5: result = march(ORDER_DOWN, 4'd3, seq(R_ND, W_D, R_D));
+          6: result = march(ORDER_EITHER, 4'd1, seq(R_D));
+          default: result = end_elem();
+        endcase
+      end
+
+      // Transparent March LR
+      12: begin
+        case (position)
+          0: result = signature(ORDER_UP);
+          1: result = signature(ORDER_DOWN);
+          2: result = march(ORDER_DOWN, 4'd2, seq(R_D, W_ND));
+          3: result = march(ORDER_UP, 4'd4, seq(R_ND, W_D, R_D, W_ND));
+          4: result = march(ORDER_UP, 4'd2, seq(R_ND, W_D));
+          5: result = march(ORDER_UP, 4'd4, seq(R_D, W_ND, R_ND, W_D));
+          6: result = march(ORDER_EITHER, 4'd1, seq(R_D));
+          default: result = end_elem();
         endcase
       end
 
