@@ -33,6 +33,7 @@ collar/cmb_addr_gen.sv
 collar/cmb_bg_gen.sv
 collar/cmb_compare.sv
 diag/cmb_fail_fifo.sv
+collar/cmb_collar_front.sv
 collar/cmb_collar.sv
 collar/cmb_misr.sv
 collar/cmb_rom_collar.sv

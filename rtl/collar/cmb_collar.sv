@@ -36,7 +36,6 @@ module cmb_collar
   localparam bit REPAIRABLE = (MT.spare_rows != 0) || (MT.spare_cols != 0);
   localparam logic [PASS_W-1:0] PASSES_MAX = '1;
   localparam int unsigned PATTERN_W = 4;
-  localparam logic [ITER_W-1:0] ONE_ITERATION = 1;
 
   // Byte enables of a plain write
   localparam logic [MASK_W-1:0] ALL_BYTES = MASK_W'((64'd1 << MASK_BYTES) - 64'd1);
@@ -63,16 +62,15 @@ module cmb_collar
 
   localparam int unsigned LOG_TAG_W = $bits(log_tag_t);
 
-  // Pending descriptor
+  // Pending descriptor. The front module reads most of its fields, and the bound
+  // checkers read the descriptor and its take-part decision here.
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t                        pend_desc;
-  logic                         pend_fresh;
-  logic        [    ITER_W-1:0] pend_own_count;
   logic                         pend_take;
-  logic        [BG_INDEX_W-1:0] pend_index;
-  logic        [      ITER_W:0] loop_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         pend_fresh;
 
   // Current pass
-  logic                         cur_take;
   bg_set_e                      cur_set;
   logic        [BG_INDEX_W-1:0] cur_index;
   logic        [ PATTERN_W-1:0] cur_pattern;
@@ -81,9 +79,11 @@ module cmb_collar
   logic                         cur_pairs;
   src_e                         cur_pair_src;
 
-  // Op register and generation
+  // Op register and generation. The bound checkers read the accept and the pass start.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                         op_accept;
   logic                         pass_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   op_word_t                     op_q;
   logic                         walk_active;
   logic        [    ADDR_W-1:0] walk_addr;
@@ -168,74 +168,34 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Stage 1: descriptor double buffer and op register
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_fresh <= 1'b0;
-      pend_desc  <= '0;
-    end else begin
-      pend_fresh <= op.desc_valid;
-      if (op.desc_valid) begin
-        pend_desc <= op.desc;
-      end
-    end
-  end
-
-  // Take-part decision and pass index, once per pass from the pending descriptor
-  always_comb begin
-    pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
-
-    pend_take = elem_takes_part(TYPE, pend_desc.intra, pend_desc.intra_invert, pend_desc.has_mask,
-                                pend_desc.signature);
-    if (pend_desc.in_loop && pend_desc.iteration >= pend_own_count) begin
-      pend_take = 1'b0;
-    end
-
-    // A loop index past the field saturates, which still gives the all-zero pattern
-    loop_index = {1'b0, pend_desc.iteration} + (ITER_W + 1)'(pend_desc.bg_index);
-    case (pend_desc.bg_mode)
-      BGM_LOOP: pend_index = loop_index[ITER_W] ? '1 : BG_INDEX_W'(loop_index);
-      BGM_LAST: pend_index = pend_own_count - ONE_ITERATION;
-      default:  pend_index = pend_desc.bg_index;
-    endcase
-  end
-
-  assign pass_start = op.test_en && op.op.valid && op.op.first;
-  assign op_accept  = op.test_en && op.op.valid && (op.op.first ? pend_take : cur_take);
-
-  // The pending descriptor becomes current on the input edge of the first op,
-  // so the last ops of the previous pass still see their own pass one stage on.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cur_take      <= 1'b0;
-      cur_set       <= BG_SOLID;
-      cur_index     <= '0;
-      cur_pattern   <= '0;
-      cur_elem      <= '0;
-      cur_iteration <= '0;
-      cur_pairs     <= 1'b0;
-      cur_pair_src  <= SRC_D;
-    end else if (pass_start) begin
-      cur_take      <= pend_take;
-      cur_set       <= pend_desc.bg_set;
-      cur_index     <= pend_index;
-      cur_pattern   <= pend_desc.mask_pattern;
-      cur_elem      <= pend_desc.elem_index;
-      cur_iteration <= pend_desc.iteration;
-      cur_pairs     <= pairs_reads(TYPE, pend_desc.pair);
-      cur_pair_src  <= pend_desc.pair_src;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_q <= '0;
-    end else begin
-      if (op_accept) begin
-        op_q <= op.op;
-      end
-      op_q.valid <= op_accept;
-    end
-  end
+  cmb_collar_front #(
+      .TYPE(TYPE)
+  ) u_front (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_en      (op.test_en),
+      .desc_valid   (op.desc_valid),
+      .desc         (op.desc),
+      .op           (op.op),
+      .pend_desc    (pend_desc),
+      .pend_fresh   (pend_fresh),
+      .pend_take    (pend_take),
+      // The pass index and the current take-part flag are used inside the front module only
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pend_index   (),
+      .cur_take     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pass_start   (pass_start),
+      .cur_set      (cur_set),
+      .cur_index    (cur_index),
+      .cur_pattern  (cur_pattern),
+      .cur_elem     (cur_elem),
+      .cur_iteration(cur_iteration),
+      .cur_pairs    (cur_pairs),
+      .cur_pair_src (cur_pair_src),
+      .op_accept    (op_accept),
+      .op_q         (op_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 2: address and write data

@@ -44,21 +44,15 @@ module cmb_rom_collar
     $error("cmb_rom_collar: TYPE must be a ROM type");
   end
 
-  // Pending descriptor. A ROM reads only the walk, loop and signature fields.
+  // Pending descriptor. The front module reads its loop and signature fields, and
+  // we read only the walk fields here.
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t                           pend_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            pend_fresh;
-  logic        [       ITER_W-1:0] pend_own_count;
-  logic                            pend_take;
-
-  // Current pass
-  logic                            cur_take;
 
   // Op register and generation. Every op is a read, so the write bit, source,
   // mask and op index of the op word go unused.
-  logic                            op_accept;
-  logic                            pass_start;
   /* verilator lint_off UNUSEDSIGNAL */
   op_word_t                        op_q;
   logic        [        ROW_W-1:0] walk_row;
@@ -113,50 +107,35 @@ module cmb_rom_collar
   // ---------------------------------------------------------------------------
   // Stage 1: descriptor double buffer and op register
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_fresh <= 1'b0;
-      pend_desc  <= '0;
-    end else begin
-      pend_fresh <= op.desc_valid;
-      if (op.desc_valid) begin
-        pend_desc <= op.desc;
-      end
-    end
-  end
-
-  // Take-part decision, once per pass from the pending descriptor
-  always_comb begin
-    pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
-
-    pend_take = elem_takes_part(TYPE, pend_desc.intra, pend_desc.intra_invert, pend_desc.has_mask,
-                                pend_desc.signature);
-    if (pend_desc.in_loop && pend_desc.iteration >= pend_own_count) begin
-      pend_take = 1'b0;
-    end
-  end
-
-  assign pass_start = op.test_en && op.op.valid && op.op.first;
-  assign op_accept  = op.test_en && op.op.valid && (op.op.first ? pend_take : cur_take);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cur_take <= 1'b0;
-    end else if (pass_start) begin
-      cur_take <= pend_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_q <= '0;
-    end else begin
-      if (op_accept) begin
-        op_q <= op.op;
-      end
-      op_q.valid <= op_accept;
-    end
-  end
+  cmb_collar_front #(
+      .TYPE(TYPE)
+  ) u_front (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_en      (op.test_en),
+      .desc_valid   (op.desc_valid),
+      .desc         (op.desc),
+      .op           (op.op),
+      .pend_desc    (pend_desc),
+      .pend_fresh   (pend_fresh),
+      .op_q         (op_q),
+      // A ROM pass has one background and no mask or pairs, and the take-part
+      // decision is used inside the front module only
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pend_take    (),
+      .pend_index   (),
+      .pass_start   (),
+      .cur_take     (),
+      .cur_set      (),
+      .cur_index    (),
+      .cur_pattern  (),
+      .cur_elem     (),
+      .cur_iteration(),
+      .cur_pairs    (),
+      .cur_pair_src (),
+      .op_accept    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 2: address

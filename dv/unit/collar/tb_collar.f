@@ -10,6 +10,7 @@
 ../../../rtl/collar/cmb_bg_gen.sv
 ../../../rtl/collar/cmb_compare.sv
 ../../../rtl/diag/cmb_fail_fifo.sv
+../../../rtl/collar/cmb_collar_front.sv
 ../../../rtl/collar/cmb_collar.sv
 ../../../rtl/collar/cmb_misr.sv
 ../../../rtl/collar/cmb_rom_collar.sv
