@@ -1,11 +1,10 @@
-// Program check and per-type cycle pass, run once at START. We stream the
-// selected program from the store with up to FETCH_CREDITS reads in flight,
-// check every element, and add each element's cost into one accumulator per
-// memory type of the build, flagging the types that take part in any march
-// element and the two-port types that take part in a paired element with a
-// write, which are charged their paired weight. A loop body is summed on its
-// own and multiplied by each type's iteration count with a shift-and-add; the
-// types are then ranked by test cycles for the batch chooser.
+// Per-type cycle pass of START. We stream the selected program from the store with up to
+// FETCH_CREDITS reads in flight through the program check (cmb_prog_check), and add each
+// accepted element's cost into one accumulator per memory type of the build, flagging the
+// types that take part in any march element and the two-port types that take part in a
+// paired element with a write, which are charged their paired weight. A loop body is summed
+// on its own and multiplied by each type's iteration count with a shift-and-add; the types
+// are then ranked by test cycles for the batch chooser.
 module cmb_sched_plan
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -62,87 +61,6 @@ module cmb_sched_plan
   localparam logic [NUM_TYPES-1:0] TYPE_PRESENT = types_present();
   localparam logic [NUM_TYPES-1:0][NUM_MEMS-1:0] TYPE_MEMBERS = type_members();
 
-  // Decoded element, as kept in the fetch queue
-  typedef struct packed {
-    logic        bad;
-    logic        is_march;
-    logic        is_delay;
-    logic        is_end;
-    logic        loop_begin;
-    logic        loop_end;
-    loop_mode_e  loop_mode;
-    logic [7:0]  loop_count;
-    intra_e      intra;
-    logic        intra_invert;
-    logic        has_mask;
-    logic        signature;
-    logic        paired_write;
-    logic [3:0]  plain_ops;
-    logic [3:0]  hammer_ops;
-    logic [7:0]  hammer_count;
-    logic [23:0] delay_count;
-    logic [3:0]  delay_shift;
-  } elem_info_t;
-
-  // Walk, background index and mask pattern are the group's own fields, so the check reads the rest
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic elem_info_t decode(input elem_t elem);
-    elem_info_t info;
-    logic       sig_bad;
-    logic       any_write;
-    logic       masked_write;
-    logic       pair_bad;
-    info = '0;
-    sig_bad = 1'b0;
-    any_write = 1'b0;
-    masked_write = 1'b0;
-    info.is_march = (elem.kind == KIND_MARCH);
-    info.is_delay = (elem.kind == KIND_DELAY);
-    info.is_end = (elem.kind == KIND_END);
-    info.bad = (elem.kind == KIND_RSVD);
-    if (info.is_march) begin
-      info.loop_begin = elem.loop_begin;
-      info.loop_end = elem.loop_end;
-      info.loop_mode = elem.loop_mode;
-      info.loop_count = elem.loop_count;
-      info.intra = elem.intra;
-      info.intra_invert = elem.intra_invert;
-      info.hammer_count = elem.hammer_count;
-      info.signature = elem.signature;
-      for (int k = 0; k < MAX_OPS; k++) begin
-        if (k < int'(elem.op_count)) begin
-          info.has_mask = info.has_mask | elem.ops[k].mask;
-          sig_bad = sig_bad | elem.ops[k].write | elem.ops[k].hammer | elem.ops[k].mask;
-          any_write = any_write | elem.ops[k].write;
-          masked_write = masked_write | (elem.ops[k].write & elem.ops[k].mask);
-          if (elem.ops[k].hammer) begin
-            info.hammer_ops = info.hammer_ops + 4'd1;
-          end else begin
-            info.plain_ops = info.plain_ops + 4'd1;
-          end
-        end
-      end
-
-      // Paired reads: no reserved relation, no complement, no masked write, no signature
-      pair_bad = (elem.pair != PAIR_OFF) &&
-          (elem.complement || masked_write || elem.signature || (3'(elem.pair) > 3'(PAIR_ROW_PREV)));
-      info.paired_write = (elem.pair != PAIR_OFF) && any_write;
-
-      if ((elem.order == ORDER_RSVD) || (elem.bg_mode == BGM_RSVD) || (elem.intra == INTRA_RSVD) ||
-          (elem.loop_mode == LOOP_RSVD) || (elem.bg_set > BG_CRCFDST) || (elem.op_count == 4'd0) ||
-          (elem.op_count > 4'(MAX_OPS)) || (elem.signature && sig_bad) || pair_bad ||
-          (elem.loop_begin && (elem.loop_mode == LOOP_FIXED) && (elem.loop_count == 8'd0))) begin
-        info.bad = 1'b1;
-      end
-    end
-    if (info.is_delay) begin
-      info.delay_count = elem.delay_count;
-      info.delay_shift = elem.delay_shift;
-    end
-    return info;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // a > b and a == b, compared in byte chunks side by side
   function automatic logic above(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
     logic more;
@@ -169,8 +87,6 @@ module cmb_sched_plan
   // Fetch
   logic                                        fetch_on;
   logic                                        stopped;
-  logic                                        end_seen;
-  logic                                        error_seen;
   logic        [ELEM_IDX_W-1:0]                fetch_index;
   logic                                        last_requested;
   logic        [  CREDIT_W-1:0]                outstanding;
@@ -181,15 +97,30 @@ module cmb_sched_plan
   logic                                        pop;
   logic                                        push;
 
-  // Queue
-  elem_info_t                                  queue          [FETCH_CREDITS];
-  logic        [           1:0]                queue_head;
-  logic        [           1:0]                queue_tail;
-  elem_info_t                                  head;
+  // Queue head, decoded and checked
+  logic                                        head_err;
+  logic                                        head_in_loop;
+  logic                                        head_march;
+  logic                                        head_delay;
+  logic                                        head_end;
+  logic                                        head_loop_begin;
+  logic                                        head_loop_end;
+  loop_mode_e                                  head_loop_mode;
+  logic        [           7:0]                head_loop_count;
+  intra_e                                      head_intra;
+  logic                                        head_intra_invert;
+  logic                                        head_has_mask;
+  logic                                        head_signature;
+  logic                                        head_paired_write;
+  logic        [           3:0]                head_plain_ops;
+  logic        [           3:0]                head_hammer_ops;
+  logic        [           7:0]                head_hammer_count;
+  logic        [          23:0]                head_delay_count;
+  logic        [           3:0]                head_delay_shift;
+  logic                                        error_seen;
+  logic                                        end_seen;
 
   // Element pipeline
-  logic                                        loop_open;
-  logic                                        struct_err;
   logic                                        a_valid;
   logic                                        a_loop_begin;
   logic                                        a_loop_end;
@@ -271,80 +202,57 @@ module cmb_sched_plan
     end
   end
 
-  // Response queue of decoded elements
-  assign head = queue[queue_head];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head <= '0;
-      queue_tail <= '0;
-      queued <= '0;
-    end else if (stopped || (start && (state == PLAN_IDLE))) begin
-      queue_head <= '0;
-      queue_tail <= '0;
-      queued <= '0;
-    end else begin
-      if (push) begin
-        queue_tail <= queue_tail + 2'd1;
-      end
-      if (pop) begin
-        queue_head <= queue_head + 2'd1;
-      end
-      queued <= queued + CREDIT_W'(push) - CREDIT_W'(pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      queue[queue_tail] <= decode(prog.rsp_elem);
-    end
-  end
-
-  // Structure check at the queue head
-  always_comb begin
-    struct_err = head.bad;
-    if (head.is_march) begin
-      if (head.loop_begin && loop_open) begin
-        struct_err = 1'b1;
-      end
-      if (head.loop_end && !loop_open && !head.loop_begin) begin
-        struct_err = 1'b1;
-      end
-    end
-    if (head.is_end && loop_open) begin
-      struct_err = 1'b1;
-    end
-  end
+  // Program check and queue
+  cmb_prog_check #(
+      .DEPTH  (FETCH_CREDITS),
+      .COUNT_W(CREDIT_W)
+  ) u_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (start && (state == PLAN_IDLE)),
+      .flush            (stopped),
+      .push             (push),
+      .rsp_elem         (prog.rsp_elem),
+      .pop              (pop),
+      .queued           (queued),
+      .head_err         (head_err),
+      .head_in_loop     (head_in_loop),
+      .head_march       (head_march),
+      .head_delay       (head_delay),
+      .head_end         (head_end),
+      .head_loop_begin  (head_loop_begin),
+      .head_loop_end    (head_loop_end),
+      .head_loop_mode   (head_loop_mode),
+      .head_loop_count  (head_loop_count),
+      .head_intra       (head_intra),
+      .head_intra_invert(head_intra_invert),
+      .head_has_mask    (head_has_mask),
+      .head_signature   (head_signature),
+      .head_paired_write(head_paired_write),
+      .head_plain_ops   (head_plain_ops),
+      .head_hammer_ops  (head_hammer_ops),
+      .head_hammer_count(head_hammer_count),
+      .head_delay_count (head_delay_count),
+      .head_delay_shift (head_delay_shift),
+      .error_seen       (error_seen),
+      .end_seen         (end_seen)
+  );
 
   // A loop end waits for its multiply before the next element enters
   assign stall = (a_valid && a_loop_end) || (b_valid && b_loop_end) || closing || multiplying;
   assign pipe_empty = !a_valid && !b_valid && !closing && !multiplying && !settling;
 
+  // Reading stops at the first error or END
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_on <= 1'b0;
-      stopped <= 1'b0;
-      end_seen <= 1'b0;
-      error_seen <= 1'b0;
-      loop_open <= 1'b0;
+      stopped  <= 1'b0;
     end else if (start && (state == PLAN_IDLE)) begin
       fetch_on <= 1'b1;
-      stopped <= 1'b0;
-      end_seen <= 1'b0;
-      error_seen <= 1'b0;
-      loop_open <= 1'b0;
-    end else if (pop) begin
-      if (struct_err) begin
-        error_seen <= 1'b1;
-        stopped <= 1'b1;
-        fetch_on <= 1'b0;
-      end else if (head.is_end) begin
-        end_seen <= 1'b1;
-        stopped  <= 1'b1;
-        fetch_on <= 1'b0;
-      end else if (head.is_march) begin
-        loop_open <= (loop_open || head.loop_begin) && !head.loop_end;
-      end
+      stopped  <= 1'b0;
+    end else if (pop && (head_err || head_end)) begin
+      stopped  <= 1'b1;
+      fetch_on <= 1'b0;
     end else if (state == PLAN_REPORT) begin
       fetch_on <= 1'b0;
       stopped  <= 1'b0;
@@ -352,32 +260,32 @@ module cmb_sched_plan
   end
 
   // Stage A: ops per word and delay length
-  assign hammer_repeat = (head.hammer_count == 8'd0) ? 8'd1 : head.hammer_count;
+  assign hammer_repeat = (head_hammer_count == 8'd0) ? 8'd1 : head_hammer_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
     end else begin
-      a_valid <= pop && !struct_err && (head.is_march || head.is_delay);
+      a_valid <= pop && !head_err && (head_march || head_delay);
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      a_march <= head.is_march;
-      a_delay <= head.is_delay;
-      a_loop_begin <= head.loop_begin;
-      a_loop_end <= head.loop_end;
-      a_in_loop <= head.is_march ? (loop_open || head.loop_begin) : loop_open;
-      a_opw <= OPW_W'(head.plain_ops) + OPW_W'(head.hammer_ops) * OPW_W'(hammer_repeat);
-      a_delay_cycles <= CYCLE_W'(head.delay_count) << head.delay_shift;
-      a_intra <= head.intra;
-      a_intra_invert <= head.intra_invert;
-      a_has_mask <= head.has_mask;
-      a_signature <= head.signature;
-      a_paired_write <= head.paired_write;
-      a_loop_mode <= head.loop_mode;
-      a_loop_count <= head.loop_count;
+      a_march <= head_march;
+      a_delay <= head_delay;
+      a_loop_begin <= head_loop_begin;
+      a_loop_end <= head_loop_end;
+      a_in_loop <= head_in_loop;
+      a_opw <= OPW_W'(head_plain_ops) + OPW_W'(head_hammer_ops) * OPW_W'(hammer_repeat);
+      a_delay_cycles <= CYCLE_W'(head_delay_count) << head_delay_shift;
+      a_intra <= head_intra;
+      a_intra_invert <= head_intra_invert;
+      a_has_mask <= head_has_mask;
+      a_signature <= head_signature;
+      a_paired_write <= head_paired_write;
+      a_loop_mode <= head_loop_mode;
+      a_loop_count <= head_loop_count;
     end
   end
 
