@@ -12,7 +12,7 @@ batch ends with a soft repair comes back for a re-test. When every enabled
 memory of a taking-part type has run, every re-test has run and every batch
 has come back, it sets DONE.
 
-The unit has three modules:
+The unit has four modules:
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +22,11 @@ The unit has three modules:
    * - ``cmb_scheduler``
      - command and status sequence, hold and abort, group port fan-out
    * - ``cmb_sched_plan``
-     - program fetch and check, per-type cycle pass, take-part and paired
-       flags, type ranking, budget check
+     - program fetch, per-type cycle pass, take-part and paired flags, type
+       ranking, budget check
+   * - ``cmb_prog_check``
+     - element decode and refusal rules, fetch queue, loop structure check,
+       error and END flags (placed in ``cmb_sched_plan``)
    * - ``cmb_sched_launch``
      - candidate choice, batch forming, power accounting, expected end times
 
