@@ -1647,9 +1647,9 @@ through the intra-word classes. With L = ceil(log2 B):
      - 15
      - 15
      - \-
+     - \-
      - 15
-     - 15
-     - 15
+     - \-
 
 The columns B = 4, 8 and 16 are for an adjacent type of that width, such as
 the 16 x 4 test type. A type of another organization runs the figure of its
@@ -1657,7 +1657,10 @@ organization in the general column. A ROM takes part only in select 10, at 2
 ops per word, and an SRAM type takes no part in it. On a two-port type select
 11 also issues up to 16 paired reads per word, in the cycles of its writes,
 which the table does not count. Selects 12 and 13 also leave four write gaps
-per word (see "Write gap"), which the table does not count either.
+per word (see "Write gap"), which the table does not count either. They run only on transparent-capable
+types (a dash marks the others), and of the adjacent test types only tg (B =
+8) is one. In transparent mode select 10 also runs its two signature elements
+on every transparent-capable SRAM, at 2 ops per word.
 
 Test execution
 --------------
