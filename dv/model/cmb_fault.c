@@ -228,6 +228,18 @@ void cmb_fmem_set_content(struct cmb_fmem *mem, const cmb_word *content)
   cmb_fmem_clear(mem);
 }
 
+/* One word of the start content, loaded into the cells as they stand with
+   the state conditions applied again; a later clear returns to it */
+void cmb_fmem_start_word(struct cmb_fmem *mem, const cmb_word *content, int address)
+{
+  mem->content = content;
+  if (address < 0 || address >= mem->depth)
+    return;
+  refresh(mem);
+  mem->cells[address] = content[address];
+  settle_word(mem, address);
+}
+
 void cmb_fmem_clear(struct cmb_fmem *mem)
 {
   int address;

@@ -46,7 +46,7 @@ void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long numbe
 {
   struct memory_log *log;
   struct cmb_log_record *record;
-  int bit, failing = 0;
+  int bit, earlier, failing = 0;
 
   if (!valid_mem(mem))
     return;
@@ -58,7 +58,10 @@ void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long numbe
   record = &log->item[log->count++];
   memset(record, 0, sizeof(*record));
   record->run = run;
-  record->first = log->count == 1 || log->item[log->count - 2].run != run;
+  record->first = 1;
+  for (earlier = log->count - 2; earlier >= 0 && log->item[earlier].run == run; earlier--)
+    if (!log->item[earlier].signature)
+      record->first = 0;
   log->firsts += record->first;
   record->op_number = number;
   record->mem = mem;
@@ -80,9 +83,11 @@ void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long numbe
   record->count = failing > CMB_LOG_COUNT_MAX ? CMB_LOG_COUNT_MAX : failing;
 }
 
-/* A ROM's signature record carries the low 32 bits of S xor golden in its
-   address and syndrome fields */
-void cmb_log_signature(int mem, int run, long long number, const cmb_word *difference)
+/* A signature record carries the low 32 bits of the difference in its
+   address and syndrome fields. A ROM's has element 63 and PAIRED 0, and a
+   transparent element compare's has its element and PAIRED 1. Both are
+   shown in first-fail mode besides the first failing read. */
+void cmb_log_signature(int mem, int run, long long number, int elem, int paired, const cmb_word *difference)
 {
   struct memory_log *log;
   struct cmb_log_record *record;
@@ -99,11 +104,13 @@ void cmb_log_signature(int mem, int run, long long number, const cmb_word *diffe
   memset(record, 0, sizeof(*record));
   record->run = run;
   record->first = 1;
+  record->signature = 1;
   log->firsts++;
   record->op_number = number;
   record->mem = mem;
   record->address = (int)(low & 0x1fffu);
-  record->elem = CMB_SIG_RECORD_ELEM;
+  record->elem = elem;
+  record->paired = paired;
   record->low = (int)(low >> 13 & 0xffu);
   record->high = (int)(low >> 21 & 0xffu);
   record->count = (int)(low >> 29 & 0x7u);

@@ -84,7 +84,9 @@ enum cmb_prog_select {
   CMB_PROG_CM_CCFST  = 8,
   CMB_PROG_LR_CRCFDST = 9,
   CMB_PROG_ROM_SIG    = 10,
-  CMB_PROG_TWO_PORT   = 11
+  CMB_PROG_TWO_PORT   = 11,
+  CMB_PROG_TRAN_MARCH_CM = 12,
+  CMB_PROG_TRAN_MARCH_LR = 13
 };
 
 /* Model set-up */
@@ -113,6 +115,20 @@ void cmb_model_get_fail_read(int mem, int number, int *op_index, int *addr, svBi
                              svBitVecVal *actual);
 long long cmb_model_ops_per_memory(int mem_type);
 long long cmb_model_schedule_bound(int budget);
+
+/* Transparent in-field test: MODE.TRANSPARENT and MODE.INFIELD, the START
+   errors (ERROR bits PROG_ERR, BUDGET_ERR and MODE_ERR), the start and final
+   content, the op word's lead bit and write gap, the cycles of one memory
+   and the element signature compares that failed */
+void cmb_model_set_transparent(int enable);
+void cmb_model_set_infield(int enable);
+int cmb_model_start_error(void);
+int cmb_model_set_word(int mem, int addr, const svBitVecVal *data);
+int cmb_model_get_word(int mem, int addr, svBitVecVal *data);
+int cmb_model_op_lead(int mem, int index);
+int cmb_model_op_gap(int mem, int index);
+long long cmb_model_cycles_per_memory(int mem_type);
+int cmb_model_signature_fails(int mem);
 
 /* ROM content (one hexadecimal word per line in address order), golden
    signatures and the predicted signature, verdict and launch */
@@ -228,6 +244,15 @@ void cmb_ra_map_print(int slot);
  *                                                        output bit [255:0] actual);
  *   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
  *   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
+ *   import "DPI-C" function void cmb_model_set_transparent(int enable);
+ *   import "DPI-C" function void cmb_model_set_infield(int enable);
+ *   import "DPI-C" function int cmb_model_start_error();
+ *   import "DPI-C" function int cmb_model_set_word(int mem, int addr, input bit [255:0] data);
+ *   import "DPI-C" function int cmb_model_get_word(int mem, int addr, output bit [255:0] data);
+ *   import "DPI-C" function int cmb_model_op_lead(int mem, int index);
+ *   import "DPI-C" function int cmb_model_op_gap(int mem, int index);
+ *   import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
+ *   import "DPI-C" function int cmb_model_signature_fails(int mem);
  *   import "DPI-C" function int cmb_model_load_rom(int mem, string path);
  *   import "DPI-C" function int cmb_model_set_rom_word(int mem, int addr, input bit [255:0] data);
  *   import "DPI-C" function void cmb_model_get_rom_word(int mem, int addr, output bit [255:0] data);

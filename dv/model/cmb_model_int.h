@@ -9,9 +9,9 @@
 #define CMB_DATA_BITS  256
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
-#define CMB_NUM_TYPES  18
-#define CMB_SIM_TYPES  19
-#define CMB_TYPE_W16   18
+#define CMB_NUM_TYPES  21
+#define CMB_SIM_TYPES  22
+#define CMB_TYPE_W16   21
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
@@ -70,6 +70,7 @@ struct cmb_type {
   int col_reverse;
   int odd_mirror;
   uint32_t sig_taps;
+  int transparent;
 };
 
 /* The build types, then a 16-bit adjacent type that only the fault simulator uses */
@@ -119,7 +120,9 @@ struct cmb_slot {
 };
 
 /* One pass of one memory type, or one retention delay. Ops count issue
-   cycles; the listed ops add the paired reads, each right after its write. */
+   cycles; the listed ops add the paired reads, each right after its write.
+   In transparent mode gap idle cycles go before slot first_write at each
+   step of a pass with a write. */
 struct cmb_pass {
   int is_delay;
   long long delay;
@@ -137,6 +140,9 @@ struct cmb_pass {
   int walk;
   int complement;
   int per_address;
+  int signature;
+  int gap;
+  int first_write;
   struct cmb_slot *slots;
   uint32_t byte_mask;
   cmb_word pattern[2][2][CMB_MAX_MUX];
@@ -149,6 +155,7 @@ struct cmb_stream {
   struct cmb_pass *pass;
   long long total_ops;
   long long total_listed;
+  long long total_gaps;
 };
 
 struct cmb_fault {
@@ -208,6 +215,9 @@ int cmb_prog_length(void);
 void cmb_prog_element(int index, struct cmb_elem *elem);
 void cmb_prog_decode(const uint32_t words[4], struct cmb_elem *elem);
 int cmb_prog_check(void);
+int cmb_prog_refused_at(void);
+void cmb_prog_set_transparent(int enable);
+int cmb_prog_transparent(void);
 int cmb_loop_iterations(const struct cmb_type *type, int mode, int count);
 
 /* Address walk */
@@ -225,6 +235,10 @@ void cmb_background(const struct cmb_type *type, int set, int index, int row, in
 /* Op stream */
 struct cmb_stream *cmb_stream_of(int type);
 int cmb_type_launched(int type);
+int cmb_type_takes_part_before(int type, int limit);
+int cmb_type_paired_before(int type, int limit);
+int cmb_takes_part(const struct cmb_type *type, const struct cmb_elem *elem);
+int cmb_write_gap(const struct cmb_type *type);
 int cmb_type_paired(int type);
 int cmb_charged_weight(int type);
 void cmb_stream_forget(void);
@@ -239,7 +253,7 @@ struct cmb_op {
 };
 void cmb_stream_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
 int cmb_stream_pair(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *read);
-void cmb_stream_listed_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
+long long cmb_stream_listed_op(int type, const struct cmb_pass *pass, long long offset, struct cmb_op *op);
 const struct cmb_pass *cmb_stream_find_listed(const struct cmb_stream *stream, long long index);
 
 /* Faulty memory */
@@ -249,6 +263,7 @@ void cmb_fmem_init(struct cmb_fmem *mem, int type, const struct cmb_fault_list *
 void cmb_fmem_free(struct cmb_fmem *mem);
 void cmb_fmem_clear(struct cmb_fmem *mem);
 void cmb_fmem_set_content(struct cmb_fmem *mem, const cmb_word *content);
+void cmb_fmem_start_word(struct cmb_fmem *mem, const cmb_word *content, int address);
 int cmb_is_rom_fault(int kind);
 int cmb_is_pair_fault(int kind);
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
@@ -265,6 +280,7 @@ uint64_t cmb_random_next(uint64_t *state);
 struct cmb_log_record {
   int run;
   int first;
+  int signature;
   long long op_number;
   int mem;
   int address;
@@ -282,7 +298,7 @@ void cmb_log_forget(void);
 void cmb_log_begin(int mem);
 void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long number, const struct cmb_op *op,
                   const cmb_word *actual);
-void cmb_log_signature(int mem, int run, long long number, const cmb_word *difference);
+void cmb_log_signature(int mem, int run, long long number, int elem, int paired, const cmb_word *difference);
 int cmb_log_shown(int mem);
 const struct cmb_log_record *cmb_log_get(int mem, int number);
 void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t words[3]);

@@ -13,6 +13,14 @@ struct fail_read {
   cmb_word actual;
 };
 
+/* A first read of a transparent run that captured a word other than the
+   start content, by pass and step in the type's stream */
+struct capture {
+  int pass;
+  int step;
+  cmb_word word;
+};
+
 /* A spare cell that always reads value: spare row k at (column, io), or
    spare column k at (position, column) */
 struct spare_fault {
@@ -49,6 +57,11 @@ struct memory {
   cmb_word golden;
   cmb_word signature;
   int verdict;
+  cmb_word *final;
+  int captures;
+  int capture_size;
+  struct capture *capture;
+  int signature_fails;
 };
 
 static struct memory memories[CMB_MAX_MEMS];
@@ -57,6 +70,7 @@ static int max_passes = 1;
 static int budget = CMB_BUDGET_RESET;
 static int launches;
 static int collars_per_group = CMB_MAX_MEMS;
+static int infield;
 
 static struct memory *declared(int mem)
 {
@@ -81,6 +95,8 @@ void cmb_model_reset(void)
       cmb_fmem_free(&memories[m].storage);
     free(memories[m].faults.item);
     free(memories[m].content);
+    free(memories[m].final);
+    free(memories[m].capture);
   }
   memset(memories, 0, sizeof(memories));
   repair_mode = 0;
@@ -88,6 +104,7 @@ void cmb_model_reset(void)
   budget = CMB_BUDGET_RESET;
   launches = 0;
   collars_per_group = CMB_MAX_MEMS;
+  infield = 0;
   cmb_prog_clear();
   cmb_stream_forget();
   cmb_log_forget();
@@ -104,6 +121,8 @@ void cmb_model_add_memory(int mem, int mem_type)
     cmb_fmem_free(&memory->storage);
   free(memory->faults.item);
   free(memory->content);
+  free(memory->final);
+  free(memory->capture);
   memset(memory, 0, sizeof(*memory));
   memory->declared = 1;
   memory->type = mem_type;
@@ -559,14 +578,190 @@ static void predict_rom(struct memory *memory)
 
     for (i = 0; i < CMB_DATA_WORDS; i++)
       difference.w[i] = memory->signature.w[i] ^ memory->golden.w[i];
-    cmb_log_signature(mem, 1, index, &difference);
+    cmb_log_signature(mem, 1, index, CMB_SIG_RECORD_ELEM, 0, &difference);
   }
 }
 
+static int words_differ(const cmb_word *a, const cmb_word *b)
+{
+  int i, differs = 0;
+
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    differs |= a->w[i] != b->w[i];
+  return differs;
+}
+
+static void add_capture(struct memory *memory, int pass, int step, const cmb_word *word)
+{
+  struct capture *entry;
+
+  if (memory->captures == memory->capture_size) {
+    memory->capture_size = memory->capture_size ? 2 * memory->capture_size : 64;
+    memory->capture =
+      (struct capture *)realloc(memory->capture, (size_t)memory->capture_size * sizeof(*memory->capture));
+  }
+  entry = &memory->capture[memory->captures++];
+  entry->pass = pass;
+  entry->step = step;
+  entry->word = *word;
+}
+
+/* The c that the first read of a step captured: the start content unless
+   the run recorded another word there */
+static void captured_word(const struct memory *memory, int pass, int step, int address, cmb_word *word)
+{
+  int low = 0, high = memory->captures;
+
+  while (low < high) {
+    int middle = (low + high) / 2;
+    const struct capture *entry = &memory->capture[middle];
+
+    if (entry->pass < pass || (entry->pass == pass && entry->step < step))
+      low = middle + 1;
+    else
+      high = middle;
+  }
+  if (low < memory->captures && memory->capture[low].pass == pass && memory->capture[low].step == step)
+    *word = memory->capture[low].word;
+  else
+    content_word(memory, address, word);
+}
+
+/* A transparent run. The first read at each step captures c = data xor x
+   into the register of its pass (UP or DOWN in a signature element, E in
+   any other), every later op there uses c xor x, and each march pass ends
+   with the compare of E against the prediction of its order. */
+static int predict_transparent(struct memory *memory, struct cmb_fmem *work, struct spare_store *store,
+                               const struct cmb_repair *repair, long long *cycle)
+{
+  const struct cmb_type *type = &cmb_types[memory->type];
+  struct cmb_stream *stream = cmb_stream_of(memory->type);
+  cmb_word prediction[2], element, start, c;
+  long long index = 0;
+  int mem = (int)(memory - memories);
+  int fails = 0, p, i;
+
+  cmb_word_zero(&prediction[0]);
+  cmb_word_zero(&prediction[1]);
+  cmb_word_zero(&c);
+  for (p = 0; p < stream->npass; p++) {
+    const struct cmb_pass *pass = &stream->pass[p];
+    cmb_word *signature = pass->signature ? &prediction[pass->descending] : &element;
+    long long offset;
+
+    if (pass->is_delay) {
+      *cycle += pass->delay;
+      continue;
+    }
+    cmb_word_ones(signature, type->width);
+    for (offset = 0; offset < pass->ops; offset++, index++, (*cycle)++) {
+      int slot = (int)(offset % pass->per_address);
+      struct cmb_op op;
+
+      cmb_stream_op(memory->type, pass, offset, &op);
+      if (slot == pass->first_write)
+        *cycle += pass->gap;
+
+      if (slot == 0) {
+        cmb_word actual;
+
+        main_read(work, store, repair, op.address, &actual, *cycle);
+        spare_read(memory, store, repair, op.address, &actual);
+        for (i = 0; i < CMB_DATA_WORDS; i++)
+          c.w[i] = actual.w[i] ^ op.data.w[i];
+        cmb_sig_step(type, signature, &c);
+        content_word(memory, op.address, &start);
+        if (words_differ(&c, &start))
+          add_capture(memory, p, (int)(offset / pass->per_address), &c);
+        continue;
+      }
+
+      for (i = 0; i < CMB_DATA_WORDS; i++)
+        op.data.w[i] ^= c.w[i];
+      if (!op.write) {
+        fails += check_read(memory, 1, work, store, repair, pass, index, &op, *cycle);
+        continue;
+      }
+      main_write(work, store, repair, &op, *cycle);
+      spare_write(store, repair, op.address, &op.data, op.mask);
+    }
+
+    if (!pass->signature && words_differ(&element, &prediction[pass->descending])) {
+      cmb_word difference;
+
+      for (i = 0; i < CMB_DATA_WORDS; i++)
+        difference.w[i] = element.w[i] ^ prediction[pass->descending].w[i];
+      memory->fail = 1;
+      memory->signature_fails++;
+      cmb_log_signature(mem, 1, index - 1, pass->elem, 1, &difference);
+    }
+  }
+  return fails;
+}
+
+/* START refusals that run nothing: the program check and the mode rules */
+static int mode_error(void)
+{
+  int transparent = cmb_prog_transparent();
+  int select = cmb_prog_selected();
+  int m;
+
+  if (repair_mode && (transparent || infield))
+    return 1;
+  if ((select == CMB_PROG_TRAN_MARCH_CM || select == CMB_PROG_TRAN_MARCH_LR) && !transparent)
+    return 1;
+  if (!transparent)
+    return 0;
+  for (m = 0; m < CMB_MAX_MEMS; m++) {
+    const struct memory *memory = &memories[m];
+
+    if (memory->declared && !memory->disabled && !cmb_is_rom(memory->type) && !cmb_types[memory->type].transparent)
+      return 1;
+  }
+  return 0;
+}
+
+static int start_refused(void) { return cmb_prog_check() || mode_error(); }
+
+/* ERROR bits of the START: PROG_ERR, BUDGET_ERR and MODE_ERR. The budget
+   counts the types of the march elements ahead of the first refused one. */
+int cmb_model_start_error(void)
+{
+  int refused = cmb_prog_refused_at();
+  int limit = refused < 0 ? CMB_PROG_ELEMS : refused;
+  int errors = 0, m;
+
+  if (refused >= 0)
+    errors |= 1;
+  for (m = 0; m < CMB_MAX_MEMS; m++) {
+    const struct memory *memory = &memories[m];
+    const struct cmb_type *type;
+
+    if (!memory->declared || memory->disabled || !cmb_type_takes_part_before(memory->type, limit))
+      continue;
+    type = &cmb_types[memory->type];
+    if ((cmb_type_paired_before(memory->type, limit) ? type->pair_weight : type->weight) > budget)
+      errors |= 2;
+  }
+  if (mode_error())
+    errors |= 0x40;
+  return errors;
+}
+
+void cmb_model_set_transparent(int enable)
+{
+  cmb_prog_set_transparent(enable);
+  cmb_stream_forget();
+}
+
+void cmb_model_set_infield(int enable) { infield = enable != 0; }
+
 /* Prediction: one memory alone on a private faulty memory starting from
-   zeros. In repair mode each pass ends as the interface's table of repair
-   passes says, and a soft repair brings the next pass, which starts where the
-   last one left the storage and the cycle count. */
+   its start content (zeros unless given). In repair mode each pass ends as
+   the interface's table of repair passes says, and a soft repair brings the
+   next pass, which starts where the last one left the storage and the cycle
+   count. The storage's final cells, with the live spares' bits over them,
+   are kept as the final content. */
 static void predict_one(struct memory *memory)
 {
   const struct cmb_type *type = &cmb_types[memory->type];
@@ -584,9 +779,13 @@ static void predict_one(struct memory *memory)
   memory->verdict = 0;
   memset(memory->pass_fails, 0, sizeof(memory->pass_fails));
   memory->repair = memory->start;
+  memory->captures = 0;
+  memory->signature_fails = 0;
+  free(memory->final);
+  memory->final = NULL;
   cmb_word_zero(&memory->col_fail);
   cmb_word_zero(&memory->signature);
-  memory->launched = cmb_type_launched(memory->type);
+  memory->launched = !start_refused() && cmb_type_launched(memory->type);
   memory->predicted = 1;
   if (!memory->launched)
     return;
@@ -596,6 +795,13 @@ static void predict_one(struct memory *memory)
   }
   cmb_fmem_init(&work, memory->type, &memory->faults);
   spare_store_init(&store, type);
+  if (memory->content) {
+    int address;
+
+    cmb_fmem_set_content(&work, memory->content);
+    for (address = 0; address < type->depth; address++)
+      spare_write(&store, &memory->repair, address, &memory->content[address], cmb_byte_enables(type, 0xf));
+  }
 
   for (;;) {
     struct cmb_repair solution;
@@ -603,7 +809,10 @@ static void predict_one(struct memory *memory)
 
     memory->passes++;
     cmb_ra_begin_pass(CMB_RA_PREDICT_SLOT, memory->type, &memory->repair);
-    fails = predict_pass(memory, memory->passes, &work, &store, &memory->repair, &cycle);
+    if (cmb_prog_transparent())
+      fails = predict_transparent(memory, &work, &store, &memory->repair, &cycle);
+    else
+      fails = predict_pass(memory, memory->passes, &work, &store, &memory->repair, &cycle);
     memory->pass_fails[memory->passes] = fails;
     cmb_ra_end_pass(CMB_RA_PREDICT_SLOT, &solution, &new_alloc, &unrepairable);
     if (!repair_mode)
@@ -617,6 +826,14 @@ static void predict_one(struct memory *memory)
       break;
     }
     memory->repair = solution;
+  }
+  {
+    int address;
+
+    memory->final = work.cells;
+    work.cells = NULL;
+    for (address = 0; address < type->depth; address++)
+      spare_read(memory, &store, &memory->repair, address, &memory->final[address]);
   }
   spare_store_free(&store);
   cmb_fmem_free(&work);
@@ -651,7 +868,7 @@ static void number_sessions(void)
   int count = 0, i, p;
 
   launches = 0;
-  if (cmb_prog_check())
+  if (start_refused())
     return;
   for (i = 0; i < CMB_MAX_MEMS; i++) {
     if (!memories[i].declared || memories[i].disabled || !cmb_type_launched(memories[i].type))
@@ -685,28 +902,74 @@ int cmb_model_op_count(int mem)
 {
   struct memory *memory = declared(mem);
 
-  if (!memory)
+  if (!memory || mode_error())
     return 0;
   return (int)cmb_stream_of(memory->type)->total_listed;
 }
 
-static int listed_op(int mem, int index, struct cmb_op *op)
+/* Op index of a memory, with its pass and issue offset in the pass. In a
+   transparent run an SRAM op's data is c xor x, with the c that its step's
+   first read captured. */
+static int listed_op_at(int mem, int index, struct cmb_op *op, const struct cmb_pass **found, long long *issue)
 {
   struct memory *memory = declared(mem);
   const struct cmb_pass *pass = NULL;
+  struct cmb_stream *stream;
 
   memset(op, 0, sizeof(*op));
   op->address = -1;
-  if (memory && index >= 0) {
-    pass = cmb_stream_find_listed(cmb_stream_of(memory->type), index);
+  *issue = 0;
+  if (memory && index >= 0 && !mode_error()) {
+    stream = cmb_stream_of(memory->type);
+    pass = cmb_stream_find_listed(stream, index);
     if (pass)
-      cmb_stream_listed_op(memory->type, pass, index - pass->list_start, op);
+      *issue = cmb_stream_listed_op(memory->type, pass, index - pass->list_start, op);
     if (pass && cmb_is_rom(memory->type)) {
       content_word(memory, op->address, &op->data);
       op->mask = 0;
+    } else if (pass && cmb_prog_transparent()) {
+      cmb_word c;
+      int i;
+
+      captured_word(memory, (int)(pass - stream->pass), (int)(*issue / pass->per_address), op->address, &c);
+      for (i = 0; i < CMB_DATA_WORDS; i++)
+        op->data.w[i] ^= c.w[i];
     }
   }
+  *found = pass;
   return pass != NULL;
+}
+
+static int listed_op(int mem, int index, struct cmb_op *op)
+{
+  const struct cmb_pass *pass;
+  long long issue;
+
+  return listed_op_at(mem, index, op, &pass, &issue);
+}
+
+/* The op word's lead bit: the first issue at its address */
+int cmb_model_op_lead(int mem, int index)
+{
+  const struct cmb_pass *pass;
+  struct cmb_op op;
+  long long issue;
+
+  if (!listed_op_at(mem, index, &op, &pass, &issue))
+    return 0;
+  return !op.paired && issue % pass->per_address == 0;
+}
+
+/* Idle cycles that the context leaves before the op */
+int cmb_model_op_gap(int mem, int index)
+{
+  const struct cmb_pass *pass;
+  struct cmb_op op;
+  long long issue;
+
+  if (!listed_op_at(mem, index, &op, &pass, &issue) || op.paired)
+    return 0;
+  return issue % pass->per_address == pass->first_write ? pass->gap : 0;
 }
 
 int cmb_model_op_paired(int mem, int index)
@@ -818,9 +1081,19 @@ long long cmb_model_ops_per_memory(int mem_type)
   return cmb_stream_of(mem_type)->total_ops;
 }
 
+/* Ops, write gaps and retention delays of one memory of the type, as the
+   START pass counts them */
+long long cmb_model_cycles_per_memory(int mem_type)
+{
+  if (!valid_type(mem_type))
+    return -1;
+  return cmb_sched_type_cycles(mem_type);
+}
+
 /* max(longest memory, ceil(sum of weight x ops / budget)) over every declared
-   and enabled memory whose type takes part in the program. Ops are issue cycles, and a
-   flagged two-port type is charged its paired weight. */
+   and enabled memory whose type takes part in the program. Ops are issue cycles
+   with the write gaps of a transparent run, and a flagged two-port type is
+   charged its paired weight. */
 long long cmb_model_schedule_bound(int budget)
 {
   long long longest = 0, area = 0, spread;
@@ -836,7 +1109,7 @@ long long cmb_model_schedule_bound(int budget)
       continue;
     if (cmb_charged_weight(memory->type) > budget)
       return -1;
-    ops = cmb_stream_of(memory->type)->total_ops;
+    ops = cmb_stream_of(memory->type)->total_ops + cmb_stream_of(memory->type)->total_gaps;
     if (ops > longest)
       longest = ops;
     area += ops * cmb_charged_weight(memory->type);
@@ -1089,7 +1362,56 @@ int cmb_model_tested(int mem)
 {
   struct memory *memory = declared(mem);
 
-  return memory && !memory->disabled && cmb_type_launched(memory->type);
+  return memory && !memory->disabled && !mode_error() && cmb_type_launched(memory->type);
+}
+
+/* Start content of an SRAM's transparent run, also loaded into the
+   testbench storage; on a ROM the content word */
+int cmb_model_set_word(int mem, int addr, const svBitVecVal *data)
+{
+  struct memory *memory = declared(mem);
+  cmb_word ones;
+  cmb_word *content;
+  int i;
+
+  if (!memory || addr < 0 || addr >= cmb_types[memory->type].depth)
+    return -1;
+  if (cmb_is_rom(memory->type))
+    return cmb_model_set_rom_word(mem, addr, data);
+  content = content_of(memory);
+  cmb_word_from_sv(&content[addr], data);
+  cmb_word_ones(&ones, cmb_types[memory->type].width);
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    content[addr].w[i] &= ones.w[i];
+  cmb_fmem_start_word(&memory->storage, content, addr);
+  memory->predicted = 0;
+  return 0;
+}
+
+/* Content after the predicted run; the start content of a memory that did not run */
+int cmb_model_get_word(int mem, int addr, svBitVecVal *data)
+{
+  struct memory *memory = declared(mem);
+  cmb_word word;
+
+  cmb_word_zero(&word);
+  if (!memory || addr < 0 || addr >= cmb_types[memory->type].depth) {
+    cmb_word_to_sv(&word, data);
+    return -1;
+  }
+  if (memory->final)
+    word = memory->final[addr];
+  else
+    content_word(memory, addr, &word);
+  cmb_word_to_sv(&word, data);
+  return 0;
+}
+
+int cmb_model_signature_fails(int mem)
+{
+  struct memory *memory = declared(mem);
+
+  return memory ? memory->signature_fails : -1;
 }
 
 int cmb_model_type_launched(int mem_type)

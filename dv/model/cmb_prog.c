@@ -5,6 +5,7 @@
 
 static uint32_t prog_ram[CMB_PROG_ELEMS][4];
 static int prog_select = CMB_PROG_MARCH_CM;
+static int transparent;
 
 /* Op encodings for the ROM */
 #define OP_W(src) (1u | ((uint32_t)(src) << 1))
@@ -151,6 +152,30 @@ static const struct rom_elem rom_signature[] = {
   PAIRED(DOWN, D, ND, pair, D),          \
   PAIRED(DOWN, ND, D, pair, ND)
 
+/* Transparent March C- with a verify read in each writing element, and
+   transparent March LR, both behind the two signature elements */
+static const struct rom_elem rom_tran_march_cm[] = {
+  SOLID(UP, 1, OP_R(CMB_SRC_D)),
+  SOLID(DOWN, 1, OP_R(CMB_SRC_D)),
+  SOLID(UP, 3, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)),
+  SOLID(UP, 3, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)),
+  SOLID(DOWN, 3, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)),
+  SOLID(DOWN, 3, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)),
+  SOLID(EITHER, 1, OP_R(CMB_SRC_D)),
+  END_ELEM,
+};
+
+static const struct rom_elem rom_tran_march_lr[] = {
+  SOLID(UP, 1, OP_R(CMB_SRC_D)),
+  SOLID(DOWN, 1, OP_R(CMB_SRC_D)),
+  SOLID(DOWN, 2, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)),
+  SOLID(UP, 4, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)),
+  SOLID(UP, 2, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)),
+  SOLID(UP, 4, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)),
+  SOLID(EITHER, 1, OP_R(CMB_SRC_D)),
+  END_ELEM,
+};
+
 static const struct rom_elem rom_two_port[] = {
   SOLID(EITHER, 1, OP_W(CMB_SRC_D)),
   PAIRED_NEXT(COL_NEXT),
@@ -161,26 +186,28 @@ static const struct rom_elem rom_two_port[] = {
   END_ELEM,
 };
 
-#define ROM(name) {name, (int)(sizeof(name) / sizeof(name[0])), 0}
+#define ROM(name, signatures) {name, (int)(sizeof(name) / sizeof(name[0])), signatures}
 
-/* Indexed by program select */
+/* Indexed by program select, with the number of leading signature elements */
 static const struct {
   const struct rom_elem *elems;
   int length;
-  int signature;
+  int signatures;
 } rom[] = {
   {NULL, 0, 0},
-  ROM(rom_mats_plus),
-  ROM(rom_march_cm),
-  ROM(rom_march_lr),
-  ROM(rom_lr_ucfdst),
-  ROM(rom_cm_ucfst),
-  ROM(rom_cm_rcfst),
-  ROM(rom_cm_crcfst),
-  ROM(rom_cm_ccfst),
-  ROM(rom_lr_crcfdst),
-  {rom_signature, (int)(sizeof(rom_signature) / sizeof(rom_signature[0])), 1},
-  ROM(rom_two_port),
+  ROM(rom_mats_plus, 0),
+  ROM(rom_march_cm, 0),
+  ROM(rom_march_lr, 0),
+  ROM(rom_lr_ucfdst, 0),
+  ROM(rom_cm_ucfst, 0),
+  ROM(rom_cm_rcfst, 0),
+  ROM(rom_cm_crcfst, 0),
+  ROM(rom_cm_ccfst, 0),
+  ROM(rom_lr_crcfdst, 0),
+  ROM(rom_signature, 2),
+  ROM(rom_two_port, 0),
+  ROM(rom_tran_march_cm, 2),
+  ROM(rom_tran_march_lr, 2),
 };
 
 #define ROM_PROGRAMS ((int)(sizeof(rom) / sizeof(rom[0])))
@@ -207,7 +234,12 @@ void cmb_prog_clear(void)
 {
   memset(prog_ram, 0, sizeof(prog_ram));
   prog_select = CMB_PROG_MARCH_CM;
+  transparent = 0;
 }
+
+void cmb_prog_set_transparent(int enable) { transparent = enable != 0; }
+
+int cmb_prog_transparent(void) { return transparent; }
 
 void cmb_model_set_program_word(int elem, int word, int value)
 {
@@ -290,68 +322,122 @@ void cmb_prog_element(int index, struct cmb_elem *elem)
     if (prog_select == CMB_PROG_RAM)
       memcpy(words, prog_ram[index], sizeof(words));
     else
-      rom_words(&rom[prog_select].elems[index], rom[prog_select].signature, words);
+      rom_words(&rom[prog_select].elems[index], index < rom[prog_select].signatures, words);
   } else {
     words[0] = CMB_KIND_END;
   }
   cmb_prog_decode(words, elem);
 }
 
-/* Loop marks are read on march elements only; a delay takes kind, shift and count */
-int cmb_prog_check(void)
+/* The rules of a transparent program on one march element, with the
+   polarity carried from the elements before it */
+static int transparent_refuses(const struct cmb_elem *elem, const struct cmb_elem *first_march, int marches,
+                               int orders_seen, int *polarity)
 {
-  struct cmb_elem elem;
+  int k, order = elem->order == CMB_ORDER_DOWN;
+
+  if (elem->loop_begin || elem->loop_end)
+    return 1;
+  for (k = 0; k < elem->op_count; k++)
+    if (elem->ops[k].src >= CMB_SRC_P || elem->ops[k].mask)
+      return 1;
+  if (elem->bg_set != 0 || elem->bg_mode != CMB_BGM_FIXED || elem->bg_index != 0)
+    return 1;
+  if (elem->intra != 0 || elem->invert || elem->complement || elem->pair != CMB_PAIR_OFF)
+    return 1;
+  if (first_march && elem->walk != first_march->walk)
+    return 1;
+
+  if (elem->signature) {
+    if (marches)
+      return 1;
+    for (k = 0; k < elem->op_count; k++)
+      if (elem->ops[k].src != CMB_SRC_D)
+        return 1;
+    return 0;
+  }
+  if (!(orders_seen >> order & 1))
+    return 1;
+  if (elem->ops[0].write || elem->ops[0].src != *polarity)
+    return 1;
+  for (k = 0; k < elem->op_count; k++)
+    if (elem->ops[k].write)
+      *polarity = elem->ops[k].src;
+  return 0;
+}
+
+/* Index of the first element that START refuses, the program's length when
+   no END is found, or -1 for an accepted program. Loop marks are read on
+   march elements only; a delay takes kind, shift and count. */
+int cmb_prog_refused_at(void)
+{
+  struct cmb_elem elem, first_march;
   int length = cmb_prog_length();
-  int in_loop = 0;
+  int in_loop = 0, have_first = 0, marches = 0, orders_seen = 0, polarity = CMB_SRC_D;
   int e, k;
 
   for (e = 0; e < length; e++) {
     cmb_prog_element(e, &elem);
     if (elem.kind == CMB_KIND_RSVD)
-      return 1;
+      return e;
     if (elem.kind == CMB_KIND_END)
-      return in_loop;
+      return in_loop || (transparent && polarity != CMB_SRC_D) ? e : -1;
     if (elem.kind != CMB_KIND_MARCH)
       continue;
 
     if (elem.order == CMB_ORDER_RSVD || elem.bg_mode == CMB_BGM_RSVD || elem.intra == 3 ||
         elem.loop_mode == CMB_LOOP_RSVD)
-      return 1;
+      return e;
     if (elem.bg_set > 9)
-      return 1;
+      return e;
     if (elem.op_count == 0 || elem.op_count > CMB_MAX_OPS)
-      return 1;
+      return e;
     if (elem.signature)
       for (k = 0; k < elem.op_count; k++)
         if (elem.ops[k].write || elem.ops[k].hammer || elem.ops[k].mask)
-          return 1;
+          return e;
 
     /* Paired reads */
     if (elem.pair >= CMB_PAIR_RELATIONS)
-      return 1;
+      return e;
     if (elem.pair != CMB_PAIR_OFF) {
       if (elem.complement || elem.signature)
-        return 1;
+        return e;
       for (k = 0; k < elem.op_count; k++)
         if (elem.ops[k].write && elem.ops[k].mask)
-          return 1;
+          return e;
     }
 
     if (elem.loop_begin) {
       if (in_loop)
-        return 1;
+        return e;
       if (elem.loop_mode == CMB_LOOP_FIXED && elem.loop_count == 0)
-        return 1;
+        return e;
       in_loop = 1;
     }
     if (elem.loop_end) {
       if (!in_loop)
-        return 1;
+        return e;
       in_loop = 0;
     }
+
+    if (transparent) {
+      if (transparent_refuses(&elem, have_first ? &first_march : NULL, marches, orders_seen, &polarity))
+        return e;
+      if (elem.signature)
+        orders_seen |= 1 << (elem.order == CMB_ORDER_DOWN);
+      else
+        marches++;
+    }
+    if (!have_first) {
+      first_march = elem;
+      have_first = 1;
+    }
   }
-  return 1;
+  return length;
 }
+
+int cmb_prog_check(void) { return cmb_prog_refused_at() >= 0; }
 
 int cmb_model_check_program(void) { return cmb_prog_check(); }
 

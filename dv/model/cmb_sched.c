@@ -40,11 +40,11 @@ struct sched_state {
   int batches;
 };
 
-/* Cycles of one memory of a type: its ops and its retention delays */
+/* Cycles of one memory of a type: its ops, its write gaps and its retention delays */
 long long cmb_sched_type_cycles(int type)
 {
   const struct cmb_stream *stream = cmb_stream_of(type);
-  long long total = 0;
+  long long total = stream->total_gaps;
   int p;
 
   for (p = 0; p < stream->npass; p++)

@@ -155,15 +155,16 @@ static struct cmb_pass *new_pass(struct cmb_stream *stream, int *size)
   return pass;
 }
 
-/* ROM types take part in signature elements only, and SRAM types never do */
-static int takes_part(const struct cmb_type *type, const struct cmb_elem *elem)
+/* ROM types take part in signature elements only, and SRAM types only in
+   transparent mode on a transparent-capable type */
+int cmb_takes_part(const struct cmb_type *type, const struct cmb_elem *elem)
 {
   int k, excluded;
 
   if (type->kind == CMB_MEM_ROM)
     return elem->signature;
   if (elem->signature)
-    return 0;
+    return cmb_prog_transparent() && type->transparent;
   excluded = (elem->intra == 1 && type->org == CMB_ORG_SUBARRAY) ||
              (elem->intra == 2 && type->org != CMB_ORG_ADJACENT);
   if (excluded != elem->invert)
@@ -174,13 +175,15 @@ static int takes_part(const struct cmb_type *type, const struct cmb_elem *elem)
   return 1;
 }
 
+int cmb_write_gap(const struct cmb_type *type) { return type->latency + 1; }
+
 static void add_march(struct cmb_stream *stream, int *size, const struct cmb_type *type,
                       const struct cmb_elem *elem, int elem_index, int iteration, int level_count)
 {
   struct cmb_pass *pass;
   int index, repeat, k, n, parity, column;
 
-  if (!takes_part(type, elem))
+  if (!cmb_takes_part(type, elem))
     return;
   pass = new_pass(stream, size);
   pass->elem = elem_index;
@@ -208,10 +211,19 @@ static void add_march(struct cmb_stream *stream, int *size, const struct cmb_typ
   pass->ops = (long long)n * type->depth;
   pass->listed = pass->ops;
   stream->total_ops += pass->ops;
+  pass->signature = elem->signature;
 
   /* Paired reads per step, one for each write whose neighbour exists */
-  for (k = 0; k < n; k++)
+  pass->first_write = -1;
+  for (k = 0; k < n; k++) {
     pass->writes += pass->slots[k].write;
+    if (pass->slots[k].write && pass->first_write < 0)
+      pass->first_write = k;
+  }
+  if (cmb_prog_transparent() && pass->writes > 0) {
+    pass->gap = cmb_write_gap(type);
+    stream->total_gaps += (long long)pass->gap * type->depth;
+  }
   if (type->kind == CMB_MEM_1R1W && elem->pair != CMB_PAIR_OFF && pass->writes > 0) {
     int step, row, column, next_row, next_column;
 
@@ -309,41 +321,44 @@ static void build(struct cmb_stream *stream, const struct cmb_type *type)
   }
 }
 
-/* Whether a memory of the type is launched: it takes part in at least one
-   march element before END, whatever its loop counts */
-int cmb_type_launched(int type)
+/* Whether a memory of the type takes part in at least one march element
+   ahead of element limit and of END, whatever its loop counts */
+int cmb_type_takes_part_before(int type, int limit)
 {
   struct cmb_elem elem;
   int length = cmb_prog_length();
   int e;
 
-  if (type < 0 || type >= CMB_SIM_TYPES || cmb_prog_check())
+  if (type < 0 || type >= CMB_SIM_TYPES)
     return 0;
-  for (e = 0; e < length; e++) {
+  for (e = 0; e < length && e < limit; e++) {
     cmb_prog_element(e, &elem);
     if (elem.kind == CMB_KIND_END)
       break;
-    if (elem.kind == CMB_KIND_MARCH && takes_part(&cmb_types[type], &elem))
+    if (elem.kind == CMB_KIND_MARCH && cmb_takes_part(&cmb_types[type], &elem))
       return 1;
   }
   return 0;
 }
 
+int cmb_type_launched(int type) { return !cmb_prog_check() && cmb_type_takes_part_before(type, CMB_PROG_ELEMS); }
+
 /* Whether the type's memories are charged their paired weight: a two-port
-   type that takes part in a paired march element with a write op */
-int cmb_type_paired(int type)
+   type that takes part in a paired march element with a write op ahead of
+   element limit */
+int cmb_type_paired_before(int type, int limit)
 {
   struct cmb_elem elem;
   int length = cmb_prog_length();
   int e, k;
 
-  if (type < 0 || type >= CMB_SIM_TYPES || cmb_types[type].kind != CMB_MEM_1R1W || cmb_prog_check())
+  if (type < 0 || type >= CMB_SIM_TYPES || cmb_types[type].kind != CMB_MEM_1R1W)
     return 0;
-  for (e = 0; e < length; e++) {
+  for (e = 0; e < length && e < limit; e++) {
     cmb_prog_element(e, &elem);
     if (elem.kind == CMB_KIND_END)
       break;
-    if (elem.kind != CMB_KIND_MARCH || elem.pair == CMB_PAIR_OFF || !takes_part(&cmb_types[type], &elem))
+    if (elem.kind != CMB_KIND_MARCH || elem.pair == CMB_PAIR_OFF || !cmb_takes_part(&cmb_types[type], &elem))
       continue;
     for (k = 0; k < elem.op_count; k++)
       if (elem.ops[k].write)
@@ -351,6 +366,8 @@ int cmb_type_paired(int type)
   }
   return 0;
 }
+
+int cmb_type_paired(int type) { return !cmb_prog_check() && cmb_type_paired_before(type, CMB_PROG_ELEMS); }
 
 int cmb_charged_weight(int type)
 {
@@ -416,8 +433,10 @@ int cmb_stream_pair(int type_number, const struct cmb_pass *pass, long long offs
   return 1;
 }
 
-/* Op at an offset of the listed stream: find the step, then walk its slots */
-void cmb_stream_listed_op(int type_number, const struct cmb_pass *pass, long long offset, struct cmb_op *op)
+/* Op at an offset of the listed stream: find the step, then walk its slots.
+   Returns the op's issue offset in the pass, a paired read's being that of
+   its write. */
+long long cmb_stream_listed_op(int type_number, const struct cmb_pass *pass, long long offset, struct cmb_op *op)
 {
   const struct cmb_type *type = &cmb_types[type_number];
   long long rest;
@@ -425,7 +444,7 @@ void cmb_stream_listed_op(int type_number, const struct cmb_pass *pass, long lon
 
   if (!pass->paired_before) {
     cmb_stream_op(type_number, pass, offset, op);
-    return;
+    return offset;
   }
   low = 0;
   high = type->depth - 1;
@@ -444,12 +463,13 @@ void cmb_stream_listed_op(int type_number, const struct cmb_pass *pass, long lon
 
     if (rest-- == 0) {
       cmb_stream_op(type_number, pass, cycle, op);
-      return;
+      return cycle;
     }
     if (cmb_stream_pair(type_number, pass, cycle, op) && rest-- == 0)
-      return;
+      return cycle;
   }
   cmb_stream_op(type_number, pass, (long long)step * pass->per_address, op);
+  return (long long)step * pass->per_address;
 }
 
 void cmb_stream_op(int type_number, const struct cmb_pass *pass, long long offset, struct cmb_op *op)

@@ -79,6 +79,22 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function longint cmb_model_ops_per_memory(int mem_type);
   import "DPI-C" function longint cmb_model_schedule_bound(int budget);
 
+  // Transparent in-field test
+  localparam int PROG_TRAN_MARCH_CM = 12;
+  localparam int PROG_TRAN_MARCH_LR = 13;
+  localparam int START_PROG_ERR     = 32'h01;
+  localparam int START_BUDGET_ERR   = 32'h02;
+  localparam int START_MODE_ERR     = 32'h40;
+  import "DPI-C" function void cmb_model_set_transparent(int enable);
+  import "DPI-C" function void cmb_model_set_infield(int enable);
+  import "DPI-C" function int cmb_model_start_error();
+  import "DPI-C" function int cmb_model_set_word(int mem, int addr, input bit [255:0] data);
+  import "DPI-C" function int cmb_model_get_word(int mem, int addr, output bit [255:0] data);
+  import "DPI-C" function int cmb_model_op_lead(int mem, int index);
+  import "DPI-C" function int cmb_model_op_gap(int mem, int index);
+  import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
+  import "DPI-C" function int cmb_model_signature_fails(int mem);
+
   // ROM content, golden and predicted signatures, verdict and launch
   import "DPI-C" function int cmb_model_load_rom(int mem, string path);
   import "DPI-C" function int cmb_model_set_rom_word(int mem, int addr, input bit [255:0] data);

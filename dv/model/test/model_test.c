@@ -6,7 +6,7 @@
 #include "../cmb_model_int.h"
 
 enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, LD = 12, BROM = 13, RA = 15,
-       RB = 16, TE = 17 };
+       RB = 16, TE = 17, TF = 18, TG = 19, TH = 20 };
 
 static int failures;
 static int checks;
@@ -30,6 +30,7 @@ struct elem_spec {
   int signature;
   int pair;
   int pair_src;
+  int invert;
 };
 
 #define W(src) (1u | ((unsigned)(src) << 1))
@@ -47,8 +48,8 @@ static void load_elem(int index, const struct elem_spec *spec)
              (uint32_t)spec->bg_mode << 14 | (uint32_t)spec->bg_index << 16 | (uint32_t)spec->intra << 26 |
              (uint32_t)spec->loop_begin << 28 | (uint32_t)spec->loop_end << 29 | (uint32_t)spec->loop_mode << 30;
   words[1] = (uint32_t)spec->loop_count | (uint32_t)spec->hammer << 8 | (uint32_t)spec->mask_pattern << 16 |
-             (uint32_t)spec->delay_shift << 20 | (uint32_t)spec->signature << 25 | (uint32_t)spec->pair << 26 |
-             (uint32_t)spec->pair_src << 29;
+             (uint32_t)spec->delay_shift << 20 | (uint32_t)spec->invert << 24 | (uint32_t)spec->signature << 25 |
+             (uint32_t)spec->pair << 26 | (uint32_t)spec->pair_src << 29;
   for (k = 0; k < 8; k++) {
     int bit = 64 + 5 * k;
     uint64_t op = spec->ops[k] & 31u;
@@ -380,7 +381,8 @@ static void test_check(void)
 static void test_two_port_types(void)
 {
   const struct cmb_type *te = &cmb_types[TE];
-  static const int paired[CMB_NUM_TYPES] = {8, 6, 6, 8, 3, 2, 1, 2, 1, 1, 2, 3, 4, 3, 4, 1, 1, 2};
+  static const int paired[CMB_NUM_TYPES] = {8, 6, 6, 8, 3, 2, 1, 2, 1, 1, 2, 3, 4, 3, 4, 1, 1, 2,
+                                                   1, 1, 2};
   int t;
 
   expect_ll("te depth", te->depth, 48);
@@ -407,7 +409,7 @@ static void test_two_port_types(void)
 static void test_streams(void)
 {
   static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160,
-                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0, 480};
+                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0, 480, 320, 240, 160};
   struct elem_spec spec;
   int write, addr, t, i, bad;
   uint32_t mask;
@@ -466,8 +468,8 @@ static void test_streams(void)
       snprintf(what, sizeof(what), "March C- launches %s", cmb_types[type].name);
       expect_ll(what, cmb_model_type_launched(type), !cmb_is_rom(type));
     }
-    cmb_model_select_program(12);
-    expect_ll("select 12 refused", cmb_model_check_program(), 1);
+    cmb_model_select_program(14);
+    expect_ll("select 14 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(15);
     expect_ll("select 15 refused", cmb_model_check_program(), 1);
     cmb_model_select_program(CMB_PROG_MATS_PLUS);
@@ -1932,6 +1934,418 @@ static void test_pair_faults(void)
                                                  CMB_PAIR_COL_NEXT), 0);
 }
 
+/* Transparent in-field test */
+static struct elem_spec tran_elem(int order, int count, const unsigned *ops, int signature)
+{
+  struct elem_spec spec;
+  int k;
+
+  memset(&spec, 0, sizeof(spec));
+  spec.order = order;
+  spec.op_count = count;
+  for (k = 0; k < count; k++)
+    spec.ops[k] = ops[k];
+  spec.signature = signature;
+  return spec;
+}
+
+/* ⇑(r), ⇓(r) as signature elements, then ⇑(rD, w¬D) and ⇑(r¬D, wD) */
+static void tran_base(struct elem_spec base[4])
+{
+  static const unsigned read[1] = {R(CMB_SRC_D)};
+  static const unsigned flip[2] = {R(CMB_SRC_D), W(CMB_SRC_ND)};
+  static const unsigned back[2] = {R(CMB_SRC_ND), W(CMB_SRC_D)};
+
+  base[0] = tran_elem(CMB_ORDER_UP, 1, read, 1);
+  base[1] = tran_elem(CMB_ORDER_DOWN, 1, read, 1);
+  base[2] = tran_elem(CMB_ORDER_UP, 2, flip, 0);
+  base[3] = tran_elem(CMB_ORDER_UP, 2, back, 0);
+}
+
+static void tran_load(const struct elem_spec *elems, int count)
+{
+  int e;
+
+  cmb_model_select_program(CMB_PROG_RAM);
+  for (e = 0; e < count; e++)
+    load_elem(e, &elems[e]);
+  load_end(count);
+}
+
+/* A program refused only in transparent mode */
+static void tran_refused(const char *what, const struct elem_spec *elems, int count)
+{
+  char text[96];
+
+  tran_load(elems, count);
+  cmb_model_set_transparent(1);
+  snprintf(text, sizeof(text), "transparent refuses %s", what);
+  expect_ll(text, cmb_model_check_program(), 1);
+  cmb_model_set_transparent(0);
+  snprintf(text, sizeof(text), "ordinary run accepts %s", what);
+  expect_ll(text, cmb_model_check_program(), 0);
+}
+
+static void test_transparent_check(void)
+{
+  static const unsigned keep[3] = {R(CMB_SRC_D), W(CMB_SRC_ND), W(CMB_SRC_D)};
+  static const unsigned leave[3] = {R(CMB_SRC_D), W(CMB_SRC_D), W(CMB_SRC_ND)};
+  struct elem_spec base[4], elems[6];
+
+  cmb_model_reset();
+  tran_base(base);
+  tran_load(base, 4);
+  cmb_model_set_transparent(1);
+  expect_ll("transparent base program accepted", cmb_model_check_program(), 0);
+  cmb_model_set_transparent(0);
+  expect_ll("base program accepted in an ordinary run", cmb_model_check_program(), 0);
+
+  memcpy(elems, base, sizeof(base));
+  elems[2].loop_begin = 1;
+  elems[2].loop_end = 1;
+  elems[2].loop_count = 1;
+  tran_refused("a loop", elems, 4);
+
+  memcpy(elems, base, sizeof(base));
+  elems[2].ops[1] = W(CMB_SRC_NP);
+  elems[3].ops[0] = R(CMB_SRC_NP);
+  tran_refused("a source P", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[2].ops[1] |= MASKED;
+  tran_refused("a byte mask", elems, 4);
+
+  memcpy(elems, base, sizeof(base));
+  elems[3].bg_set = 1;
+  tran_refused("a checkerboard", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[3].bg_mode = CMB_BGM_LOOP;
+  tran_refused("index mode loop", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[3].bg_index = 1;
+  tran_refused("index 1", elems, 4);
+
+  memcpy(elems, base, sizeof(base));
+  elems[2].intra = 1;
+  tran_refused("class 1", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[2].invert = 1;
+  tran_refused("class invert", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[2].complement = 1;
+  tran_refused("complement", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[2].pair = CMB_PAIR_COL_NEXT;
+  tran_refused("a pair", elems, 4);
+
+  memcpy(elems, base, sizeof(base));
+  elems[3].walk = 1;
+  tran_refused("a second walk", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[0].walk = 1;
+  tran_refused("a walk other than the first signature element's", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[0].walk = elems[1].walk = elems[2].walk = elems[3].walk = 1;
+  tran_load(elems, 4);
+  cmb_model_set_transparent(1);
+  expect_ll("transparent fast row throughout accepted", cmb_model_check_program(), 0);
+  cmb_model_set_transparent(0);
+
+  memcpy(elems, base, sizeof(base));
+  elems[4] = base[0];
+  tran_refused("a signature element after a march element", elems, 5);
+  memcpy(elems, base, sizeof(base));
+  elems[1].ops[0] = R(CMB_SRC_ND);
+  tran_refused("a signature element reading not D", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[3].order = CMB_ORDER_DOWN;
+  elems[1] = base[0];
+  tran_refused("a down element without a down signature element", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[2].order = CMB_ORDER_EITHER;
+  elems[0].order = CMB_ORDER_DOWN;
+  tran_refused("an either element without an up signature element", elems, 4);
+
+  /* Polarity */
+  memcpy(elems, base, sizeof(base));
+  elems[3].ops[0] = R(CMB_SRC_D);
+  tran_refused("a first read of D under not D", elems, 4);
+  memcpy(elems, base, sizeof(base));
+  elems[2].ops[0] = W(CMB_SRC_D);
+  tran_refused("a first op that writes", elems, 4);
+  tran_refused("END under not D", base, 3);
+  memcpy(elems, base, sizeof(base));
+  elems[2] = tran_elem(CMB_ORDER_UP, 3, keep, 0);
+  tran_load(elems, 3);
+  cmb_model_set_transparent(1);
+  expect_ll("polarity of the last write (D)", cmb_model_check_program(), 0);
+  elems[2] = tran_elem(CMB_ORDER_UP, 3, leave, 0);
+  tran_load(elems, 3);
+  expect_ll("polarity of the last write (not D)", cmb_model_check_program(), 1);
+  memcpy(elems, base, sizeof(base));
+  memset(&elems[3], 0, sizeof(elems[3]));
+  elems[3].kind = CMB_KIND_DELAY;
+  elems[3].delay_count = 5;
+  elems[4] = base[3];
+  tran_load(elems, 5);
+  expect_ll("a delay keeps the polarity", cmb_model_check_program(), 0);
+  elems[4].ops[0] = R(CMB_SRC_D);
+  elems[4].ops[1] = W(CMB_SRC_ND);
+  tran_load(elems, 5);
+  expect_ll("a delay does not reset the polarity", cmb_model_check_program(), 1);
+
+  /* Selects 12 and 13 */
+  cmb_model_select_program(CMB_PROG_TRAN_MARCH_CM);
+  expect_ll("select 12 accepted", cmb_model_check_program(), 0);
+  cmb_model_select_program(CMB_PROG_TRAN_MARCH_LR);
+  expect_ll("select 13 accepted", cmb_model_check_program(), 0);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  expect_ll("March C- refused in transparent mode", cmb_model_check_program(), 1);
+  cmb_model_select_program(CMB_PROG_ROM_SIG);
+  expect_ll("select 10 accepted in transparent mode", cmb_model_check_program(), 0);
+  cmb_model_set_transparent(0);
+}
+
+static void test_transparent_types(void)
+{
+  static const int capable[CMB_NUM_TYPES] = {1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
+  static const unsigned taps[7][2] = {{SPAD, 0x8f4b4a}, {CACHE, 0x3f3d3c}, {BUF, 0x7e6563}, {FIFO, 0x421913},
+                                      {TF, 0x0f0d04}, {TG, 0x060504}, {TH, 0x060401}};
+  static const int gaps[7] = {3, 4, 3, 2, 2, 3, 4};
+  const struct cmb_type *tf = &cmb_types[TF], *tg = &cmb_types[TG], *th = &cmb_types[TH];
+  char what[80];
+  int t, select;
+
+  expect_ll("tf shape", tf->depth * 1000 + tf->width, 32016);
+  expect_ll("tf layout", tf->mux * 1000 + tf->rows * 10 + tf->latency, 2161);
+  expect_ll("tf spares and mask", tf->spare_rows * 1000 + tf->spare_cols * 100 + tf->mask_bytes * 10 + tf->byte_bits / 8,
+            1121);
+  expect_ll("tf scramble", tf->org * 1000 + tf->row_twist * 100 + tf->col_reverse * 10 + tf->odd_mirror,
+            CMB_ORG_INTERLEAVED * 1000 + 10);
+  expect_ll("tg shape", tg->depth * 1000 + tg->width, 24008);
+  expect_ll("tg layout", tg->mux * 1000 + tg->rows * 10 + tg->latency, 2122);
+  expect_ll("tg scramble", tg->org * 1000 + tg->row_twist * 100 + tg->col_reverse * 10 + tg->odd_mirror,
+            CMB_ORG_ADJACENT * 1000 + 100);
+  expect_ll("tg spares and mask", tg->spare_rows + tg->spare_cols + tg->mask_bytes, 0);
+  expect_ll("th shape", th->depth * 1000 + th->width, 16012);
+  expect_ll("th kind", th->kind, CMB_MEM_1R1W);
+  expect_ll("th layout", th->mux * 1000 + th->rows * 10 + th->latency, 2083);
+  expect_ll("th mask", th->mask_bytes * 10 + th->byte_bits, 26);
+  expect_ll("th scramble", th->org * 1000 + th->row_twist * 100 + th->col_reverse * 10 + th->odd_mirror,
+            CMB_ORG_SUBARRAY * 1000 + 1);
+  for (t = 0; t < CMB_NUM_TYPES; t++) {
+    snprintf(what, sizeof(what), "%s transparent-capable", cmb_types[t].name);
+    expect_ll(what, cmb_types[t].transparent, capable[t]);
+  }
+  expect_ll("w16 is not transparent-capable", cmb_types[CMB_TYPE_W16].transparent, 0);
+
+  /* Ops per word 15 (2 on a ROM) and cycles 15 + 4G, with G = latency + 1 */
+  cmb_model_reset();
+  cmb_model_set_transparent(1);
+  for (select = CMB_PROG_TRAN_MARCH_CM; select <= CMB_PROG_TRAN_MARCH_LR; select++) {
+    cmb_model_select_program(select);
+    for (t = 0; t < 7; t++) {
+      int type = (int)taps[t][0];
+      long long depth = cmb_types[type].depth;
+
+      snprintf(what, sizeof(what), "%s taps", cmb_types[type].name);
+      expect_ll(what, cmb_types[type].sig_taps, taps[t][1]);
+      snprintf(what, sizeof(what), "%s write gap", cmb_types[type].name);
+      expect_ll(what, cmb_write_gap(&cmb_types[type]), gaps[t]);
+      snprintf(what, sizeof(what), "select %d ops per word on %s", select, cmb_types[type].name);
+      expect_ll(what, cmb_model_ops_per_memory(type), 15 * depth);
+      snprintf(what, sizeof(what), "select %d cycles per word on %s", select, cmb_types[type].name);
+      expect_ll(what, cmb_model_cycles_per_memory(type), (15 + 4 * gaps[t]) * depth);
+    }
+    expect_ll("cycles per word on fifo", cmb_model_cycles_per_memory(FIFO) / 2048, 23);
+    expect_ll("cycles per word on cache", cmb_model_cycles_per_memory(CACHE) / 8192, 31);
+    expect_ll("ops per word on ra", cmb_model_ops_per_memory(RA), 2 * 48);
+    expect_ll("cycles per word on ra", cmb_model_cycles_per_memory(RA), 2 * 48);
+    expect_ll("ra launched", cmb_model_type_launched(RA), 1);
+  }
+  cmb_model_set_transparent(0);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  expect_ll("no gap in an ordinary run", cmb_model_cycles_per_memory(TF), 10 * 32);
+}
+
+static void test_transparent_mode(void)
+{
+  cmb_model_reset();
+  cmb_model_add_memory(0, TF);
+  cmb_model_add_memory(1, TD);
+  cmb_model_add_memory(2, RA);
+  cmb_model_select_program(CMB_PROG_TRAN_MARCH_CM);
+  expect_ll("select 12 without TRANSPARENT passes the program check", cmb_model_check_program(), 0);
+  expect_ll("select 12 without TRANSPARENT", cmb_model_start_error(), 0x40);
+  cmb_model_select_program(CMB_PROG_TRAN_MARCH_LR);
+  expect_ll("select 13 without TRANSPARENT", cmb_model_start_error(), 0x40);
+  cmb_model_set_transparent(1);
+  expect_ll("transparent with td enabled", cmb_model_start_error(), 0x40);
+  cmb_model_predict();
+  expect_ll("mode error runs nothing", cmb_model_op_count(0) + cmb_model_tested(0) + cmb_model_sessions(), 0);
+  cmb_model_set_enable(1, 0);
+  expect_ll("transparent with td disabled and a ROM enabled", cmb_model_start_error(), 0);
+  cmb_model_predict();
+  expect_ll("tf runs", cmb_model_op_count(0), 15 * 32);
+  expect_ll("ra runs", cmb_model_op_count(2), 2 * 48);
+  expect_ll("two launches", cmb_model_sessions(), 2);
+  cmb_model_set_repair_mode(1, 2);
+  expect_ll("repair mode with TRANSPARENT", cmb_model_start_error(), 0x40);
+  cmb_model_set_transparent(0);
+  cmb_model_set_infield(1);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  expect_ll("repair mode with INFIELD", cmb_model_start_error(), 0x40);
+  cmb_model_set_repair_mode(0, 1);
+  expect_ll("INFIELD alone", cmb_model_start_error(), 0);
+  cmb_model_set_infield(0);
+  cmb_model_set_budget(0);
+  expect_ll("budget error alone", cmb_model_start_error(), 0x02);
+  cmb_model_select_program(CMB_PROG_TRAN_MARCH_CM);
+  expect_ll("budget and mode errors together", cmb_model_start_error(), 0x42);
+  cmb_model_set_transparent(1);
+  cmb_model_select_program(CMB_PROG_MARCH_CM);
+  expect_ll("no budget error ahead of a refused element 0", cmb_model_start_error(), 0x01);
+  cmb_model_set_enable(1, 1);
+  expect_ll("program and mode errors together", cmb_model_start_error(), 0x41);
+  cmb_model_set_enable(1, 0);
+  {
+    struct elem_spec base[4];
+
+    tran_base(base);
+    base[3].ops[0] = R(CMB_SRC_D);
+    tran_load(base, 4);
+    expect_ll("budget error from the elements ahead of the refused one", cmb_model_start_error(), 0x03);
+  }
+  cmb_model_set_budget(CMB_BUDGET_RESET);
+  cmb_model_set_transparent(0);
+}
+
+static void random_content(int mem, uint64_t seed)
+{
+  const struct cmb_type *type = &cmb_types[cmb_model_type_of(mem)];
+  svBitVecVal data[8];
+  cmb_word word, ones;
+  int addr, i;
+
+  cmb_word_ones(&ones, type->width);
+  for (addr = 0; addr < type->depth; addr++) {
+    for (i = 0; i < CMB_DATA_WORDS; i++)
+      word.w[i] = (uint32_t)cmb_random_next(&seed) & ones.w[i];
+    cmb_word_to_sv(&word, data);
+    cmb_model_set_word(mem, addr, data);
+  }
+}
+
+static uint32_t model_word(int mem, int addr)
+{
+  svBitVecVal data[8];
+
+  cmb_model_get_word(mem, addr, data);
+  return data[0];
+}
+
+static void test_transparent_run(void)
+{
+  uint32_t content[32], words[3], low;
+  cmb_word data, difference, zero;
+  int write, addr, i, op, bad, a, b, v, k;
+  uint32_t mask;
+
+  /* Fault-free tf from random content: select 12's stream and final content */
+  cmb_model_reset();
+  cmb_model_add_memory(0, TF);
+  random_content(0, 11);
+  for (i = 0; i < 32; i++)
+    content[i] = model_word(0, i);
+  cmb_model_set_transparent(1);
+  cmb_model_select_program(CMB_PROG_TRAN_MARCH_CM);
+  cmb_model_predict();
+  expect_ll("fault-free transparent run passes", cmb_model_fail(0), 0);
+  for (bad = 0, i = 0; i < 32; i++)
+    bad += model_word(0, i) != content[i];
+  expect_ll("fault-free run ends at its start content", bad, 0);
+  for (bad = 0, op = 0; op < 15 * 32; op++) {
+    int element = op < 64 ? op / 32 : 2 + (op - 64) / 96;
+    int step = op < 64 ? op % 32 : (op - 64) % 96 / 3;
+    int slot = op < 64 ? 0 : (op - 64) % 3;
+    int address, inverted, want_write;
+
+    if (op >= 64 + 4 * 96) {
+      element = 6;
+      step = op - 64 - 4 * 96;
+      slot = 0;
+    }
+    address = element == 1 || element == 4 || element == 5 ? 31 - step : step;
+    want_write = element >= 2 && element <= 5 && slot == 1;
+    inverted = (element == 2 || element == 4) ? slot >= 1 : (element == 3 || element == 5) ? slot == 0 : 0;
+    get_op(0, op, &write, &addr, &data, &mask);
+    if (write != want_write || addr != address || data.w[0] != (content[address] ^ (inverted ? 0xffffu : 0)) ||
+        mask != (want_write ? 3u : 0u) || cmb_model_op_lead(0, op) != (slot == 0) ||
+        cmb_model_op_gap(0, op) != (want_write ? 2 : 0))
+      bad++;
+  }
+  expect_ll("select 12 stream on tf: data, lead bit and gap", bad, 0);
+
+  /* Stuck-at bit b of word a at its own content value: the verify reads of
+     elements 2 to 5 fail, and elements 3 and 5 capture the other value */
+  a = 5;
+  b = 3;
+  v = (int)(content[a] >> b & 1);
+  cmb_model_add_fault(0, CMB_FAULT_STUCK_AT, a, b, 0, 0, v, 0);
+  cmb_model_set_diag_mode(CMB_DIAG_FULL_LOG);
+  cmb_model_predict();
+  expect_ll("stuck-at fails", cmb_model_fail(0), 1);
+  expect_ll("stuck-at exact fails", cmb_model_fail_read_count(0), 4);
+  expect_ll("stuck-at signature fails", cmb_model_signature_fails(0), 2);
+  expect_ll("stuck-at full log", cmb_model_log_count(0), 6);
+  expect_ll("stuck-at at its own value keeps the content", model_word(0, a), content[a]);
+  {
+    static const int elements[6] = {2, 3, 3, 4, 5, 5};
+    static const int signature[6] = {0, 0, 1, 0, 0, 1};
+
+    for (bad = 0, i = 0; i < 6; i++) {
+      log_fields(0, i, &op, words);
+      if ((int)(words[1] & 0x3f) != elements[i] || (int)(words[1] >> 19 & 1) != signature[i] ||
+          (int)(words[1] >> 16 & 7) != (signature[i] ? 0 : 2) || (words[1] >> 6 & 0x3ff) != 0)
+        bad++;
+      if (!signature[i] && ((int)(words[0] >> 18 & 0x1fff) != a || (words[2] & 0xff) != (uint32_t)b))
+        bad++;
+    }
+    expect_ll("stuck-at records in order, signature records after their element's reads", bad, 0);
+  }
+
+  /* D = A^(31-s) e for the word at up step s, and A^s e in the down element */
+  cmb_word_zero(&zero);
+  for (k = 0; k < 2; k++) {
+    int steps = k ? a : 31 - a;
+
+    cmb_word_zero(&difference);
+    cmb_word_set_bit(&difference, b, 1);
+    for (i = 0; i < steps; i++)
+      cmb_sig_step(&cmb_types[TF], &difference, &zero);
+    low = difference.w[0];
+    log_fields(0, k ? 5 : 2, &op, words);
+    expect_ll(k ? "element 5 D[12:0] in word 0" : "element 3 D[12:0] in word 0", words[0] >> 18 & 0x1fff,
+              low & 0x1fff);
+    expect_ll(k ? "element 5 D[31:13] in word 2" : "element 3 D[31:13] in word 2", words[2], low >> 13);
+    expect_ll("signature record op number", op, k ? 64 + 4 * 96 - 1 : 64 + 2 * 96 - 1);
+  }
+  cmb_model_set_diag_mode(CMB_DIAG_FIRST_FAIL);
+  expect_ll("first-fail log keeps both signature records", cmb_model_log_count(0), 3);
+  log_fields(0, 1, &op, words);
+  expect_ll("first-fail second record is element 3's signature", words[1], 3u | 1u << 19);
+  cmb_model_set_diag_mode(CMB_DIAG_GONOGO);
+
+  /* Stuck at the other value: the content changes in that bit */
+  cmb_model_add_memory(0, TF);
+  random_content(0, 11);
+  cmb_model_add_fault(0, CMB_FAULT_STUCK_AT, a, b, 0, 0, !v, 0);
+  cmb_model_predict();
+  expect_ll("stuck-at against the content fails", cmb_model_fail(0), 1);
+  expect_ll("stuck-at against the content leaves the bit", model_word(0, a), content[a] ^ (1u << b));
+  expect_ll("other words keep their content", model_word(0, a + 1), content[a + 1]);
+  cmb_model_set_transparent(0);
+}
+
 int main(void)
 {
   test_walk();
@@ -1955,6 +2369,10 @@ int main(void)
   test_ra_cases();
   test_ra_random();
   test_rom();
+  test_transparent_check();
+  test_transparent_types();
+  test_transparent_mode();
+  test_transparent_run();
   cmb_model_reset();
 
   printf("%d checks, %d mismatches\n", checks, failures);
