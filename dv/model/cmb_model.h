@@ -129,6 +129,7 @@ int cmb_model_op_lead(int mem, int index);
 int cmb_model_op_gap(int mem, int index);
 long long cmb_model_cycles_per_memory(int mem_type);
 int cmb_model_signature_fails(int mem);
+int cmb_model_signature_aliases(int mem);
 
 /* ROM content (one hexadecimal word per line in address order), golden
    signatures and the predicted signature, verdict and launch */
@@ -253,6 +254,8 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function int cmb_model_op_gap(int mem, int index);
  *   import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
  *   import "DPI-C" function int cmb_model_signature_fails(int mem);
+ *   import "DPI-C" function int cmb_model_signature_aliases(int mem);
+int cmb_model_signature_aliases(int mem);
  *   import "DPI-C" function int cmb_model_load_rom(int mem, string path);
  *   import "DPI-C" function int cmb_model_set_rom_word(int mem, int addr, input bit [255:0] data);
  *   import "DPI-C" function void cmb_model_get_rom_word(int mem, int addr, output bit [255:0] data);

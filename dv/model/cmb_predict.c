@@ -62,6 +62,7 @@ struct memory {
   int capture_size;
   struct capture *capture;
   int signature_fails;
+  int signature_aliases;
 };
 
 static struct memory memories[CMB_MAX_MEMS];
@@ -259,6 +260,18 @@ static void spare_store_free(struct spare_store *store)
     free(store->col[k]);
 }
 
+/* Whether any spare of the register is enabled, so that the spare paths can be skipped */
+static int any_spare(const struct cmb_type *type, const struct cmb_repair *repair)
+{
+  int k, any = 0;
+
+  for (k = 0; k < type->spare_rows; k++)
+    any |= repair->row[k].enable;
+  for (k = 0; k < type->spare_cols; k++)
+    any |= repair->col[k].enable;
+  return any;
+}
+
 static int spare_stuck(const struct memory *memory, int column_spare, int spare, int position, int column, int io,
                        int *value)
 {
@@ -285,7 +298,7 @@ static void spare_read(const struct memory *memory, struct spare_store *store, c
   const struct cmb_type *type = store->type;
   int row, column, spare_row, position, io, value;
 
-  if (type->spare_rows + type->spare_cols == 0)
+  if (!any_spare(type, repair))
     return;
   cmb_coord_of(type, address, &row, &column);
   spare_row = cmb_repair_row_winner(repair, type->spare_rows, row);
@@ -315,7 +328,7 @@ static void served_bits(const struct spare_store *store, const struct cmb_repair
   int row, column, io;
 
   cmb_word_zero(served);
-  if (type->spare_rows + type->spare_cols == 0)
+  if (!any_spare(type, repair))
     return;
   cmb_coord_of(type, address, &row, &column);
   if (cmb_repair_row_winner(repair, type->spare_rows, row) >= 0) {
@@ -334,7 +347,7 @@ static void spare_write(struct spare_store *store, const struct cmb_repair *repa
   int row, column, spare_row, position, io;
   cmb_word enabled;
 
-  if (type->spare_rows + type->spare_cols == 0)
+  if (!any_spare(type, repair))
     return;
   cmb_mask_bits(type, mask, &enabled);
   cmb_coord_of(type, address, &row, &column);
@@ -637,10 +650,15 @@ static int predict_transparent(struct memory *memory, struct cmb_fmem *work, str
   const struct cmb_type *type = &cmb_types[memory->type];
   struct cmb_stream *stream = cmb_stream_of(memory->type);
   cmb_word prediction[2], element, start, c;
+  cmb_word *predicted_stream[2];
   long long index = 0;
   int mem = (int)(memory - memories);
-  int fails = 0, p, i;
+  int fails = 0, streams_differ = 0, p, i;
 
+  /* The first-read stream of each prediction is kept so that a compare that
+     matches over a different stream can be counted as aliasing */
+  predicted_stream[0] = (cmb_word *)calloc((size_t)type->depth, sizeof(cmb_word));
+  predicted_stream[1] = (cmb_word *)calloc((size_t)type->depth, sizeof(cmb_word));
   cmb_word_zero(&prediction[0]);
   cmb_word_zero(&prediction[1]);
   cmb_word_zero(&c);
@@ -654,8 +672,9 @@ static int predict_transparent(struct memory *memory, struct cmb_fmem *work, str
       continue;
     }
     cmb_word_ones(signature, type->width);
+    streams_differ = 0;
     for (offset = 0; offset < pass->ops; offset++, index++, (*cycle)++) {
-      int slot = (int)(offset % pass->per_address);
+      int slot = (int)(offset % pass->per_address), step;
       struct cmb_op op;
 
       cmb_stream_op(memory->type, pass, offset, &op);
@@ -671,8 +690,13 @@ static int predict_transparent(struct memory *memory, struct cmb_fmem *work, str
           c.w[i] = actual.w[i] ^ op.data.w[i];
         cmb_sig_step(type, signature, &c);
         content_word(memory, op.address, &start);
+        step = (int)(offset / pass->per_address);
         if (words_differ(&c, &start))
-          add_capture(memory, p, (int)(offset / pass->per_address), &c);
+          add_capture(memory, p, step, &c);
+        if (pass->signature)
+          predicted_stream[pass->descending][step] = c;
+        else
+          streams_differ |= words_differ(&c, &predicted_stream[pass->descending][step]);
         continue;
       }
 
@@ -686,6 +710,8 @@ static int predict_transparent(struct memory *memory, struct cmb_fmem *work, str
       spare_write(store, repair, op.address, &op.data, op.mask);
     }
 
+    if (!pass->signature && streams_differ && !words_differ(&element, &prediction[pass->descending]))
+      memory->signature_aliases++;
     if (!pass->signature && words_differ(&element, &prediction[pass->descending])) {
       cmb_word difference;
 
@@ -696,6 +722,8 @@ static int predict_transparent(struct memory *memory, struct cmb_fmem *work, str
       cmb_log_signature(mem, 1, index - 1, pass->elem, 1, &difference);
     }
   }
+  free(predicted_stream[0]);
+  free(predicted_stream[1]);
   return fails;
 }
 
@@ -781,6 +809,7 @@ static void predict_one(struct memory *memory)
   memory->repair = memory->start;
   memory->captures = 0;
   memory->signature_fails = 0;
+  memory->signature_aliases = 0;
   free(memory->final);
   memory->final = NULL;
   cmb_word_zero(&memory->col_fail);
@@ -1412,6 +1441,15 @@ int cmb_model_signature_fails(int mem)
   struct memory *memory = declared(mem);
 
   return memory ? memory->signature_fails : -1;
+}
+
+/* Element compares that matched although the element's first reads
+   differed from those of its prediction */
+int cmb_model_signature_aliases(int mem)
+{
+  struct memory *memory = declared(mem);
+
+  return memory ? memory->signature_aliases : -1;
 }
 
 int cmb_model_type_launched(int mem_type)

@@ -94,6 +94,7 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function int cmb_model_op_gap(int mem, int index);
   import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
   import "DPI-C" function int cmb_model_signature_fails(int mem);
+  import "DPI-C" function int cmb_model_signature_aliases(int mem);
 
   // ROM content, golden and predicted signatures, verdict and launch
   import "DPI-C" function int cmb_model_load_rom(int mem, string path);

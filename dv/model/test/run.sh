@@ -22,3 +22,17 @@ cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/pair_sim" "$here/pair_
 
 cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/rom_sim" "$here/rom_sim.c" "$here"/../*.c
 "$out/rom_sim" "$root"
+
+# The transparent fault simulation runs its three types side by side
+cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/tran_sim" "$here/tran_sim.c" "$here"/../*.c
+pids=()
+for type in tf tg th; do
+  "$out/tran_sim" "$type" > "$out/tran_sim_$type.log" &
+  pids+=($!)
+done
+status=0
+for pid in "${pids[@]}"; do
+  wait "$pid" || status=1
+done
+cat "$out"/tran_sim_tf.log "$out"/tran_sim_tg.log "$out"/tran_sim_th.log
+exit $status
