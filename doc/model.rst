@@ -26,12 +26,13 @@ Structure
    * - ``cmb_model_int.h``
      - declarations shared by the sources
    * - ``cmb_types.c``
-     - the memory-type table, typed in from the specification, a 16-bit
-       adjacent type for the fault simulator, data-word helpers and the
-       signature register step
+     - the memory-type table, typed in from the specification with the
+       transparent-capable flag and signature taps, a 16-bit adjacent type
+       for the fault simulator, data-word helpers and the signature register
+       step
    * - ``cmb_prog.c``
-     - program RAM, the ten built-in programs, element decode and the START
-       program check
+     - program RAM, the thirteen built-in programs, element decode and the
+       START program check with its transparent rules
    * - ``cmb_walk.c``
      - the address walk, the scramble and each type's pass list
    * - ``cmb_bg.c``
@@ -39,8 +40,9 @@ Structure
    * - ``cmb_fault.c``
      - the faulty memory and the random fault generator
    * - ``cmb_predict.c``
-     - declared memories, fault lists, the prediction, the scheduling bound
-       and the storage behind the testbench's macro models
+     - declared memories, fault lists, the prediction (the transparent run
+       and the mode rules included), the scheduling bound and the storage
+       behind the testbench's macro models
    * - ``cmb_log.c``
      - the fail-log prediction and the diagnosis record layout
    * - ``cmb_sched.c``
@@ -82,7 +84,7 @@ room.
   end with such an element after their loop, which has to carry the loop's
   count fields again.
 - An element with loop index mode outside a loop runs as iteration 0.
-- A program select other than 0 to 11 holds no program, so the check refuses
+- A program select other than 0 to 13 holds no program, so the check refuses
   it for the missing END.
 - The signature flag (bit 57) is read on march elements only. The check
   refuses a signature element with the write, hammer or byte-mask flag on any
@@ -315,8 +317,9 @@ Prediction
 ----------
 
 ``cmb_model_predict`` runs the selected program on every declared memory, each
-on a private faulty memory that starts at all zeros with the fault list
-applied. A read fails when any of its B bits differs from the expected data.
+on a private faulty memory that starts from its start content (all zeros
+unless the testbench gave words, see "Transparent in-field test") with the
+fault list applied. A read fails when any of its B bits differs from the expected data.
 For each memory the model keeps the fail flag, the column-fail vector and the
 first 16 failing reads (op number, address, expected and returned data). When
 the program check fails, START runs nothing, and every memory predicts no ops
@@ -427,8 +430,10 @@ ROMs
 ----
 
 The ROM types brom, lrom, ra and rb sit in the type table with their kind,
-scramble, weight and signature polynomial. With te after them the model has
-18 types, and the fault simulator's 16-bit type w16 follows as number 18.
+scramble, weight and signature polynomial. With te and the transparent test
+types tf, tg and th after them the model has 21 types, and the fault
+simulator's 16-bit type w16 follows as number 21. Type fa, which only the
+analysis proofs use, is not in the model.
 
 Content
 ~~~~~~~
@@ -449,7 +454,7 @@ Launch
 
 A memory takes part in an element by the rule of ``elem_takes_part`` in
 ``cmb_pkg``: a ROM type in signature elements only, an SRAM type never in
-one. A type that takes part in no march element before END (loop counts
+one except a transparent-capable type in transparent mode. A type that takes part in no march element before END (loop counts
 left out) is not launched. Such a memory predicts no ops, zero passes, no
 fail and a zero signature, is in no session and does not count in the
 budget or in ``cmb_model_schedule_bound``. So a program of retention delays
@@ -755,6 +760,220 @@ and a write that did not take at the next element's read of the written word.
 Paired reads per memory under select 11 are 368 on tc, 640 on te, 1,520 on ld
 and 28,640 on fifo.
 
+Transparent in-field test
+-------------------------
+
+``cmb_model_set_transparent`` sets MODE.TRANSPARENT for the next check and
+prediction, and ``cmb_model_set_infield`` sets MODE.INFIELD. The model has no
+request and grant handshake, so INFIELD only takes part in the mode rules.
+With TRANSPARENT set the program check adds the rules of the specification's
+"Transparent programs", with its polarity bit, and ``cmb_model_start_error``
+gives the ERROR bits that START would set: PROG_ERR (bit 0), BUDGET_ERR
+(bit 1) and MODE_ERR (bit 6), together where several apply. For a refused
+program the budget counts the types of the march elements ahead of the first
+refused element. A START refused for its program or its mode runs nothing,
+so every memory predicts no ops, no fail and no session. A budget error
+leaves the predictions as they were before this chapter existed: the sessions
+are 0, but each memory still runs.
+
+In transparent mode a signature element runs on the ROMs and on the
+transparent-capable SRAMs (spad, cache, buf, fifo, tf, tg and th), and every
+other march element on every SRAM. The type table carries the flag and the
+signature taps of each transparent-capable type, and the write gap G is the
+type's read latency plus one.
+
+Content
+~~~~~~~
+
+Every memory starts from its start content, all zeros unless the testbench
+gives words. ``cmb_model_set_word`` sets one word of it and also loads the
+word into the testbench storage behind ``cmb_mem_read``, as if it had been
+written before the faults acted. The state conditions are applied again at
+once, so a stuck-at cell shows its stuck value from the start.
+``cmb_mem_clear`` then returns the storage to the start content. A live
+spare's cells start with the start content of the words it serves. After the
+prediction ``cmb_model_get_word`` gives the final content, which is the cells
+of each logical address as the run left them with the bits under live spares
+taken from the spares. A fault-free memory ends at its start content, and a
+faulty one differs where its fault changed the cells. Note that a decoder
+fault can make the final content differ from what a read returns.
+
+Run
+~~~
+
+The model runs a transparent program as the collar does. At each step of a
+pass the first op (op 0, its first repeat under hammer) is the first read. It
+captures c = data xor x, where x is 0 for D and all ones for not D, and is
+compressed into UP or DOWN in a signature element (by the element's order,
+either counting as up) or into E in any other element. It is not compared.
+Every later op at that step uses c xor x for its own source: a write drives
+it with every byte enabled, and a read expects it and is compared exactly,
+with the fail vector, the column-fail vector, the records and the RA as in
+any run. After the last step of a march element that is not a signature
+element, E is compared with the prediction of its order. A mismatch sets
+FAIL (not the column-fail vector), counts in ``cmb_model_signature_fails``
+and makes one signature record with the element index, iteration 0, op index
+0, PAIRED 1 and the low 32 bits of D = E xor prediction (D[12:0] in word 0
+bits 30:18, D[31:13] in word 2 bits 18:0). The record follows the element's
+read records, and its op number is the element's last op. In first-fail mode
+the log shows the first failing read of the run and every signature record.
+``cmb_model_fail_read_count`` counts the exact compares only.
+``cmb_model_signature_aliases`` counts the compares that matched although the
+element's first reads differed from those of the signature element that
+made the prediction, which is aliasing.
+
+The op stream at the pins follows the run: ``cmb_model_get_op`` gives c xor x
+as the data of every SRAM op, with the c that the step's first read captured,
+so a faulty memory's writes carry what it returned. The model keeps only the
+captures that differ from the start content. ``cmb_model_op_lead`` gives the
+op word's lead bit (the first issue at its address, in any mode, and never
+on a paired read), and ``cmb_model_op_gap`` the idle cycles that the context
+leaves before the op. That is G before the first issue of the first write op
+at each step of a pass with a write in transparent mode, and 0 everywhere
+else. The issue cycle of an op is one cycle after the op before it plus its
+gap, with retention delays in between. For example, tf (G = 2) under select
+12 starts element 2 at op 64, a lead read of address 0 with data c0 in cycle
+t. Op 65 writes not c0 in cycle t + 3, op 66 reads not c0 in t + 4 and op 67
+is the lead read of address 1 in t + 5.
+
+``cmb_model_ops_per_memory`` still counts ops, 15 per word under selects 12
+and 13 on a transparent-capable type and 2 on a ROM.
+``cmb_model_cycles_per_memory`` adds the write gaps and the retention delays,
+as the START pass and the batch ends count them, and
+``cmb_model_schedule_bound`` counts the ops and the gaps. Under selects 12
+and 13 a word costs 15 + 4G cycles, which is 23 on fifo and tf, 27 on spad,
+buf and tg and 31 on cache and th. An ordinary run has no gap.
+
+The model does not model ABORT, so neither the restore pass nor its compare
+is predicted, and tests check the restored content against the start
+content directly. The request and grant handshake and the period timer are
+not modelled either.
+
+.. list-table:: Transparent calls
+   :header-rows: 1
+
+   * - function (SystemVerilog view)
+     - result
+   * - ``void cmb_model_set_transparent(int enable)``, ``void cmb_model_set_infield(int enable)``
+     - MODE.TRANSPARENT and MODE.INFIELD for the next check and prediction
+   * - ``int cmb_model_start_error()``
+     - the ERROR bits of START: 0x01 PROG_ERR, 0x02 BUDGET_ERR, 0x40
+       MODE_ERR
+   * - ``int cmb_model_set_word(int mem, int addr, input bit [255:0] data)``
+     - one word of the start content, also loaded into the storage (a ROM's
+       content word on a ROM); 0, or -1
+   * - ``int cmb_model_get_word(int mem, int addr, output bit [255:0] data)``
+     - the final content after the prediction (the start content of a memory
+       that did not run); 0, or -1
+   * - ``int cmb_model_op_lead(int mem, int index)``, ``int cmb_model_op_gap(int mem, int index)``
+     - the op's lead bit and the idle cycles before it
+   * - ``longint cmb_model_cycles_per_memory(int mem_type)``
+     - ops, write gaps and retention delays of one memory of the type
+   * - ``int cmb_model_signature_fails(int mem)``, ``int cmb_model_signature_aliases(int mem)``
+     - element compares that failed, and compares that matched over a
+       different first-read stream; -1 for a memory not declared
+
+Transparent fault simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/test/tran_sim.c`` runs select 12 against March C- (select 2) and
+select 13 against March LR (select 3) on tf, tg and th. The originals run
+non-transparently from the all-zero start, so their first write gives the
+background, and the transparent programs run from three random start
+contents. The fault list holds, one fault at a time:
+
+- stuck-at and transition faults of every cell, both values, and read
+  disturbs of every cell with the three sensitizing states, plain and
+  deceptive;
+- every address decoder fault: no cell with both read values, and two cells
+  (AND and OR) and wrong cell for every ordered pair of addresses;
+- state, idempotent and disturb couplings (every aggressor state or
+  transition, every forced, inverting or flipping effect and the six disturb
+  conditions) between every ordered pair of bits of the first and of the last
+  word, and from every word to the words one to three addresses and half the
+  depth away in both directions, at one bit pair per word pair that moves
+  with the two addresses.
+
+Retention faults are left out because these programs have no delay. A case
+is one fault under one start content. A case is lost when the original
+detects the fault and the transparent program does not, and every lost fault
+is printed on a ``LOST`` line with its seeds, marked where the lost compare
+was aliasing. The run fails only on a model error: a listed fault refused, a
+START refused, or a fault-free memory that fails or does not end at its
+start content. The counts below are from ``make model-test``, which takes
+about 36 seconds of CPU for this part, run as three processes.
+
+.. list-table:: Transparent fault simulation (cases over three start contents)
+   :header-rows: 1
+
+   * - type
+     - program
+     - faults
+     - detected by the original
+     - detected by compare
+     - by signature only
+     - lost
+   * - tf
+     - select 12
+     - 27,536
+     - 18,800 (56,400 cases)
+     - 27,328
+     - 23,874
+     - 5,198 (2,676 faults)
+   * - tf
+     - select 13
+     - 27,536
+     - 18,800 (56,400 cases)
+     - 25,072
+     - 26,448
+     - 4,880 (2,570 faults)
+   * - tg
+     - select 12
+     - 11,128
+     - 8,872 (26,616 cases)
+     - 9,230
+     - 15,966
+     - 1,420 (678 faults)
+   * - tg
+     - select 13
+     - 11,128
+     - 8,872 (26,616 cases)
+     - 8,732
+     - 16,698
+     - 1,186 (600 faults)
+   * - th
+     - select 12
+     - 12,864
+     - 8,328 (24,984 cases)
+     - 12,962
+     - 9,210
+     - 2,812 (1,500 faults)
+   * - th
+     - select 13
+     - 12,864
+     - 8,328 (24,984 cases)
+     - 11,708
+     - 10,614
+     - 2,662 (1,450 faults)
+
+No case is lost to aliasing, and no stuck-at, transition, decoder or read
+disturb fault is lost. Every lost case is a coupling, for two reasons:
+
+- Within one word the march flips both cells of a coupling together, so the
+  two cells keep the relation that the content gives them. The originals see
+  equal cells (solid background), and a content with unequal cells sensitizes
+  other couplings instead, so the transparent programs also catch cases that
+  the originals miss (16,688 on tf under select 12).
+- Select 12 reads each word twice in its writing elements, so a disturb
+  coupling that flips its victim on every read of the aggressor word flips it
+  back before the victim is read. For example, a read of word 2 of tf that
+  flips bit 14 of word 1 is caught by March C- and lost by select 12 under
+  every content.
+
+The summary lines also count the cases that only the transparent program
+catches and the undetected cases that leave the content changed (3,198 on tf
+under select 12).
+
 API
 ---
 
@@ -772,9 +991,10 @@ API
    * - ``void cmb_model_set_program_word(int elem, int word, int value)``
      - writes program RAM word 0 to 3 of element 0 to 31
    * - ``void cmb_model_select_program(int sel)``
-     - 0 program RAM, 1 to 11 the built-in programs
+     - 0 program RAM, 1 to 13 the built-in programs
    * - ``int cmb_model_check_program()``
-     - 0 when START would run, 1 when it would be refused with PROG_ERR
+     - 0 when the program passes the check, 1 when START would be refused
+       with PROG_ERR
    * - ``int cmb_model_add_fault(int mem, int kind, int addr, int bit_index, int aggr_addr, int aggr_bit, int value, int param)``
      - fault id, or -1
    * - ``void cmb_model_random_faults(int mem, int kind, int count, int seed)``
@@ -854,8 +1074,8 @@ API
    * - ``void cmb_model_set_enable(int mem, int enable)``, ``void cmb_model_set_budget(int budget)``
      - MEM_EN and BUDGET of the START, for the launches
    * - ``int cmb_model_sessions()``
-     - launches of the last prediction (SESSIONS), 0 when the program check
-       or the budget refuses START
+     - launches of the last prediction (SESSIONS), 0 when the program check,
+       the mode rules or the budget refuse START
    * - ``int cmb_model_log_pass(int mem, int number)``
      - the pass of a record, or -1
    * - ``void cmb_fuse_clear()``
@@ -889,7 +1109,8 @@ API
      - fault number of the list, placed in the word at addr, in the fields of
        ``cmb_model_add_fault``. Returns 0, or -1 with kind -1
    * - ``void cmb_mem_clear(int mem)``
-     - storage back to zeros, fault list kept
+     - storage back to its start content (zeros unless given), fault list
+       kept
    * - ``void cmb_mem_write(int mem, int addr, input bit [255:0] data, input bit [31:0] mask, input longint cycle)``
      - a macro write at a cycle
    * - ``void cmb_mem_read(int mem, int addr, output bit [255:0] data, input longint cycle)``
@@ -1053,13 +1274,27 @@ counts, with no repeated, illegal or non-restricted entry.
   delays-only program, a signature program and March C-, the budget and the
   scheduling bound, one register step of ra and rb by hand, the verdict,
   record, go/no-go, first-fail and repair results of a stuck bit, a given
-  golden, and each ROM fault kind at the macro storage.
+  golden, and each ROM fault kind at the macro storage;
+- transparent runs: one refusal for each transparent rule of the program
+  check, each accepted with TRANSPARENT clear, the polarity through a write
+  of D after one of not D, a delay and END, selects 12 and 13 accepted, each
+  mode error and the errors reported together (a budget counted only ahead of
+  the refused element), the rows of tf, tg and th and the transparent-capable
+  flags and taps, 15 ops and 15 + 4G cycles per word on every
+  transparent-capable type, the select 12 stream of a fault-free tf from
+  random content op by op (data c xor x, mask, lead bit and gap) with its
+  final content, and a stuck-at cell at its own content value, whose four
+  failing verify reads and two signature records come in order, with D
+  worked from the register step and the first-fail log, and one against the
+  content, which leaves the bit changed.
 
 ``run.sh`` then builds and runs the intra-word fault simulator (below), which
 prints a coverage line per program and type and ``TEST PASSED`` when nothing
 targeted is missed, the inter-port fault simulator (see "Two-port
-memories"), and the ROM fault simulator and golden check (above).
-``make model-test`` runs all four in about 30 seconds.
+memories"), the ROM fault simulator and golden check (above) and the
+transparent fault simulator (see "Transparent in-field test"), whose three
+types run side by side. ``make model-test`` runs all five in about 90
+seconds of CPU.
 
 Intra-word fault simulator
 --------------------------
