@@ -830,11 +830,14 @@ op word's lead bit (the first issue at its address, in any mode, and never
 on a paired read), and ``cmb_model_op_gap`` the idle cycles that the context
 leaves before the op. That is G before the first issue of the first write op
 at each step of a pass with a write in transparent mode, and 0 everywhere
-else. The issue cycle of an op is one cycle after the op before it plus its
-gap, with retention delays in between. For example, tf (G = 2) under select
-12 starts element 2 at op 64, a lead read of address 0 with data c0 in cycle
-t. Op 65 writes not c0 in cycle t + 3, op 66 reads not c0 in t + 4 and op 67
-is the lead read of address 1 in t + 5.
+else. ``cmb_model_op_cycle`` gives the op's issue cycle counted from the
+memory's first op, which is one cycle after the op before it plus its gap,
+with retention delays in between (a paired read has its write's cycle). For
+example, tf (G = 2) under select 12 starts element 2 at op 64, a lead read of
+address 0 with data c0 in cycle 64. Op 65 writes not c0 in cycle 67, op 66
+reads not c0 in 68 and op 67 is the lead read of address 1 in 69. The last
+op, 479, issues in cycle 735, so the memory's 480 ops take 736 = 23 x 32
+cycles.
 
 ``cmb_model_ops_per_memory`` still counts ops, 15 per word under selects 12
 and 13 on a transparent-capable type and 2 on a ROM.
@@ -867,6 +870,9 @@ not modelled either.
        that did not run); 0, or -1
    * - ``int cmb_model_op_lead(int mem, int index)``, ``int cmb_model_op_gap(int mem, int index)``
      - the op's lead bit and the idle cycles before it
+   * - ``longint cmb_model_op_cycle(int mem, int index)``
+     - the op's issue cycle from the memory's first op, or -1 beyond the
+       stream
    * - ``longint cmb_model_cycles_per_memory(int mem_type)``
      - ops, write gaps and retention delays of one memory of the type
    * - ``int cmb_model_signature_fails(int mem)``, ``int cmb_model_signature_aliases(int mem)``
@@ -1282,11 +1288,12 @@ counts, with no repeated, illegal or non-restricted entry.
   the refused element), the rows of tf, tg and th and the transparent-capable
   flags and taps, 15 ops and 15 + 4G cycles per word on every
   transparent-capable type, the select 12 stream of a fault-free tf from
-  random content op by op (data c xor x, mask, lead bit and gap) with its
-  final content, and a stuck-at cell at its own content value, whose four
-  failing verify reads and two signature records come in order, with D
-  worked from the register step and the first-fail log, and one against the
-  content, which leaves the bit changed.
+  random content op by op (data c xor x, mask, lead bit and gap), its issue
+  cycles around element 2 and at the end and its final content, a stuck-at
+  cell at its own content value, whose four failing verify reads and two
+  signature records come in order, with D worked from the register step, and
+  the first-fail log, and a stuck-at cell against the content, which leaves
+  the bit changed.
 
 ``run.sh`` then builds and runs the intra-word fault simulator (below), which
 prints a coverage line per program and type and ``TEST PASSED`` when nothing

@@ -118,8 +118,8 @@ long long cmb_model_schedule_bound(int budget);
 
 /* Transparent in-field test: MODE.TRANSPARENT and MODE.INFIELD, the START
    errors (ERROR bits PROG_ERR, BUDGET_ERR and MODE_ERR), the start and final
-   content, the op word's lead bit and write gap, the cycles of one memory
-   and the element signature compares that failed */
+   content, the op word's lead bit, write gap and issue cycle, the cycles of
+   one memory and the element signature compares */
 void cmb_model_set_transparent(int enable);
 void cmb_model_set_infield(int enable);
 int cmb_model_start_error(void);
@@ -127,6 +127,7 @@ int cmb_model_set_word(int mem, int addr, const svBitVecVal *data);
 int cmb_model_get_word(int mem, int addr, svBitVecVal *data);
 int cmb_model_op_lead(int mem, int index);
 int cmb_model_op_gap(int mem, int index);
+long long cmb_model_op_cycle(int mem, int index);
 long long cmb_model_cycles_per_memory(int mem_type);
 int cmb_model_signature_fails(int mem);
 int cmb_model_signature_aliases(int mem);
@@ -252,6 +253,8 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function int cmb_model_get_word(int mem, int addr, output bit [255:0] data);
  *   import "DPI-C" function int cmb_model_op_lead(int mem, int index);
  *   import "DPI-C" function int cmb_model_op_gap(int mem, int index);
+ *   import "DPI-C" function longint cmb_model_op_cycle(int mem, int index);
+long long cmb_model_op_cycle(int mem, int index);
  *   import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
  *   import "DPI-C" function int cmb_model_signature_fails(int mem);
  *   import "DPI-C" function int cmb_model_signature_aliases(int mem);

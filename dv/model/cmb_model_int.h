@@ -127,6 +127,7 @@ struct cmb_pass {
   int is_delay;
   long long delay;
   long long start;
+  long long cycle_start;
   long long ops;
   long long list_start;
   long long listed;
@@ -156,6 +157,7 @@ struct cmb_stream {
   long long total_ops;
   long long total_listed;
   long long total_gaps;
+  long long total_cycles;
 };
 
 struct cmb_fault {

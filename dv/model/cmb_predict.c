@@ -989,6 +989,23 @@ int cmb_model_op_lead(int mem, int index)
   return !op.paired && issue % pass->per_address == 0;
 }
 
+/* Issue cycle of the op counted from the memory's first op: one cycle per op,
+   the write gaps and the retention delays. A paired read shares its write's. */
+long long cmb_model_op_cycle(int mem, int index)
+{
+  const struct cmb_pass *pass;
+  struct cmb_op op;
+  long long issue, step;
+  int slot;
+
+  if (!listed_op_at(mem, index, &op, &pass, &issue))
+    return -1;
+  step = issue / pass->per_address;
+  slot = (int)(issue % pass->per_address);
+  return pass->cycle_start + step * (pass->per_address + pass->gap) + slot +
+         (pass->first_write >= 0 && slot >= pass->first_write ? pass->gap : 0);
+}
+
 /* Idle cycles that the context leaves before the op */
 int cmb_model_op_gap(int mem, int index)
 {

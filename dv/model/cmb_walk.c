@@ -151,6 +151,7 @@ static struct cmb_pass *new_pass(struct cmb_stream *stream, int *size)
   pass = &stream->pass[stream->npass++];
   memset(pass, 0, sizeof(*pass));
   pass->start = stream->total_ops;
+  pass->cycle_start = stream->total_cycles;
   pass->list_start = stream->total_listed;
   return pass;
 }
@@ -224,6 +225,7 @@ static void add_march(struct cmb_stream *stream, int *size, const struct cmb_typ
     pass->gap = cmb_write_gap(type);
     stream->total_gaps += (long long)pass->gap * type->depth;
   }
+  stream->total_cycles += pass->ops + (long long)pass->gap * type->depth;
   if (type->kind == CMB_MEM_1R1W && elem->pair != CMB_PAIR_OFF && pass->writes > 0) {
     int step, row, column, next_row, next_column;
 
@@ -268,6 +270,7 @@ static void add_delay(struct cmb_stream *stream, int *size, const struct cmb_ele
   pass->elem = elem_index;
   pass->iteration = iteration;
   pass->delay = (long long)elem->delay_count << elem->delay_shift;
+  stream->total_cycles += pass->delay;
 }
 
 /* One memory alone runs each loop for its own count */

@@ -92,6 +92,7 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function int cmb_model_get_word(int mem, int addr, output bit [255:0] data);
   import "DPI-C" function int cmb_model_op_lead(int mem, int index);
   import "DPI-C" function int cmb_model_op_gap(int mem, int index);
+  import "DPI-C" function longint cmb_model_op_cycle(int mem, int index);
   import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
   import "DPI-C" function int cmb_model_signature_fails(int mem);
   import "DPI-C" function int cmb_model_signature_aliases(int mem);

@@ -2284,6 +2284,12 @@ static void test_transparent_run(void)
       bad++;
   }
   expect_ll("select 12 stream on tf: data, lead bit and gap", bad, 0);
+  expect_ll("tf element 2 lead read cycle", cmb_model_op_cycle(0, 64), 64);
+  expect_ll("tf element 2 write cycle", cmb_model_op_cycle(0, 65), 67);
+  expect_ll("tf element 2 verify read cycle", cmb_model_op_cycle(0, 66), 68);
+  expect_ll("tf next lead read cycle", cmb_model_op_cycle(0, 67), 69);
+  expect_ll("tf last op cycle", cmb_model_op_cycle(0, 15 * 32 - 1), 23 * 32 - 1);
+  expect_ll("tf op past the end", cmb_model_op_cycle(0, 15 * 32), -1);
 
   /* Stuck-at bit b of word a at its own content value: the verify reads of
      elements 2 to 5 fail, and elements 3 and 5 capture the other value */
