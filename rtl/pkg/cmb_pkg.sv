@@ -756,6 +756,8 @@ package cmb_pkg;
     logic                 unrepairable;
     logic [PASS_W-1:0]    passes;
     repair_t              repair;
+    logic                 grant_timeout;
+    logic                 grant_lost;
   } result_t;
 
   // Program select values
