@@ -16,9 +16,13 @@ lib/cmb_reset_sync.sv
 access/cmb_tap.sv
 access/cmb_jtag_bridge.sv
 access/cmb_apb_slave.sv
+access/cmb_regs_pkg.sv
+access/cmb_regs_decode.sv
 access/cmb_reg_arbiter.sv
 access/cmb_results_window.sv
 access/cmb_regs_snapshot.sv
+access/cmb_period_timer.sv
+access/cmb_regs_control.sv
 access/cmb_regs.sv
 prog/cmb_prog_rom.sv
 prog/cmb_prog_store.sv

@@ -6,6 +6,7 @@
 module cmb_regs
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
+  import cmb_regs_pkg::*;
 (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -23,106 +24,16 @@ module cmb_regs
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_0100;
   localparam int unsigned PORT_APB = 0;
   localparam int unsigned PORT_JTAG = 1;
-  localparam int unsigned WORD_W = REG_ADDR_W - 2;
-  localparam int unsigned BANK_WORDS = 8;
-  localparam int unsigned BANK_W = $clog2(BANK_WORDS);
   localparam int unsigned RESULT_SEL_W = 8;
   localparam int unsigned HOST_WORD_W = $clog2(PROG_RAM_ELEMS * ELEM_WORDS);
   localparam int unsigned SPARE_ROW_W = $bits(spare_row_t);
   localparam int unsigned SPARE_COL_W = $bits(spare_col_t);
 
-  // Word offsets of single registers
-  localparam logic [WORD_W-1:0] OFFSET_ID = WORD_W'('h000 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_CTRL = WORD_W'('h004 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_STATUS = WORD_W'('h008 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_ERROR = WORD_W'('h00C >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_MODE = WORD_W'('h010 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_BUDGET = WORD_W'('h014 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_PROG_SEL = WORD_W'('h018 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_IRQ_EN = WORD_W'('h01C >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_IRQ_STATUS = WORD_W'('h020 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_CYCLES_LO = WORD_W'('h024 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_CYCLES_HI = WORD_W'('h028 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_SESSIONS = WORD_W'('h02C >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_GROUP_FAIL = WORD_W'('h030 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_LOG_DATA0 = WORD_W'('h060 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_LOG_DATA1 = WORD_W'('h064 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_LOG_DATA2 = WORD_W'('h068 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_LOG_STATUS = WORD_W'('h06C >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_LOG_POP = WORD_W'('h070 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_RESULT_SEL = WORD_W'('h080 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_RESULT_STATUS = WORD_W'('h084 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW01 = WORD_W'('h088 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW23 = WORD_W'('h08C >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_RESULT_COL = WORD_W'('h090 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_FUSE_PULSE = WORD_W'('h0C0 >> 2);
-  localparam logic [WORD_W-1:0] OFFSET_FUSE_STATUS = WORD_W'('h0C4 >> 2);
-
-  // Banks of eight words and the program RAM window, by their upper address bits
-  localparam int unsigned BANK_TAG_W = REG_ADDR_W - BANK_W - 2;
-  localparam logic [BANK_TAG_W-1:0] BANK_MEM_EN = BANK_TAG_W'('h040 >> 5);
-  localparam logic [BANK_TAG_W-1:0] BANK_COLFAIL = BANK_TAG_W'('h0A0 >> 5);
-  localparam int unsigned PROG_TAG_W = REG_ADDR_W - HOST_WORD_W - 2;
-  localparam logic [PROG_TAG_W-1:0] PROG_WINDOW = PROG_TAG_W'('h400 >> 9);
-
-  // Field positions
-  localparam int unsigned CMD_START = 0;
-  localparam int unsigned CMD_ABORT = 1;
-  localparam int unsigned CMD_PAUSE = 2;
-  localparam int unsigned CMD_RESUME = 3;
-  localparam int unsigned CMD_CONTINUE = 4;
-  localparam int unsigned CMD_BURN = 5;
-  localparam int unsigned NUM_CMDS = 6;
-
-  localparam int unsigned ERR_PROG = 0;
-  localparam int unsigned ERR_BUDGET = 1;
-  localparam int unsigned ERR_NOT_READY = 2;
-  localparam int unsigned ERR_CMD = 3;
-  localparam int unsigned ERR_BURN = 4;
-  localparam int unsigned ERR_IMAGE = 5;
-  localparam int unsigned NUM_ERRS = 6;
-
-  localparam int unsigned IRQ_DONE = 0;
-  localparam int unsigned IRQ_LOG_FULL = 1;
-  localparam int unsigned IRQ_ERROR = 2;
-  localparam int unsigned NUM_IRQS = 3;
-
   localparam logic [REG_DATA_W-1:0] MODE_RESET = 32'h0000_0300;
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = '1;
   localparam int unsigned PULSE_W = 16;
   localparam logic [PULSE_W-1:0] FUSE_PULSE_RESET = 16'h1000;
-
-  typedef enum logic [4:0] {
-    REG_NONE,
-    REG_ID,
-    REG_CTRL,
-    REG_STATUS,
-    REG_ERROR,
-    REG_MODE,
-    REG_BUDGET,
-    REG_PROG_SEL,
-    REG_IRQ_EN,
-    REG_IRQ_STATUS,
-    REG_CYCLES_LO,
-    REG_CYCLES_HI,
-    REG_SESSIONS,
-    REG_GROUP_FAIL,
-    REG_MEM_EN,
-    REG_LOG_DATA0,
-    REG_LOG_DATA1,
-    REG_LOG_DATA2,
-    REG_LOG_STATUS,
-    REG_LOG_POP,
-    REG_RESULT_SEL,
-    REG_RESULT_STATUS,
-    REG_RESULT_COLFAIL,
-    REG_RESULT_ROW01,
-    REG_RESULT_ROW23,
-    REG_RESULT_COL,
-    REG_FUSE_PULSE,
-    REG_FUSE_STATUS,
-    REG_PROG_RAM
-  } reg_e;
+  localparam logic [GRANT_TIMEOUT_W-1:0] GRANT_TIMEOUT_RESET = 16'h1000;
 
   typedef logic [BANK_WORDS-1:0][REG_DATA_W-1:0] bank_t;
 
@@ -167,26 +78,24 @@ module cmb_regs
   logic busy_view;
   logic [NUM_ERRS-1:0] error_event;
   logic [NUM_CMDS-1:0] command_accept;
-  logic [NUM_ERRS-1:0] error_set;
-  logic [NUM_IRQS-1:0] irq_set;
   logic [NUM_ERRS-1:0] error_view;
   logic [NUM_IRQS-1:0] irq_view;
 
   // Registers
   state_e state;
-  logic [NUM_ERRS-1:0] error_bits;
   logic [1:0] diag_mode;
   logic repair_mode;
+  logic transparent;
+  logic infield;
   logic [3:0] max_passes;
+  logic [GRANT_TIMEOUT_W-1:0] grant_timeout;
   logic [BUDGET_W-1:0] budget;
   logic [PROG_SEL_W-1:0] prog_sel;
   logic [NUM_IRQS-1:0] irq_enable;
-  logic [NUM_IRQS-1:0] irq_status;
   logic [NUM_MEMS-1:0] mem_enable;
   logic [PULSE_W-1:0] fuse_pulse;
   bank_t mem_enable_padded;
   logic [RESULT_SEL_W-1:0] result_sel;
-  logic start_pending;
   logic [NUM_CMDS-1:0] command_pulse;
   logic prog_wr;
   logic prog_rd;
@@ -207,6 +116,13 @@ module cmb_regs
   logic window_clear;
   result_t result;
   bank_t col_fail_padded;
+
+  // Timer and grant status
+  logic [PERIOD_W-1:0] period;
+  logic [TIMER_COUNT_W-1:0] timer_runs;
+  logic [TIMER_COUNT_W-1:0] timer_overruns;
+  logic [GRANT_ERRS_W-1:0] grant_errs;
+  logic grant_clean;
 
   // Arbiter
   assign req = {jtag.req, apb.req};
@@ -239,70 +155,13 @@ module cmb_regs
       .access_done  (access_done)
   );
 
-  // Address decode
-  always_comb begin
-    logic [WORD_W-1:0] word;
-    word = access_addr[REG_ADDR_W-1:2];
-    bank_word = word[BANK_W-1:0];
-    target = REG_NONE;
-    if (word[WORD_W-1:HOST_WORD_W] == PROG_WINDOW) begin
-      target = REG_PROG_RAM;
-    end else if (word[WORD_W-1:BANK_W] == BANK_MEM_EN) begin
-      target = REG_MEM_EN;
-    end else if (word[WORD_W-1:BANK_W] == BANK_COLFAIL) begin
-      target = REG_RESULT_COLFAIL;
-    end else begin
-      case (word)
-        OFFSET_ID: target = REG_ID;
-        OFFSET_CTRL: target = REG_CTRL;
-        OFFSET_STATUS: target = REG_STATUS;
-        OFFSET_ERROR: target = REG_ERROR;
-        OFFSET_MODE: target = REG_MODE;
-        OFFSET_BUDGET: target = REG_BUDGET;
-        OFFSET_PROG_SEL: target = REG_PROG_SEL;
-        OFFSET_IRQ_EN: target = REG_IRQ_EN;
-        OFFSET_IRQ_STATUS: target = REG_IRQ_STATUS;
-        OFFSET_CYCLES_LO: target = REG_CYCLES_LO;
-        OFFSET_CYCLES_HI: target = REG_CYCLES_HI;
-        OFFSET_SESSIONS: target = REG_SESSIONS;
-        OFFSET_GROUP_FAIL: target = REG_GROUP_FAIL;
-        OFFSET_LOG_DATA0: target = REG_LOG_DATA0;
-        OFFSET_LOG_DATA1: target = REG_LOG_DATA1;
-        OFFSET_LOG_DATA2: target = REG_LOG_DATA2;
-        OFFSET_LOG_STATUS: target = REG_LOG_STATUS;
-        OFFSET_LOG_POP: target = REG_LOG_POP;
-        OFFSET_RESULT_SEL: target = REG_RESULT_SEL;
-        OFFSET_RESULT_STATUS: target = REG_RESULT_STATUS;
-        OFFSET_RESULT_ROW01: target = REG_RESULT_ROW01;
-        OFFSET_RESULT_ROW23: target = REG_RESULT_ROW23;
-        OFFSET_RESULT_COL: target = REG_RESULT_COL;
-        OFFSET_FUSE_PULSE: target = REG_FUSE_PULSE;
-        OFFSET_FUSE_STATUS: target = REG_FUSE_STATUS;
-        default: target = REG_NONE;
-      endcase
-    end
-  end
-
-  always_comb begin
-    case (target)
-      REG_ID, REG_STATUS, REG_CYCLES_LO, REG_CYCLES_HI, REG_SESSIONS, REG_GROUP_FAIL,
-      REG_LOG_DATA0, REG_LOG_DATA1, REG_LOG_DATA2, REG_LOG_STATUS,
-      REG_RESULT_STATUS, REG_RESULT_COLFAIL, REG_RESULT_ROW01, REG_RESULT_ROW23, REG_RESULT_COL,
-      REG_FUSE_STATUS:
-      read_only = 1'b1;
-      default: read_only = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    case (target)
-      REG_MODE, REG_BUDGET, REG_PROG_SEL, REG_MEM_EN, REG_PROG_RAM: config_reg = 1'b1;
-      default: config_reg = 1'b0;
-    endcase
-  end
-
-  // BUSY covers the gap between an accepted START and the scheduler's own busy
-  assign busy_view = ctrl.busy || start_pending;
+  cmb_regs_decode u_decode (
+      .addr      (access_addr),
+      .target    (target),
+      .bank_word (bank_word),
+      .read_only (read_only),
+      .config_reg(config_reg)
+  );
 
   // Command decode
   assign command = access_wdata[NUM_CMDS-1:0];
@@ -358,7 +217,7 @@ module cmb_regs
         read_value[1] = ctrl.done;
         read_value[2] = ctrl.paused;
         read_value[3] = ctrl.aborted;
-        read_value[4] = ctrl.done && !ctrl.aborted && !ctrl.any_fail;
+        read_value[4] = ctrl.done && !ctrl.aborted && !ctrl.any_fail && grant_clean;
         read_value[5] = ctrl.any_fail;
         read_value[6] = log_full;
         read_value[7] = repair_ready;
@@ -369,6 +228,8 @@ module cmb_regs
       REG_MODE: begin
         read_value[1:0] = diag_mode;
         read_value[4] = repair_mode;
+        read_value[5] = transparent;
+        read_value[6] = infield;
         read_value[11:8] = max_passes;
       end
       REG_BUDGET: read_value[BUDGET_W-1:0] = budget;
@@ -379,6 +240,9 @@ module cmb_regs
       REG_CYCLES_HI: read_value[CYCLE_W-REG_DATA_W-1:0] = ctrl.cycles[CYCLE_W-1:REG_DATA_W];
       REG_SESSIONS: read_value[SESSION_W-1:0] = ctrl.sessions;
       REG_GROUP_FAIL: read_value[NUM_GROUPS-1:0] = ctrl.group_fail;
+      REG_PERIOD: read_value[PERIOD_W-1:0] = period;
+      REG_TIMER_RUNS: read_value[TIMER_COUNT_W-1:0] = timer_runs;
+      REG_TIMER_OVERRUNS: read_value[TIMER_COUNT_W-1:0] = timer_overruns;
       REG_MEM_EN: read_value = mem_enable_padded[bank_word];
       REG_LOG_DATA0: begin
         if (!log_empty) begin
@@ -395,6 +259,8 @@ module cmb_regs
         read_value[8]   = diag.drained;
         read_value[9]   = log_full;
       end
+      REG_GRANT_TIMEOUT: read_value[GRANT_TIMEOUT_W-1:0] = grant_timeout;
+      REG_GRANT_ERRS: read_value[GRANT_ERRS_W-1:0] = grant_errs;
       REG_RESULT_SEL: read_value[RESULT_SEL_W-1:0] = result_sel;
       REG_RESULT_STATUS: begin
         read_value[0] = result.tested;
@@ -402,6 +268,8 @@ module cmb_regs
         read_value[2] = result.repaired;
         read_value[3] = result.unrepairable;
         read_value[4+:PASS_W] = result.passes;
+        read_value[8] = result.grant_timeout;
+        read_value[9] = result.grant_lost;
         read_value[16+:SESSION_W] = result.session;
       end
       REG_RESULT_ROW01: begin
@@ -496,7 +364,10 @@ module cmb_regs
     if (!rst_n) begin
       diag_mode <= MODE_RESET[1:0];
       repair_mode <= MODE_RESET[4];
+      transparent <= MODE_RESET[5];
+      infield <= MODE_RESET[6];
       max_passes <= MODE_RESET[11:8];
+      grant_timeout <= GRANT_TIMEOUT_RESET;
       budget <= BUDGET_RESET;
       prog_sel <= PROG_MARCH_CM;
       irq_enable <= '0;
@@ -508,8 +379,11 @@ module cmb_regs
         REG_MODE: begin
           diag_mode   <= access_wdata[1:0];
           repair_mode <= access_wdata[4];
+          transparent <= access_wdata[5];
+          infield     <= access_wdata[6];
           max_passes  <= access_wdata[11:8];
         end
+        REG_GRANT_TIMEOUT: grant_timeout <= access_wdata[GRANT_TIMEOUT_W-1:0];
         REG_BUDGET: budget <= access_wdata[BUDGET_W-1:0];
         REG_PROG_SEL: prog_sel <= access_wdata[PROG_SEL_W-1:0];
         REG_IRQ_EN: irq_enable <= access_wdata[NUM_IRQS-1:0];
@@ -529,22 +403,42 @@ module cmb_regs
     end
   end
 
-  // Commands
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      command_pulse <= '0;
-      start_pending <= 1'b0;
-      log_pop <= 1'b0;
-    end else begin
-      command_pulse <= access_start ? command_accept : '0;
-      log_pop <= log_pop_accept;
-      if (access_start && command_accept[CMD_START]) begin
-        start_pending <= 1'b1;
-      end else if (ctrl.busy || ctrl.prog_err || ctrl.budget_err || ctrl.done_pulse) begin
-        start_pending <= 1'b0;
-      end
-    end
-  end
+  // Commands, errors, interrupts and the period timer
+  cmb_regs_control u_control (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .repair_ready  (repair_ready),
+      .access_start  (access_start),
+      .command_accept(command_accept),
+      .error_event   (error_event),
+      .error_clear   (write_ok && target == REG_ERROR),
+      .irq_clear     (write_ok && target == REG_IRQ_STATUS),
+      .clear_bits    (access_wdata[NUM_ERRS-1:0]),
+      .irq_enable    (irq_enable),
+      .period_write  (write_ok && target == REG_PERIOD),
+      .period_wdata  (access_wdata[PERIOD_W-1:0]),
+      .log_empty     (log_empty),
+      .log_full_event(diag.full_event),
+      .sched_busy    (ctrl.busy),
+      .done_pulse    (ctrl.done_pulse),
+      .prog_err      (ctrl.prog_err),
+      .budget_err    (ctrl.budget_err),
+      .mode_err      (ctrl.mode_err),
+      .grant_events  (ctrl.grant_events),
+      .fuse_busy     (fuse.busy),
+      .burn_err      (fuse.burn_err),
+      .image_err     (fuse.image_err),
+      .command_pulse (command_pulse),
+      .busy_view     (busy_view),
+      .error_view    (error_view),
+      .irq_view      (irq_view),
+      .irq           (irq),
+      .grant_errs    (grant_errs),
+      .grant_clean   (grant_clean),
+      .period        (period),
+      .timer_runs    (timer_runs),
+      .timer_overruns(timer_overruns)
+  );
 
   assign ctrl.start = command_pulse[CMD_START];
   assign ctrl.abort = command_pulse[CMD_ABORT];
@@ -560,12 +454,23 @@ module cmb_regs
   assign ctrl.diag_mode = diag_mode_e'(diag_mode);
   assign ctrl.repair_mode = repair_mode;
   assign ctrl.max_passes = max_passes;
+  assign ctrl.transparent = transparent;
+  assign ctrl.infield = infield;
+  assign ctrl.grant_timeout = grant_timeout;
 
   // Diagnosis log
   assign diag.diag_mode = diag_mode_e'(diag_mode);
   assign diag.start = command_pulse[CMD_START];
   assign diag.cont = command_pulse[CMD_CONTINUE];
   assign diag.pop = log_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_pop <= 1'b0;
+    end else begin
+      log_pop <= log_pop_accept;
+    end
+  end
 
   // Log snapshots. The log still shows what an accepted START removes until
   // its clear, two cycles after the command pulse, so the register view hides
@@ -600,49 +505,6 @@ module cmb_regs
       .record    (log_record),
       .live      (log_live)
   );
-
-  // Error and interrupt status
-  // A new event wins over a write-one-to-clear in the same cycle, so that no
-  // event is lost.
-  always_comb begin
-    error_set = access_start ? error_event : '0;
-    error_set[ERR_PROG] |= ctrl.prog_err;
-    error_set[ERR_BUDGET] |= ctrl.budget_err;
-    error_set[ERR_BURN] |= fuse.burn_err;
-    error_set[ERR_IMAGE] |= fuse.image_err;
-    irq_set = '0;
-    irq_set[IRQ_DONE] = ctrl.done_pulse;
-    irq_set[IRQ_LOG_FULL] = diag.full_event;
-    irq_set[IRQ_ERROR] = error_set != '0;
-  end
-
-  // The scheduler clears BUSY in the same cycle as its error or done pulse, so
-  // reads include this cycle's events. Otherwise a STATUS read in that cycle
-  // would show BUSY low with the ERROR bit not yet set.
-  assign error_view = error_bits | error_set;
-  assign irq_view   = irq_status | irq_set;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      error_bits <= '0;
-      irq_status <= '0;
-      irq <= 1'b0;
-    end else begin
-      if (write_ok && target == REG_ERROR) begin
-        error_bits <= (error_bits & ~access_wdata[NUM_ERRS-1:0]) | error_set;
-      end else begin
-        error_bits <= error_bits | error_set;
-      end
-
-      if (write_ok && target == REG_IRQ_STATUS) begin
-        irq_status <= (irq_status & ~access_wdata[NUM_IRQS-1:0]) | irq_set;
-      end else begin
-        irq_status <= irq_status | irq_set;
-      end
-
-      irq <= (irq_status & irq_enable) != '0;
-    end
-  end
 
   // Results window
   assign fetch = write_ok && target == REG_RESULT_SEL;
