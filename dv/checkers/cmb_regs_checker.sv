@@ -173,3 +173,137 @@ bind cmb_regs_snapshot cmb_regs_snapshot_checker #(
   .live_q    (live_q),
   .snapshot  (snapshot)
 );
+
+// Period timer and grant count: a timed START only in an idle cycle, and
+// GRANT_ERRS only growing between STARTs
+module cmb_regs_control_checker
+  import cmb_pkg::*;
+  import cmb_regs_pkg::*;
+#(
+  parameter int unsigned GRANT_EVENTS_W = 2
+) (
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      repair_ready,
+  input logic                      access_start,
+  input logic [NUM_CMDS-1:0]       command_accept,
+  input logic [NUM_CMDS-1:0]       command_take,
+  input logic [NUM_CMDS-1:0]       command_pulse,
+  input logic                      busy_view,
+  input logic                      fuse_busy,
+  input logic [NUM_IRQS-1:0]       irq_view,
+  input logic [NUM_ERRS-1:0]       error_view,
+  input logic                      log_empty,
+  input logic                      timer_start,
+  input logic [GRANT_EVENTS_W-1:0] grant_events,
+  input logic [GRANT_ERRS_W-1:0]   grant_errs
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_timer_start_idle :
+  assert property (timer_start |-> repair_ready && !busy_view && !fuse_busy &&
+                                   !irq_view[IRQ_DONE] && (error_view == '0) && log_empty &&
+                                   !(access_start && (command_accept != '0)))
+  else $error("control: timer started a run outside an idle cycle");
+
+  a_timer_start_pulse :
+  assert property (timer_start |=> command_pulse[CMD_START])
+  else $error("control: timer start gave no START pulse");
+
+  a_start_pulse_source :
+  assert property (command_pulse[CMD_START] |-> $past(timer_start) ||
+                                                ($past(access_start) &&
+                                                 $past(command_accept[CMD_START])))
+  else $error("control: START pulse without a START write or an expiry");
+
+  a_grant_errs_cleared :
+  assert property (command_take[CMD_START] |=> grant_errs == '0)
+  else $error("control: GRANT_ERRS not cleared at START");
+
+  a_grant_errs_grow :
+  assert property (!command_take[CMD_START] |=> grant_errs >= $past(grant_errs))
+  else $error("control: GRANT_ERRS decreased within a run");
+
+  a_grant_errs_count :
+  assert property (!command_take[CMD_START] && (grant_events != '0) && (grant_errs != '1) |=>
+                   grant_errs > $past(grant_errs))
+  else $error("control: a grant event was not counted");
+
+endmodule
+
+bind cmb_regs_control cmb_regs_control_checker #(
+  .GRANT_EVENTS_W($bits(grant_events))
+) u_checker (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .repair_ready  (repair_ready),
+  .access_start  (access_start),
+  .command_accept(command_accept),
+  .command_take  (command_take),
+  .command_pulse (command_pulse),
+  .busy_view     (busy_view),
+  .fuse_busy     (fuse_busy),
+  .irq_view      (irq_view),
+  .error_view    (error_view),
+  .log_empty     (log_empty),
+  .timer_start   (timer_start),
+  .grant_events  (grant_events),
+  .grant_errs    (grant_errs)
+);
+
+// Period timer: a start only on an expiry, and every expiry counted once as a
+// run or an overrun
+module cmb_period_timer_checker
+  import cmb_pkg::*;
+(
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     write,
+  input logic                     idle,
+  input logic                     start,
+  input logic                     expiry,
+  input logic [PERIOD_W-1:0]      period,
+  input logic [TIMER_COUNT_W-1:0] runs,
+  input logic [TIMER_COUNT_W-1:0] overruns
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_start_on_expiry :
+  assert property (start |-> expiry && idle)
+  else $error("timer: start without an idle expiry");
+
+  a_run_counted :
+  assert property (expiry && idle && (runs != '1) |=> runs == $past(runs) + 1'b1)
+  else $error("timer: run not counted");
+
+  a_overrun_counted :
+  assert property (expiry && !idle && (overruns != '1) |=> overruns == $past(overruns) + 1'b1)
+  else $error("timer: overrun not counted");
+
+  a_counts_stable :
+  assert property (!expiry |=> $stable(runs) && $stable(overruns))
+  else $error("timer: count changed without an expiry");
+
+  a_off_silent :
+  assert property ((period == '0) && !write |=> !expiry)
+  else $error("timer: expiry with the period at 0");
+
+endmodule
+
+bind cmb_period_timer cmb_period_timer_checker u_checker (
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .write   (write),
+  .idle    (idle),
+  .start   (start),
+  .expiry  (expiry),
+  .period  (period),
+  .runs    (runs),
+  .overruns(overruns)
+);
