@@ -56,7 +56,9 @@ module cmb_regs_control
   logic [NUM_IRQS-1:0] irq_set;
   logic [GRANT_SUM_W-1:0] grant_sum;
 
-  // Period timer
+  // Period timer. An expiry in the cycle of any accepted CTRL write starts
+  // nothing, not only under START. A BURN there would run beside the test, and
+  // a host that writes ABORT or PAUSE at that moment expects no run to follow.
   assign timer_idle = repair_ready && !busy_view && !fuse_busy && !irq_view[IRQ_DONE] &&
       (error_view == '0) && log_empty && !(access_start && command_accept != '0);
 
