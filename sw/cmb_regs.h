@@ -18,10 +18,15 @@
 #define CMB_CYCLES_HI               0x028u
 #define CMB_SESSIONS                0x02Cu
 #define CMB_GROUP_FAIL              0x030u
+#define CMB_PERIOD                  0x034u
+#define CMB_TIMER_RUNS              0x038u
+#define CMB_TIMER_OVERRUNS          0x03Cu
 #define CMB_MEM_EN(w)               (0x040u + 4u * (uint32_t)(w))
 #define CMB_LOG_DATA(w)             (0x060u + 4u * (uint32_t)(w))
 #define CMB_LOG_STATUS              0x06Cu
 #define CMB_LOG_POP                 0x070u
+#define CMB_GRANT_TIMEOUT           0x074u
+#define CMB_GRANT_ERRS              0x078u
 #define CMB_RESULT_SEL              0x080u
 #define CMB_RESULT_STATUS           0x084u
 #define CMB_RESULT_REPAIR_ROW(k)    (0x088u + 4u * (uint32_t)(k))
@@ -45,6 +50,7 @@
 #define CMB_BUDGET_RESET            0x0000FFFFu
 #define CMB_PROG_SEL_RESET          0x00000002u
 #define CMB_FUSE_PULSE_RESET        0x00001000u
+#define CMB_GRANT_TIMEOUT_RESET     0x00001000u
 
 /* CTRL commands: write exactly one */
 #define CMB_CTRL_START              (1u << 0)
@@ -73,11 +79,15 @@
 #define CMB_ERROR_CMD_ERR           (1u << 3)
 #define CMB_ERROR_BURN_ERR          (1u << 4)
 #define CMB_ERROR_IMAGE_ERR         (1u << 5)
+#define CMB_ERROR_MODE_ERR          (1u << 6)
+#define CMB_ERROR_GRANT_ERR         (1u << 7)
 
 /* MODE */
 #define CMB_MODE_DIAG_SHIFT         0u
 #define CMB_MODE_DIAG_MASK          (0x3u << CMB_MODE_DIAG_SHIFT)
 #define CMB_MODE_REPAIR             (1u << 4)
+#define CMB_MODE_TRANSPARENT        (1u << 5)
+#define CMB_MODE_INFIELD            (1u << 6)
 #define CMB_MODE_MAX_PASSES_SHIFT   8u
 #define CMB_MODE_MAX_PASSES_MASK    (0xFu << CMB_MODE_MAX_PASSES_SHIFT)
 
@@ -102,6 +112,20 @@
 #define CMB_PROG_SEL_LR_CRCFDST     9u
 #define CMB_PROG_SEL_ROM_SIG        10u
 #define CMB_PROG_SEL_TWO_PORT       11u
+#define CMB_PROG_SEL_TRANS_CM       12u
+#define CMB_PROG_SEL_TRANS_LR       13u
+
+/* PERIOD in units of CMB_PERIOD_UNIT cycles, 0 off; a write restarts the
+   count. An expiry starts a run when BUSY, FUSE_BUSY, IRQ_STATUS.DONE,
+   STATUS.ERROR and LOG_STATUS.COUNT are all clear, and counts in TIMER_RUNS;
+   any other expiry counts in TIMER_OVERRUNS. */
+#define CMB_PERIOD_MASK             0xFFFFu
+#define CMB_PERIOD_UNIT             65536u
+#define CMB_TIMER_COUNT_MASK        0xFFFFu
+
+/* GRANT_TIMEOUT (0 acts as 1), GRANT_ERRS (cleared at START, saturating) */
+#define CMB_GRANT_TIMEOUT_MASK      0xFFFFu
+#define CMB_GRANT_ERRS_MASK         0xFFu
 
 /* IRQ_EN and IRQ_STATUS (write one to clear) */
 #define CMB_IRQ_DONE                (1u << 0)
@@ -199,6 +223,8 @@ static inline uint32_t cmb_log_signature_diff(uint32_t word0, uint32_t word2)
 #define CMB_RESULT_UNREPAIRABLE     (1u << 3)
 #define CMB_RESULT_PASSES_SHIFT     4u
 #define CMB_RESULT_PASSES_MASK      (0xFu << CMB_RESULT_PASSES_SHIFT)
+#define CMB_RESULT_GRANT_TIMEOUT    (1u << 8)
+#define CMB_RESULT_GRANT_LOST       (1u << 9)
 
 /* RESULT_REPAIR_ROW and RESULT_REPAIR_COL: two spares per word, at bits 0 and 16 */
 #define CMB_SPARE_SHIFT(n)          (16u * ((uint32_t)(n) & 1u))
