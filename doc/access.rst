@@ -307,3 +307,6 @@ four-phase handshake, and one register access per request or transfer.
 Every test runs in the four-state simulator and in Verilator from a random
 initial state, and three more start the bridge, the TAP and the APB slave
 from a random two-state state.
+
+The same folder holds the register block's own testbench (``tb_regs``, the
+``access_regs_*`` tests), which doc/regs.rst describes.

@@ -17,8 +17,17 @@ is not repeated here.
    * - module
      - contents
    * - ``cmb_regs``
-     - decode, refusal rules, registers, command pulses, error and interrupt
-       status, and the access sequence
+     - refusal rules, configuration registers, read data and the access
+       sequence
+   * - ``cmb_regs_decode``
+     - the register an address names, and whether it is read-only or refused
+       while busy
+   * - ``cmb_regs_control``
+     - command pulses, the pending START, ERROR and IRQ_STATUS, GRANT_ERRS
+   * - ``cmb_period_timer``
+     - PERIOD, the expiry count, TIMER_RUNS and TIMER_OVERRUNS
+   * - ``cmb_regs_pkg``
+     - the decoded register names and the CTRL, ERROR and IRQ_STATUS bits
    * - ``cmb_reg_arbiter``
      - the choice between APB and JTAG, and the latched access fields
        with the granted master
@@ -86,7 +95,8 @@ bit named in the table.
      - refused
    * - write with any ``strb`` bit low
      - refused
-   * - write to MODE, BUDGET, PROG_SEL, MEM_EN or PROG_RAM while busy
+   * - write to MODE, BUDGET, PROG_SEL, MEM_EN, GRANT_TIMEOUT or PROG_RAM
+       while busy
      - refused
    * - write to FUSE_PULSE while a burn runs
      - refused
@@ -115,17 +125,19 @@ BUSY after START
 The scheduler raises ``ctrl.busy`` a cycle or more after the start pulse. To
 avoid a window in which a second START or a configuration write could slip
 in, the block keeps its own pending flag from the accepted START until it sees
-``ctrl.busy`` high, or a ``prog_err``, ``budget_err`` or ``done_pulse`` from
-the scheduler. STATUS.BUSY and every busy check use the OR of the two. A
-scheduler that answers START with none of these signals would leave BUSY set,
-so it must give one of them for every start pulse.
+``ctrl.busy`` high, or a ``prog_err``, ``budget_err``, ``mode_err`` or
+``done_pulse`` from the scheduler. STATUS.BUSY and every busy check use the OR
+of the two. A scheduler that answers START with none of these signals would
+leave BUSY set, so it must give one of them for every start pulse. A START
+from the period timer sets the same flag and sends the same pulse.
 
 Errors and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
-ERROR.PROG_ERR and ERROR.BUDGET_ERR set on the scheduler's pulses, BURN_ERR
-and IMAGE_ERR on the fuse controller's, NOT_READY and CMD_ERR on refused
-commands. IRQ_STATUS.ERROR sets on every such event,
+ERROR.PROG_ERR, BUDGET_ERR and MODE_ERR set on the scheduler's pulses,
+GRANT_ERR on any cycle with a nonzero ``ctrl.grant_events``, BURN_ERR and
+IMAGE_ERR on the fuse controller's pulses, and NOT_READY and CMD_ERR on
+refused commands. IRQ_STATUS.ERROR sets on every such event,
 even when the ERROR bit was already set, so a new error after the host cleared
 only IRQ_STATUS still raises the interrupt. IRQ_STATUS.DONE sets on
 ``ctrl.done_pulse``, and IRQ_STATUS.LOG_FULL never sets in this release.
@@ -133,6 +145,62 @@ only IRQ_STATUS still raises the interrupt. IRQ_STATUS.DONE sets on
 Both registers are write-one-to-clear. When an event and a clear of the same
 bit fall in the same cycle, the event wins, so no event is lost. ``irq`` is a
 register of ``|(IRQ_STATUS & IRQ_EN)`` and follows IRQ_STATUS by one cycle.
+
+Transparent mode and grant events
+---------------------------------
+
+MODE.TRANSPARENT, MODE.INFIELD and GRANT_TIMEOUT are held on ``ctrl`` like
+REPAIR_MODE, and all three are refused while busy, so they cannot change
+under a run. GRANT_TIMEOUT resets to 0x1000, and a 0 is passed on unchanged,
+since the rule that 0 acts as 1 belongs to the deadline counter.
+
+The scheduler sums the grant events of all groups into ``ctrl.grant_events``,
+a registered count of the events of one cycle. GRANT_ERRS adds that count
+every cycle and stops at 255. It clears in the cycle in which a START (from
+the host or the timer) is decoded, and the events of that cycle are dropped
+with the old value, because they belong to the run before. STATUS.PASS is
+read as DONE without ABORTED or FAIL, and with GRANT_ERRS 0 and no grant
+event in the read's own cycle. So a run that saw any grant event never
+passes, even when GRANT_ERRS has saturated.
+
+Period timer
+------------
+
+The timer counts cycles and units separately, a 16-bit cycle count that wraps
+every 65,536 cycles and a 16-bit unit count compared with PERIOD minus one,
+which is registered at the write. The expiry itself is a register set one
+cycle ahead, so the decision below starts from a flop and not from a 32-bit
+compare. A PERIOD write restarts both counts, and a period of 0 holds them.
+
+A PERIOD write decoded in cycle W expires in cycles W + k x PERIOD x 65,536
+for k = 1, 2 and so on. An expiry in cycle E starts a run when all of these
+hold in E:
+
+- BUSY reads 0 (the scheduler's busy and the pending START);
+- FUSE_BUSY reads 0 and ``repair_ready`` is high;
+- IRQ_STATUS.DONE and STATUS.ERROR read 0, with the events of cycle E
+  included as a read would show them;
+- LOG_STATUS.COUNT reads 0;
+- no CTRL write is accepted in E.
+
+The start is then exactly that of a host START decoded in E. The START pulse
+goes out in E + 1, the pending flag sets, and the results window, GRANT_ERRS
+and the log clear as for the host. The program, budget and mode checks run in
+the scheduler as usual and report through ERROR. The expiry counts in
+TIMER_RUNS, and any other expiry counts in TIMER_OVERRUNS. Both stop at
+65,535 and clear only at a system reset.
+
+The last condition goes further than a START write. An expiry in the cycle of
+an accepted BURN would start a test beside the burn, and a host that writes
+ABORT or PAUSE at that moment expects no run to follow, so we count any
+accepted command there as an overrun. A START write accepted in E is the
+host's own run, so the host's START pulse goes out in E + 1 and the expiry
+counts as an overrun. One decoded in E + 1 finds BUSY set and is refused.
+
+For example, with PERIOD 1 written in cycle 1,000, the first expiry comes in
+cycle 66,536. If the run it starts has ended by cycle 132,072, DONE is still
+set then, and the second expiry is an overrun. Once the host has cleared
+IRQ_STATUS.DONE, the third expiry in cycle 197,608 starts the next run.
 
 Log snapshots
 -------------
@@ -177,8 +245,8 @@ write while busy is served normally and returns the result as it stood when
 the group answered.
 
 For example, on the chip table a write of 100 to RESULT_SEL fetches group 4,
-collar 4. RESULT_STATUS then reads TESTED in bit 0, FAIL in bit 1 and the
-session in bits 25:16, and RESULT_COLFAIL[0] to [7] read the 256-bit
+collar 4. RESULT_STATUS then reads TESTED in bit 0, FAIL in bit 1,
+GRANT_TIMEOUT and GRANT_LOST in bits 8 and 9 and the session in bits 25:16, and RESULT_COLFAIL[0] to [7] read the 256-bit
 column-fail vector, of which a memory uses its own width. A ROM has no
 column-fail vector, so the same words read its signature register, with the
 bits above the ROM's width at 0.
@@ -356,6 +424,16 @@ JTAG request waiting at an APB ack is answered before the next APB ack, that
 command pulses are one-hot and last one cycle, and one readback answer per
 fetch.
 
+``cmb_regs_control_checker`` is bound to ``cmb_regs_control`` and checks that
+a timed START comes only in a cycle that meets every condition of the period
+timer and gives a START pulse in the next cycle, that every START pulse has a
+START write or an expiry behind it, and that GRANT_ERRS clears at START,
+never decreases between STARTs and grows on every grant event below 255.
+``cmb_period_timer_checker`` is bound to ``cmb_period_timer`` and checks that
+a start comes only from an idle expiry, that every expiry counts once as a run
+or an overrun, that the counts change on nothing else, and that a period of 0
+never expires.
+
 ``cmb_regs_snapshot_checker`` is bound to ``cmb_regs_snapshot`` and checks
 that a pop goes to the log only on a live snapshot of a non-empty log, that a
 pop or START ends both snapshots, that a LOG_DATA0 read renews the reading
@@ -370,5 +448,53 @@ It checks that among the built-in programs only select 10 answers signature
 elements and only select 11 paired ones, and it also checks one grant per
 cycle and the round-robin bound.
 
-These units have no testbench of their own. The top-level tests exercise them
-through APB and JTAG.
+Testbench
+---------
+
+The register block has a testbench of its own (``dv/unit/access/tb_regs.sv``)
+on the tb_one configuration. It drives APB only and places a request so that
+it is decoded in a chosen cycle, which the timer tests need. Stubs stand in
+for the scheduler (a run of 20 cycles, a held run, a run ending in a chosen
+cycle, or a program or mode error), for the readback bus (a result per
+collar), and for the log and the fuse controller, whose status the tests set.
+The program store and the JTAG side are tied off. The log snapshots, the
+program RAM and JTAG are left to the top-level tests.
+
+.. list-table:: Tests (``access_regs_*`` in ``dv/unit/access/tests.list``)
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``mode_fields``
+     - reset values of the new registers, MODE bits 5 and 6 and
+       GRANT_TIMEOUT on ``ctrl``, read-only writes refused, MODE and
+       GRANT_TIMEOUT refused while busy and PERIOD accepted
+   * - ``error_bits``
+     - MODE_ERR alone and with PROG_ERR, GRANT_ERR, an event in the cycle of
+       its clear, STATUS and IRQ_STATUS reads in the cycle of an event
+   * - ``grant_errs``
+     - counting, saturation at 255 with no decrease on the way, a refused
+       START and an ERROR clear leaving it, clearing at START, PASS with and
+       without grant events
+   * - ``results_grant``
+     - RESULT_STATUS bits 8 and 9 for each combination, cleared at START
+   * - ``timer_period``
+     - expiry cycles for periods 1 and 2, a rewrite restarting the count, an
+       overrun on DONE, period 0
+   * - ``timer_overruns``
+     - each condition that turns an expiry into an overrun, including an
+       error event and a DONE in the expiry cycle itself
+   * - ``timer_collide``
+     - a START decoded one cycle before, in and after the expiry cycle, and
+       ABORT, PAUSE, BURN and a BUDGET write in the expiry cycle
+   * - ``timer_path``
+     - a timed START clearing the results window and GRANT_ERRS, and a mode
+       error reported for it
+   * - ``timer_saturate``
+     - TIMER_RUNS and TIMER_OVERRUNS at 65,535, reached by forcing the
+       counts (Verilator only, see below)
+
+Every test runs in the four-state simulator and in Verilator, except
+``timer_saturate``. It forces the counts to 65,534 with the timer's checker
+switched off by ``$assertoff``, and the four-state simulator does not honour
+``$assertoff``, so there the forced jump fails the checker.
