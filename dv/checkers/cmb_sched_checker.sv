@@ -24,6 +24,9 @@ module cmb_sched_checker
     input logic                                     done_pulse,
     input logic                                     prog_err,
     input logic                                     budget_err,
+    input logic                                     mode_err,
+    input logic                                     transparent,
+    input logic                                     infield,
     input logic                                     prog_req,
     input logic                                     prog_gnt,
     input logic [ ELEM_IDX_W-1:0]                   prog_index,
@@ -92,6 +95,12 @@ module cmb_sched_checker
   logic                                 golden_q;
   logic                                 launch_part;
 
+  // Mode settings of the last START, and the SRAMs that cannot run transparently
+  logic                                 transparent_q;
+  logic                                 mode_bad_q;
+  logic                                 launch_opaque;
+  logic                 [ NUM_MEMS-1:0] opaque;
+
   function automatic logic [NUM_TYPES-1:0] types_present();
     logic [NUM_TYPES-1:0] present;
     present = '0;
@@ -129,12 +138,16 @@ module cmb_sched_checker
       paired <= '0;
       end_seen <= 1'b0;
       golden_q <= start && (prog_sel == PROG_ROM_SIG);
+      transparent_q <= start && transparent;
+      mode_bad_q <= start && ((repair_mode && (transparent || infield)) || (!transparent &&
+          ((prog_sel == PROG_TRANS_CM) || (prog_sel == PROG_TRANS_LR))) ||
+          (transparent && ((mem_enable & opaque) != '0)));
     end else if (prog_rsp_valid && !end_seen) begin
       if (prog_rsp_elem.kind == KIND_END) end_seen <= 1'b1;
       if (prog_rsp_elem.kind == KIND_MARCH) begin
         for (int t = 0; t < NUM_TYPES; t++) begin
           if (TYPE_PRESENT[t] && elem_takes_part(t, prog_rsp_elem.intra, prog_rsp_elem.intra_invert,
-                              elem_masked(prog_rsp_elem), prog_rsp_elem.signature)) begin
+                              elem_masked(prog_rsp_elem), prog_rsp_elem.signature, transparent_q)) begin
             part[t] <= 1'b1;
             if (is_two_port(t) && prog_rsp_elem.pair != PAIR_OFF && elem_writes(prog_rsp_elem)) begin
               paired[t] <= 1'b1;
@@ -147,12 +160,17 @@ module cmb_sched_checker
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      for (int c = 0; c < NC; c++) run_q[g*NC+c] = enable_q[g*NC+c] && part[mem_type(g, c)];
+      for (int c = 0; c < NC; c++) begin
+        run_q[g*NC+c] = enable_q[g*NC+c] && part[mem_type(g, c)];
+        opaque[g*NC+c] = !is_rom(mem_type(g, c)) && !is_transparent(mem_type(g, c));
+      end
     end
     launch_part = 1'b1;
+    launch_opaque = 1'b0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int c = 0; c < NC; c++) begin
         if (launch[g] && launch_collars[c] && !part[mem_type(g, c)]) launch_part = 1'b0;
+        if (launch[g] && launch_collars[c] && opaque[g*NC+c]) launch_opaque = 1'b1;
       end
     end
   end
@@ -566,6 +584,19 @@ module cmb_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) go |-> sched_paired == paired)
   else $error("paired flags %b, expected %b", sched_paired, paired);
 
+  // A mode error comes with the check's result and stops the run
+  a_mode_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (prog_err || budget_err || mode_err) |-> (mode_err == mode_bad_q))
+  else $error("mode error %0b, expected %0b", mode_err, mode_bad_q);
+
+  a_mode_no_run :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> !mode_bad_q);
+
+  a_transparent_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) (launch != '0) && transparent_q |-> !launch_opaque)
+  else $error("transparent launch of an SRAM that is not transparent-capable");
+
   a_golden :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> golden == golden_q);
 
@@ -597,7 +628,7 @@ module cmb_sched_checker
 
   a_error_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (prog_err || budget_err) |-> !busy && !done && $past(
+    (prog_err || budget_err || mode_err) |-> !busy && !done && $past(
       busy
   ));
 
@@ -636,6 +667,9 @@ bind cmb_scheduler cmb_sched_checker u_sched_checker (
     .done_pulse    (done_pulse),
     .prog_err      (prog_err),
     .budget_err    (budget_err),
+    .mode_err      (mode_err),
+    .transparent   (ctrl.transparent),
+    .infield       (ctrl.infield),
     .prog_req      (prog.req),
     .prog_gnt      (prog.gnt),
     .prog_index    (prog.index),

@@ -1,7 +1,7 @@
-// Built-in march programs as a constant table of elements: MATS+, March C-, March LR, the
-// word-oriented conversions, the ROM signature test, the inter-port test of two-port
-// memories and the transparent March C- and March LR, each closed by an END element. An index past a program's end reads END, and a select
-// with no program reads a reserved-kind element so that the program check refuses it.
+// Built-in march programs as a constant table of elements: MATS+, March C-, March LR, their
+// word-oriented conversions, the ROM signature test, the inter-port test of two-port memories and
+// transparent March C- and March LR, each closed by an END element. An index past a program's end
+// reads END, and a select with no program reads a reserved-kind element that the check refuses.
 module cmb_prog_rom
   import cmb_pkg::*;
 (

@@ -1,10 +1,8 @@
-// Per-type cycle pass of START. We stream the selected program from the store with up to
-// FETCH_CREDITS reads in flight through the program check (cmb_prog_check), and add each
-// accepted element's cost into one accumulator per memory type of the build, flagging the
-// types that take part in any march element and the two-port types that take part in a
-// paired element with a write, which are charged their paired weight. A loop body is summed
-// on its own and multiplied by each type's iteration count with a shift-and-add; the types
-// are then ranked by test cycles for the batch chooser.
+// Per-type cycle pass of START. We stream the program from the store through the program check
+// (cmb_prog_check), up to FETCH_CREDITS reads in flight, and add each accepted element's cost to
+// one accumulator per memory type, flagging the types that take part and the two-port types that
+// pay their paired weight. Loop bodies are multiplied by each type's iteration count with a
+// shift-and-add, and the types are then ranked by test cycles for the batch chooser.
 module cmb_sched_plan
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -12,6 +10,7 @@ module cmb_sched_plan
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  logic                                              start,
+    input  logic                                              transparent,
     input  logic                 [ BUDGET_W-1:0]              budget,
     input  logic                 [ NUM_MEMS-1:0]              mem_enable,
            cmb_prog_if.requester                              prog,
@@ -112,11 +111,9 @@ module cmb_sched_plan
   logic                                        head_has_mask;
   logic                                        head_signature;
   logic                                        head_paired_write;
-  logic        [           3:0]                head_plain_ops;
-  logic        [           3:0]                head_hammer_ops;
-  logic        [           7:0]                head_hammer_count;
-  logic        [          23:0]                head_delay_count;
-  logic        [           3:0]                head_delay_shift;
+  logic                                        head_has_write;
+  logic        [     OPW_W-1:0]                head_opw;
+  logic        [   CYCLE_W-1:0]                head_delay_cycles;
   logic                                        error_seen;
   logic                                        end_seen;
 
@@ -129,7 +126,7 @@ module cmb_sched_plan
   logic                                        a_delay;
   logic        [     OPW_W-1:0]                a_opw;
   logic        [   CYCLE_W-1:0]                a_delay_cycles;
-  logic        [           7:0]                hammer_repeat;
+  logic                                        a_gap;
   intra_e                                      a_intra;
   logic                                        a_intra_invert;
   logic                                        a_has_mask;
@@ -205,11 +202,13 @@ module cmb_sched_plan
   // Program check and queue
   cmb_prog_check #(
       .DEPTH  (FETCH_CREDITS),
-      .COUNT_W(CREDIT_W)
+      .COUNT_W(CREDIT_W),
+      .OPW_W  (OPW_W)
   ) u_check (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (start && (state == PLAN_IDLE)),
+      .transparent      (transparent),
       .flush            (stopped),
       .push             (push),
       .rsp_elem         (prog.rsp_elem),
@@ -229,11 +228,9 @@ module cmb_sched_plan
       .head_has_mask    (head_has_mask),
       .head_signature   (head_signature),
       .head_paired_write(head_paired_write),
-      .head_plain_ops   (head_plain_ops),
-      .head_hammer_ops  (head_hammer_ops),
-      .head_hammer_count(head_hammer_count),
-      .head_delay_count (head_delay_count),
-      .head_delay_shift (head_delay_shift),
+      .head_has_write   (head_has_write),
+      .head_opw         (head_opw),
+      .head_delay_cycles(head_delay_cycles),
       .error_seen       (error_seen),
       .end_seen         (end_seen)
   );
@@ -260,8 +257,6 @@ module cmb_sched_plan
   end
 
   // Stage A: ops per word and delay length
-  assign hammer_repeat = (head_hammer_count == 8'd0) ? 8'd1 : head_hammer_count;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
@@ -277,8 +272,9 @@ module cmb_sched_plan
       a_loop_begin <= head_loop_begin;
       a_loop_end <= head_loop_end;
       a_in_loop <= head_in_loop;
-      a_opw <= OPW_W'(head_plain_ops) + OPW_W'(head_hammer_ops) * OPW_W'(hammer_repeat);
-      a_delay_cycles <= CYCLE_W'(head_delay_count) << head_delay_shift;
+      a_opw <= head_opw;
+      a_gap <= transparent && head_has_write;
+      a_delay_cycles <= head_delay_cycles;
       a_intra <= head_intra;
       a_intra_invert <= head_intra_invert;
       a_has_mask <= head_has_mask;
@@ -311,6 +307,7 @@ module cmb_sched_plan
     if (TYPE_PRESENT[t]) begin : g_present
       localparam logic [CYCLE_W-1:0] DEPTH = CYCLE_W'(MEM_TYPES[t].depth);
       localparam logic TWO_PORT = is_two_port(t);
+      localparam logic [CYCLE_W-1:0] GAP = CYCLE_W'(write_gap(t));
 
       logic               takes_part;
       logic               part_seen;
@@ -337,7 +334,9 @@ module cmb_sched_plan
       logic [   HIGH_W:0] body_high_sum;
       logic [ ITER_W-1:0] iter_q;
 
-      assign takes_part = elem_takes_part(t, a_intra, a_intra_invert, a_has_mask, a_signature);
+      assign takes_part = elem_takes_part(
+          t, a_intra, a_intra_invert, a_has_mask, a_signature, transparent
+      );
 
       // Take-part flag: any march element, whatever the loop counts
       always_ff @(posedge clk) begin
@@ -361,11 +360,12 @@ module cmb_sched_plan
 
       assign paired[t] = paired_seen;
 
+      // A transparent element with a write also leaves the gap G at every word
       always_comb begin
         if (a_delay) begin
           cost = a_delay_cycles;
         end else if (takes_part) begin
-          cost = DEPTH * CYCLE_W'(a_opw);
+          cost = DEPTH * (CYCLE_W'(a_opw) + (a_gap ? GAP : '0));
         end else begin
           cost = '0;
         end

@@ -2,7 +2,8 @@
 // type's test cycles and whether it takes part at all (cmb_sched_plan), then
 // launch batches of one group and one type on free group contexts under the
 // power budget (cmb_sched_launch) until every enabled memory of a taking-part
-// type has run once. PAUSE holds the groups, ABORT holds them and waits for
+// type has run once. A START whose mode settings conflict is refused with the
+// check's result. PAUSE holds the groups, ABORT holds them and waits for
 // every context to come back, and the status follows both.
 module cmb_scheduler
   import cmb_pkg::*;
@@ -34,6 +35,11 @@ module cmb_scheduler
   logic                                             paused;
   logic                                             prog_err;
   logic                                             budget_err;
+  logic                                             mode_bad;
+  logic                                             mode_err;
+  logic         [        MEM_W:0]                   grant_sum;
+  logic         [        MEM_W:0]                   grant_events;
+  logic         [ NUM_GROUPS-1:0][      COLLAR_W:0] group_grant_events;
   logic                                             test_start;
   logic                                             fail_armed;
   logic         [ NUM_GROUPS-1:0]                   group_fail;
@@ -71,6 +77,19 @@ module cmb_scheduler
   logic         [ NUM_GROUPS-1:0]                   group_any_fail;
   logic         [ NUM_GROUPS-1:0][ NUM_COLLARS-1:0] group_retest;
 
+  // SRAMs that cannot run transparently
+  function automatic logic [NUM_MEMS-1:0] opaque_srams();
+    logic [NUM_MEMS-1:0] opaque;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_COLLARS; c++) begin
+        opaque[g*NUM_COLLARS+c] = !is_rom(mem_type(g, c)) && !is_transparent(mem_type(g, c));
+      end
+    end
+    return opaque;
+  endfunction
+
+  localparam logic [NUM_MEMS-1:0] OPAQUE_SRAMS = opaque_srams();
+
   // Group ports
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_port
     assign launch[g].test_start = test_start;
@@ -83,11 +102,15 @@ module cmb_scheduler
     assign launch[g].repair_mode = ctrl.repair_mode;
     assign launch[g].max_passes = ctrl.max_passes;
     assign launch[g].golden = golden_q;
+    assign launch[g].transparent = ctrl.transparent;
+    assign launch[g].infield = ctrl.infield;
+    assign launch[g].grant_timeout = ctrl.grant_timeout;
     assign ctx_busy[g] = launch[g].ctx_busy;
     assign ctx_done[g] = launch[g].ctx_done;
     assign group_held[g] = launch[g].held;
     assign group_any_fail[g] = launch[g].any_fail;
     assign group_retest[g] = launch[g].retest;
+    assign group_grant_events[g] = launch[g].grant_events;
   end
 
   assign start_accept = ctrl.start && (state == SCHED_IDLE);
@@ -118,6 +141,7 @@ module cmb_scheduler
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (start_accept),
+      .transparent(ctrl.transparent),
       .budget     (ctrl.budget),
       .mem_enable (ctrl.mem_enable),
       .prog       (prog),
@@ -167,6 +191,8 @@ module cmb_scheduler
       aborted <= 1'b0;
       prog_err <= 1'b0;
       budget_err <= 1'b0;
+      mode_bad <= 1'b0;
+      mode_err <= 1'b0;
       test_start <= 1'b0;
       go <= 1'b0;
       fail_armed <= 1'b0;
@@ -179,6 +205,7 @@ module cmb_scheduler
       done_pulse <= 1'b0;
       prog_err <= 1'b0;
       budget_err <= 1'b0;
+      mode_err <= 1'b0;
       test_start <= 1'b0;
       go <= 1'b0;
 
@@ -202,6 +229,10 @@ module cmb_scheduler
             enable_q <= ctrl.mem_enable;
             budget_q <= ctrl.budget;
             golden_q <= (ctrl.prog_sel == PROG_ROM_SIG);
+            mode_bad <= (ctrl.repair_mode && (ctrl.transparent || ctrl.infield)) ||
+                (((ctrl.prog_sel == PROG_TRANS_CM) || (ctrl.prog_sel == PROG_TRANS_LR)) &&
+                 !ctrl.transparent) ||
+                (ctrl.transparent && ((ctrl.mem_enable & OPAQUE_SRAMS) != '0));
           end
         end
 
@@ -216,11 +247,12 @@ module cmb_scheduler
             if (abort_req || ctrl.abort || ctrl.abort_early) begin
               state   <= SCHED_ABORT;
               pausing <= 1'b0;
-            end else if (plan_prog_err || plan_budget_err) begin
+            end else if (plan_prog_err || plan_budget_err || mode_bad) begin
               state <= SCHED_IDLE;
               busy <= 1'b0;
               prog_err <= plan_prog_err;
               budget_err <= plan_budget_err;
+              mode_err <= mode_bad;
             end else begin
               state <= SCHED_RUN;
               go <= 1'b1;
@@ -284,6 +316,22 @@ module cmb_scheduler
     end
   end
 
+  // Grant events of the groups in one cycle
+  always_comb begin
+    grant_sum = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      grant_sum = grant_sum + (MEM_W + 1)'(group_grant_events[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_events <= '0;
+    end else begin
+      grant_events <= grant_sum;
+    end
+  end
+
   // Status
   assign ctrl.busy = busy;
   assign ctrl.paused = paused;
@@ -292,6 +340,8 @@ module cmb_scheduler
   assign ctrl.done_pulse = done_pulse;
   assign ctrl.prog_err = prog_err;
   assign ctrl.budget_err = budget_err;
+  assign ctrl.mode_err = mode_err;
+  assign ctrl.grant_events = grant_events;
   assign ctrl.any_fail = (group_fail != '0);
   assign ctrl.group_fail = group_fail;
   assign ctrl.cycles = cycles;

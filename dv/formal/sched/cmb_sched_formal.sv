@@ -16,6 +16,8 @@ module cmb_sched_formal
     input logic  [  BUDGET_W-1:0]                   budget,
     input logic  [  NUM_MEMS-1:0]                   mem_enable,
     input logic                                     repair_mode,
+    input logic                                     transparent,
+    input logic                                     infield,
     input logic  [    PASS_W-1:0]                   max_passes,
     input logic                                     prog_gnt,
     input elem_t                                    prog_elem,
@@ -71,12 +73,16 @@ module cmb_sched_formal
   logic [BUDGET_W-1:0] budget_last;
   logic [NUM_MEMS-1:0] enable_last;
   logic                repair_last;
+  logic                transparent_last;
+  logic                infield_last;
   logic [  PASS_W-1:0] passes_last;
 
   always_ff @(posedge clk) begin
     budget_last <= budget;
     enable_last <= mem_enable;
     repair_last <= repair_mode;
+    transparent_last <= transparent;
+    infield_last <= infield;
     passes_last <= max_passes;
   end
 
@@ -92,11 +98,15 @@ module cmb_sched_formal
   assign ctrl.diag_mode   = DIAG_GONOGO;
   assign ctrl.repair_mode = repair_mode;
   assign ctrl.max_passes  = max_passes;
+  assign ctrl.transparent = transparent;
+  assign ctrl.infield     = infield;
+  assign ctrl.grant_timeout = '0;
 
   always_comb begin
     if (rst_n && ctrl.busy) begin
       assume (budget == budget_last && mem_enable == enable_last);
       assume (repair_mode == repair_last && max_passes == passes_last);
+      assume (transparent == transparent_last && infield == infield_last);
     end
   end
 
@@ -142,6 +152,7 @@ module cmb_sched_formal
     assign launch_port[g].held = held[g];
     assign launch_port[g].any_fail = any_fail[g];
     assign launch_port[g].retest = retest[g];
+    assign launch_port[g].grant_events = '0;
 
     for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx
       always_ff @(posedge clk) begin

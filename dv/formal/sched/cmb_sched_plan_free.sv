@@ -6,6 +6,7 @@ module cmb_sched_plan
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  logic                                              start,
+    input  logic                                              transparent,
     input  logic                 [ BUDGET_W-1:0]              budget,
     input  logic                 [ NUM_MEMS-1:0]              mem_enable,
            cmb_prog_if.requester                              prog,

@@ -42,9 +42,10 @@ module tb_sched;
   longint unsigned run_limit;
 
   // Programs: 0 is the RAM, 1 MATS+, 2 March C-, 3 a single write element
-  // that only this testbench's store holds, 10 the ROM signature program and
-  // 11 the two-port program. Selects 4 to 9 hold END alone here.
-  localparam int unsigned PROGS = 12;
+  // that only this testbench's store holds, 10 the ROM signature program,
+  // 11 the two-port program, 12 and 13 transparent March C- and March LR.
+  // Selects 4 to 9 hold END alone here.
+  localparam int unsigned PROGS = 14;
   localparam int unsigned ROM_ELEMS = 20;
   elem_t ram_prog [RAM_LEN];
   elem_t rom_prog [PROGS][ROM_ELEMS];
@@ -78,6 +79,9 @@ module tb_sched;
   logic [NUM_GROUPS-1:0]                   mon_event;
   logic [NUM_GROUPS-1:0][NC-1:0]           mon_retest;
   logic [NUM_GROUPS-1:0]                   mon_golden;
+  logic [NUM_GROUPS-1:0][COLLAR_W:0]       mon_grant_events;
+  logic [MEM_W:0]                          grant_sum_q;
+  logic [NUM_GROUPS-1:0]                   mon_mode_ok;
   bit          ctx_run      [NUM_GROUPS][NUM_CONTEXTS];
   longint      ctx_left     [NUM_GROUPS][NUM_CONTEXTS];
   longint unsigned ctx_end  [NUM_GROUPS][NUM_CONTEXTS];
@@ -102,7 +106,8 @@ module tb_sched;
     return op;
   endfunction
 
-  function automatic elem_t mk_march(order_e order, int unsigned count, op_t op0, op_t op1 = '0);
+  function automatic elem_t mk_march(order_e order, int unsigned count, op_t op0, op_t op1 = '0,
+                                     op_t op2 = '0, op_t op3 = '0);
     elem_t elem;
     elem = '0;
     elem.kind = KIND_MARCH;
@@ -110,6 +115,8 @@ module tb_sched;
     elem.op_count = 4'(count);
     elem.ops[0] = op0;
     elem.ops[1] = op1;
+    elem.ops[2] = op2;
+    elem.ops[3] = op3;
     return elem;
   endfunction
 
@@ -189,6 +196,23 @@ module tb_sched;
     rom_prog[PROG_TWO_PORT][17] = mk_march(ORDER_EITHER, 1, r0);
     rom_prog[PROG_TWO_PORT][18] = mk_end();
     rom_len[PROG_TWO_PORT] = 19;
+
+    // Transparent programs: the predictions, then the march without its first write
+    for (int p = PROG_TRANS_CM; p <= PROG_TRANS_LR; p++) begin
+      rom_prog[p][0] = mk_sig(ORDER_UP, 1, r0);
+      rom_prog[p][1] = mk_sig(ORDER_DOWN, 1, r0);
+      rom_prog[p][6] = mk_march(ORDER_EITHER, 1, r0);
+      rom_prog[p][7] = mk_end();
+      rom_len[p] = 8;
+    end
+    rom_prog[PROG_TRANS_CM][2] = mk_march(ORDER_UP, 3, r0, w1, r1);
+    rom_prog[PROG_TRANS_CM][3] = mk_march(ORDER_UP, 3, r1, w0, r0);
+    rom_prog[PROG_TRANS_CM][4] = mk_march(ORDER_DOWN, 3, r0, w1, r1);
+    rom_prog[PROG_TRANS_CM][5] = mk_march(ORDER_DOWN, 3, r1, w0, r0);
+    rom_prog[PROG_TRANS_LR][2] = mk_march(ORDER_DOWN, 2, r0, w1);
+    rom_prog[PROG_TRANS_LR][3] = mk_march(ORDER_UP, 4, r1, w0, r0, w1);
+    rom_prog[PROG_TRANS_LR][4] = mk_march(ORDER_UP, 2, r1, w0);
+    rom_prog[PROG_TRANS_LR][5] = mk_march(ORDER_UP, 4, r0, w1, r1, w0);
   endtask
 
   // Program of a control scenario: its usual one, or the one given by +control_prog
@@ -222,12 +246,13 @@ module tb_sched;
     endcase
   endfunction
 
-  // A ROM takes part in signature elements only, and an SRAM type never does
+  // A ROM takes part in signature elements only, and an SRAM type only in
+  // transparent mode, where the transparent-capable types read their predictions
   function automatic bit takes_part(int unsigned t, elem_t elem);
     bit masked;
     bit excluded;
     if (MEM_TYPES[t].kind == MEM_ROM) return elem.signature;
-    if (elem.signature) return 0;
+    if (elem.signature) return ctrl.transparent && (MEM_TYPES[t].transparent != 0);
     masked = 0;
     for (int k = 0; k < elem.op_count && k < MAX_OPS; k++) begin
       if (elem.ops[k].mask) masked = 1;
@@ -238,12 +263,17 @@ module tb_sched;
     return excluded == elem.intra_invert;
   endfunction
 
-  function automatic longint unsigned ops_per_word(elem_t elem);
+  // In transparent mode an element with a write waits G = latency + 1 cycles at every word
+  function automatic longint unsigned ops_per_word(elem_t elem, int unsigned t);
     longint unsigned ops;
+    bit              writes;
     ops = 0;
+    writes = 0;
     for (int k = 0; k < elem.op_count && k < MAX_OPS; k++) begin
       ops += elem.ops[k].hammer ? ((elem.hammer_count == 0) ? 1 : elem.hammer_count) : 1;
+      if (elem.ops[k].write) writes = 1;
     end
+    if (ctrl.transparent && writes) ops += MEM_TYPES[t].latency + 1;
     return ops;
   endfunction
 
@@ -271,7 +301,7 @@ module tb_sched;
           body = 0;
           iterations = iterations_of(t, elem.loop_mode, elem.loop_count);
         end
-        if (takes_part(t, elem)) cost = longint'(MEM_TYPES[t].depth) * ops_per_word(elem);
+        if (takes_part(t, elem)) cost = longint'(MEM_TYPES[t].depth) * ops_per_word(elem, t);
       end
       if (in_loop) begin
         body += cost;
@@ -388,8 +418,13 @@ module tb_sched;
     logic                    held;
     logic                    any_fail;
     logic [NC-1:0]           retest;
+    logic [COLLAR_W:0]       grant_events;
 
     assign lif[g].ctx_busy = busy;
+    assign lif[g].grant_events = grant_events;
+    assign mon_grant_events[g] = grant_events;
+    assign mon_mode_ok[g] = (lif[g].transparent === ctrl.transparent) && (lif[g].infield === ctrl.infield) &&
+                            (lif[g].grant_timeout === ctrl.grant_timeout);
     assign lif[g].retest = retest;
     assign mon_retest[g] = retest;
     assign mon_golden[g] = lif[g].golden;
@@ -408,6 +443,7 @@ module tb_sched;
         retest <= '0;
         held <= 1'b1;
         any_fail <= 1'b0;
+        grant_events <= '0;
         hold_seen[g] <= 0;
         hold_lag[g] <= 0;
         for (int c = 0; c < NUM_CONTEXTS; c++) begin
@@ -416,6 +452,7 @@ module tb_sched;
       end else begin
         done <= '0;
         retest <= '0;
+        grant_events <= (COLLAR_W + 1)'($urandom_range(0, NC));
         if (lif[g].test_start) begin
           any_fail <= 1'b0;
         end
@@ -649,6 +686,20 @@ module tb_sched;
     else tb_cycle <= tb_cycle + 1;
   end
 
+  // Grant events summed over the groups a cycle later, and the mode bits on every group port
+  always @(posedge clk) begin
+    int unsigned sum;
+    sum = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) sum += mon_grant_events[g];
+    if (rst_n && tb_cycle > 1 && ctrl.grant_events != grant_sum_q) begin
+      fail($sformatf("grant events %0d, expected %0d", ctrl.grant_events, grant_sum_q));
+    end
+    grant_sum_q <= (MEM_W + 1)'(sum);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (rst_n && !mon_mode_ok[g]) fail($sformatf("group %0d mode bits differ from the control side", g));
+    end
+  end
+
   // Budget and hold checks every cycle
   always @(posedge clk) begin
     if (rst_n && sb_in_test) begin
@@ -718,25 +769,30 @@ module tb_sched;
     sb_in_test = 1;
   endtask
 
-  // Start a test and wait for it to end; returns 0 done, 1 prog error, 2 budget error, 3 both
+  // Start a test and wait for it to end; the outcome has bit 0 for a program error, bit 1
+  // for a budget error and bit 2 for a mode error, and is 0 for a test that ran
   task automatic run_test(int unsigned budget, logic [NUM_MEMS-1:0] enable, output int unsigned outcome,
                           input longint unsigned watchdog = 0);
     longint unsigned cycles_waited;
     longint unsigned limit;
     bit              got_prog_err;
     bit              got_budget_err;
+    bit              got_mode_err;
     begin_test(budget, enable);
     command(CMD_START);
     if (!ctrl.busy) fail("BUSY not set after START");
     if (ctrl.done) fail("DONE not cleared by START");
     got_prog_err = 0;
     got_budget_err = 0;
+    got_mode_err = 0;
     cycles_waited = 0;
     limit = (watchdog != 0) ? watchdog : run_limit;
     while (ctrl.busy) begin
       @(negedge clk);
       got_prog_err |= ctrl.prog_err;
       got_budget_err |= ctrl.budget_err;
+      got_mode_err |= ctrl.mode_err;
+      if (ctrl.mode_err && !ctrl.prog_err && !ctrl.budget_err && ctrl.busy) fail("mode error while BUSY");
       cycles_waited++;
       if (limit != 0 && cycles_waited > limit) begin
         fail($sformatf("watchdog: test still busy after %0d cycles", cycles_waited));
@@ -744,7 +800,7 @@ module tb_sched;
         $finish;
       end
     end
-    outcome = {got_budget_err, got_prog_err};
+    outcome = {got_mode_err, got_budget_err, got_prog_err};
     sb_in_test = 0;
   endtask
 

@@ -508,6 +508,178 @@
     return set;
   endfunction
 
+  // Memories that a transparent run may enable: ROMs and transparent-capable SRAMs
+  function automatic logic [NUM_MEMS-1:0] transparent_set();
+    logic [NUM_MEMS-1:0] set;
+    for (int m = 0; m < mem_limit; m++) begin
+      int unsigned t;
+      t = mem_type(m / NC, m % NC);
+      set[m] = (MEM_TYPES[t].kind == MEM_ROM) || (MEM_TYPES[t].transparent != 0);
+    end
+    return set;
+  endfunction
+
+  task automatic show_type_cycles(string label);
+    for (int t = 0; t < type_limit; t++) begin
+      if (type_used(t)) begin
+        $display("SCHED %s type %0d cycles %0d (G %0d)", label, t, expect_cycles[t], MEM_TYPES[t].latency + 1);
+      end
+    end
+  endtask
+
+  // Transparent mode: mode errors, the accepted programs and their cycles with the
+  // write gap, one refused program per rule, and the take-part rule of signature elements
+  task automatic scenario_transparent();
+    int unsigned         outcome;
+    logic [NUM_MEMS-1:0] usable;
+    op_t                 w0, w1, r0, r1;
+    bit                  repair_was;
+    w0 = mk_op(1, SRC_D);
+    w1 = mk_op(1, SRC_ND);
+    r0 = mk_op(0, SRC_D);
+    r1 = mk_op(0, SRC_ND);
+    usable = transparent_set();
+    repair_was = ctrl.repair_mode;
+    ctrl.repair_mode = 1'b0;
+
+    // Selects 12 and 13, and the same March C- from the RAM
+    ctrl.transparent = 1'b1;
+    for (int p = PROG_TRANS_CM; p <= PROG_TRANS_LR; p++) begin
+      prog_select = p;
+      run_test(65535, usable, outcome);
+      expect_outcome(outcome, 0, $sformatf("transparent: select %0d", p));
+      check_done($sformatf("trans-sel%0d", p));
+      show_type_cycles($sformatf("trans-sel%0d", p));
+      run_test(max_weight(usable), usable, outcome);
+      expect_outcome(outcome, 0, $sformatf("transparent: select %0d at the heaviest weight", p));
+      check_done($sformatf("trans-sel%0d-tight", p));
+    end
+    prog_select = 0;
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = prog_elem(PROG_TRANS_CM, i);
+    ram_prog[3].hammer_count = 8'd3;
+    ram_prog[3].ops[1].hammer = 1'b1;
+    ram_prog[4] = mk_delay(11, 2);
+    ram_prog[5] = mk_march(ORDER_DOWN, 3, r0, w1, r1);
+    ram_prog[6] = mk_march(ORDER_DOWN, 3, r1, w0, r0);
+    ram_prog[7] = mk_march(ORDER_EITHER, 1, r0);
+    ram_prog[8] = mk_end();
+    run_test(65535, usable, outcome);
+    expect_outcome(outcome, 0, "transparent: RAM program with a hammer op and a delay");
+    check_done("trans-ram");
+
+    // Mode errors, alone and with the check's errors
+    ctrl.repair_mode = 1'b1;
+    prog_select = PROG_TRANS_CM;
+    run_test(65535, usable, outcome);
+    expect_outcome(outcome, 4, "transparent: with REPAIR_MODE");
+    ctrl.transparent = 1'b0;
+    ctrl.infield = 1'b1;
+    prog_select = 2;
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 4, "INFIELD with REPAIR_MODE");
+    ctrl.repair_mode = 1'b0;
+    run_test(65535, all_present(), outcome);
+    expect_outcome(outcome, 0, "INFIELD alone");
+    check_done("infield");
+    ctrl.infield = 1'b0;
+    for (int p = PROG_TRANS_CM; p <= PROG_TRANS_LR; p++) begin
+      prog_select = p;
+      run_test(65535, all_present(), outcome);
+      expect_outcome(outcome, 4, $sformatf("select %0d without TRANSPARENT", p));
+      run_test(0, all_present(), outcome);
+      expect_outcome(outcome, 6, $sformatf("select %0d without TRANSPARENT at budget 0", p));
+    end
+    ctrl.transparent = 1'b1;
+    prog_select = PROG_TRANS_CM;
+    if (usable != '1) begin
+      run_test(65535, all_present(), outcome);
+      expect_outcome(outcome, 4, "transparent: an SRAM that is not transparent-capable");
+      prog_select = 0;
+      ram_prog[2].ops[0] = w0;
+      run_test(65535, all_present(), outcome);
+      expect_outcome(outcome, 5, "transparent: refused program and an SRAM that is not capable");
+    end
+
+    // One refused program per rule, each accepted with TRANSPARENT clear
+    prog_select = 0;
+    for (int k = 0; k < 21; k++) begin
+      for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = prog_elem(PROG_TRANS_CM, i);
+      case (k)
+        0: begin
+          ram_prog[2].loop_begin = 1'b1;
+          ram_prog[2].loop_end = 1'b1;
+          ram_prog[2].loop_count = 8'd1;
+        end
+        1: ram_prog[3].ops[2].src = SRC_P;
+        2: ram_prog[4].ops[0].src = SRC_NP;
+        3: ram_prog[5].ops[2].mask = 1'b1;
+        4: ram_prog[2].bg_set = BG_CHECKER;
+        5: ram_prog[3].bg_mode = BGM_LOOP;
+        6: ram_prog[4].bg_index = BG_INDEX_W'(1);
+        7: ram_prog[5].intra = INTRA_UNRESTRICTED;
+        8: ram_prog[2].intra_invert = 1'b1;
+        9: ram_prog[3].complement = 1'b1;
+        10: ram_prog[4] = mk_pair(ram_prog[4], PAIR_COL_NEXT, SRC_D);
+        11: ram_prog[5].walk = WALK_FAST_ROW;
+        12: ram_prog[1].walk = WALK_FAST_ROW;
+        13: ram_prog[4] = mk_sig(ORDER_DOWN, 1, r0);
+        14: ram_prog[1] = mk_sig(ORDER_DOWN, 2, r0, r1);
+        15: ram_prog[1] = mk_sig(ORDER_UP, 1, r0);
+        16: begin
+          ram_prog[0] = mk_sig(ORDER_DOWN, 1, r0);
+          ram_prog[2].order = ORDER_EITHER;
+        end
+        17: ram_prog[2] = mk_march(ORDER_UP, 3, w0, w1, r1);
+        18: ram_prog[3].ops[0] = r0;
+        19: ram_prog[5] = mk_end();
+        default: begin
+          ram_prog[5] = mk_delay(3, 1);
+          ram_prog[7] = mk_march(ORDER_UP, 2, r1, w0);
+          ram_prog[8] = mk_end();
+        end
+      endcase
+      ctrl.transparent = 1'b1;
+      run_test(65535, usable, outcome);
+      expect_outcome(outcome, 1, $sformatf("transparent: refused program %0d", k));
+      ctrl.transparent = 1'b0;
+      run_test(65535, all_present(), outcome);
+      expect_outcome(outcome, 0, $sformatf("refused program %0d with TRANSPARENT clear", k));
+      check_done($sformatf("opaque-%0d", k));
+      idle_cycles($urandom_range(0, 2));
+    end
+
+    // Elements ahead of the refused one count in the budget check, the predictions included
+    ctrl.transparent = 1'b1;
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = prog_elem(PROG_TRANS_CM, i);
+    ram_prog[2] = mk_march(ORDER_UP, 3, r1, w1, r1);
+    run_test(0, usable, outcome);
+    expect_outcome(outcome, (usable != '0) ? 3 : 1, "transparent: refused element 2 at budget 0");
+
+    // Signature elements alone run on the transparent-capable SRAMs in transparent mode only
+    for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
+    ram_prog[0] = mk_sig(ORDER_UP, 1, r0);
+    ram_prog[1] = mk_sig(ORDER_DOWN, 1, r0);
+    run_test(max_weight(usable), usable, outcome);
+    expect_outcome(outcome, 0, "transparent: predictions only");
+    check_done("trans-sig");
+    if (usable != '0 && max_weight(usable) > 1) begin
+      run_test(max_weight(usable) - 1, usable, outcome);
+      expect_outcome(outcome, 2, "transparent: predictions only, budget below the heaviest");
+    end
+    ctrl.transparent = 1'b0;
+    run_test(0, usable & ~port_rom_set(), outcome);
+    expect_outcome(outcome, 0, "predictions only with TRANSPARENT clear");
+    check_done("opaque-sig");
+    if (sb_launches != 0) fail("an SRAM launched under signature elements with TRANSPARENT clear");
+    ctrl.repair_mode = repair_was;
+  endtask
+
+  function automatic logic [NUM_MEMS-1:0] port_rom_set();
+    logic [NUM_MEMS-1:0] set;
+    for (int m = 0; m < mem_limit; m++) set[m] = (MEM_TYPES[mem_type(m / NC, m % NC)].kind == MEM_ROM);
+    return set;
+  endfunction
+
   // ABORT at a random point of a running test, then a clean test
   task automatic scenario_abort(int unsigned runs);
     int unsigned outcome;
@@ -663,6 +835,9 @@
     ctrl.prog_sel = '0;
     ctrl.diag_mode = DIAG_GONOGO;
     ctrl.repair_mode = (retest_percent != 0) || (retest_mem >= 0);
+    ctrl.transparent = 1'b0;
+    ctrl.infield = 1'b0;
+    ctrl.grant_timeout = '0;
     if (!$value$plusargs("max_passes=%d", max_passes_arg)) max_passes_arg = 3;
     ctrl.max_passes = PASS_W'(max_passes_arg);
     do_reset();
@@ -684,6 +859,7 @@
         "flags": scenario_fail_flags();
         "rom": scenario_rom();
         "pair": scenario_pair();
+        "transparent": scenario_transparent();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
