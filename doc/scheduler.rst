@@ -25,8 +25,9 @@ The unit has four modules:
      - program fetch, per-type cycle pass, take-part and paired flags, type
        ranking, budget check
    * - ``cmb_prog_check``
-     - element decode and refusal rules, fetch queue, loop structure check,
-       error and END flags (placed in ``cmb_sched_plan``)
+     - element decode and refusal rules (the transparent ones included), fetch
+       queue, loop structure check, error and END flags (placed in
+       ``cmb_sched_plan``)
    * - ``cmb_sched_launch``
      - candidate choice, batch forming, power accounting, expected end times
 
@@ -60,6 +61,23 @@ and so is a masked write past the op count. A delay element's pair field is
 not read. Loop marks are read from march elements only. Elements after END are never
 read.
 
+With MODE.TRANSPARENT set at START, the check also applies the rules of the
+specification's "Transparent programs". The rules on one element's own fields
+(no loop marks, no P or not-P source, no byte mask, solid background with
+fixed index 0, class 0 without invert, no complement, no pair, and only D
+reads in a signature element) are decoded on arrival, like the others. The
+rules on an element's place are checked at the queue head against a small
+state carried from element to element: the walk of the first march element,
+whether a signature element of each order has been seen (either counts as
+up), whether a march element that is not a signature element has been seen,
+and the polarity bit. The polarity starts at D and, after each march element
+that is not a signature element and has a write, takes the source of that
+element's last write. Delays leave it alone. A march element that is not a
+signature element must then open with a read of the current polarity, and
+END must find it at D. Take select 12 with element 4 cut out: after
+⇑(r¬D, wD, rD) the polarity is D, and the next element, ⇓(r¬D, wD, rD),
+opens with r¬D, so it is refused.
+
 Each element that passes adds its cost to one accumulator per type present
 in the build:
 
@@ -72,6 +90,19 @@ in the build:
   max(1, hammer count). The depth is a constant, so this is a constant
   multiplier;
 - a delay element costs ``delay_count << delay_shift`` for every type.
+
+In transparent mode two things change. A signature element also counts for
+the transparent-capable SRAM types, which take part in it
+(``elem_takes_part`` with its transparent argument), so they get its cost,
+their take-part flag and a place in the budget check. And a march element
+with a write op costs ``depth x (ops_per_word + G)`` on each type, where
+G = ``cmb_pkg::write_gap`` (the type's read latency plus one) is the idle gap
+the context leaves at each word before the element's first write. G is a
+constant of the type, so each type's accumulator adds its own G, and T[t]
+and the ranking see every type at its own gap. A batch holds memories of one
+type, so it has one G. Select 12 then gives 2,048 x (15 + 4 x 2) = 47,104
+cycles on fifo and 1,536 x (15 + 4 x 3) = 41,472 on buf. A non-transparent
+run adds no gap.
 
 Inside a loop the costs go into a second accumulator (the body). When the
 loop-end element has been added, the body is multiplied by the type's own
@@ -129,6 +160,19 @@ program error the flags hold only the march elements ahead of the failing
 one, so BUDGET_ERR then counts the types of those elements (the
 specification does not say which types count for a program that is refused).
 
+Mode error
+----------
+
+At START we also register whether the mode settings conflict: REPAIR_MODE
+with TRANSPARENT or INFIELD, PROG_SEL 12 or 13 without TRANSPARENT, or
+TRANSPARENT with an enabled SRAM whose type is not transparent-capable. The
+last test is MEM_ENABLE against a constant mask of those memories, built from
+the type table. The check still runs, and when it ends ``mode_err`` is
+reported in the same cycle as ``prog_err`` and ``budget_err``, together with
+them when they also apply. BUSY clears and nothing is launched, exactly as
+for a program error. An ABORT during the check still wins, as it does over
+the other errors.
+
 Launch set and golden bit
 -------------------------
 
@@ -148,6 +192,13 @@ PROG_SEL cannot change while BUSY is set, but the bit is registered anyway so
 that it is stable for every batch of the run, ABORT included. The groups pass
 it to the ROM collars, which compare their signature with the golden value
 only when it is set.
+
+TRANSPARENT, INFIELD and GRANT_TIMEOUT go to every launch port
+(``transparent``, ``infield``, ``grant_timeout``) straight from the control
+side, like REPAIR_MODE, because the register block holds them while BUSY is
+set. Each group reports a count of its grant events in every cycle
+(``grant_events``), and the scheduler gives the register block their sum one
+cycle later.
 
 Paired weights
 --------------
@@ -402,7 +453,11 @@ the elements the store returns up to END, and asserts that the scheduler's
 flags match them when the launches begin (``a_part_flags``,
 ``a_paired_flags``), that no memory of an
 unflagged type is launched (``a_launch_takes_part``) and that ``golden``
-follows PROG_SEL at START (``a_golden``). The
+follows PROG_SEL at START (``a_golden``). It also works out the mode error from
+the settings at START and asserts that ``mode_err`` matches it whenever the
+check reports (``a_mode_err``), that no run starts with one
+(``a_mode_no_run``), and that a transparent run launches no SRAM that is not
+transparent-capable (``a_transparent_launch``). The
 proof states the power account over registers of its harness, one sum for
 each release stage and group, and the checker states it as one sum over the
 launcher's stages (``a_account``).
@@ -477,8 +532,10 @@ outputs behave as follows:
    * - ``done``, ``done_pulse``
      - DONE stays set until the next START, and ``done_pulse`` is high in
        its first cycle. An error does not set DONE.
-   * - ``prog_err``, ``budget_err``
+   * - ``prog_err``, ``budget_err``, ``mode_err``
      - one-cycle pulses in the cycle in which BUSY clears
+   * - ``grant_events``
+     - the sum of the groups' ``grant_events``, registered
    * - ``cycles``
      - the number of cycles in which BUSY was high
    * - ``sessions``
@@ -560,6 +617,20 @@ a reserved relation, complement, a masked write or the signature flag.
 ``sched_pair_sweep`` runs the two-port program over a budget sweep. The
 random programs of every build hold paired elements as well, and every
 launch in every test is checked against the charged weight.
+
+``sched_one_transparent``, ``sched_mix_transparent`` and
+``sched_pair_transparent`` run selects 12 and 13 and a RAM copy of select 12
+with a hammer op and a delay in transparent mode, on the ROMs and
+transparent-capable SRAMs of the build, and check every type's T[t] against
+the testbench's own count with G. They check each mode error alone and
+together with a program or budget error, refuse one program per transparent
+rule and run the same program with TRANSPARENT clear, and check that
+signature elements alone launch the transparent-capable SRAMs and count in
+the budget check in transparent mode only. The tb_one build has no
+transparent-capable type, so there its transparent runs enable nothing and
+check the cycles and the refusals alone. In every test the testbench's groups
+report random grant-event counts, and it checks the registered sum and the
+mode bits on every launch port.
 
 The testbench also checks that the scheduler keeps going. After every event
 that can change what the launcher sees (a launch, a ``ctx_done`` with its

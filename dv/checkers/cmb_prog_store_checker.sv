@@ -36,6 +36,7 @@ module cmb_prog_store_checker
   logic [NUM_PORTS-1:0] port_rsp_valid;
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] passed_over;
   logic sched_gnt_q;
+  logic [NUM_PORTS-1:0] sig_at;
 
   // The scheduler's grant comes in its decision cycle and a group's one cycle later, so the
   // scheduler's is delayed here to line the decisions up
@@ -87,11 +88,15 @@ module cmb_prog_store_checker
       port_gnt[p] && prog_sel == PROG_RAM && port_index[p] >= ELEM_IDX_W'(PROG_RAM_ELEMS)
       |-> ##LATENCY rsp_kind == KIND_END);
 
-    // Only the ROM signature program holds signature elements, and every march element of it is one
+    // Every march element of the ROM signature program is a signature element, the transparent
+    // programs open with two, and no other built-in program holds one
+    assign sig_at[p] = (prog_sel == PROG_ROM_SIG) ||
+        (((prog_sel == PROG_TRANS_CM) || (prog_sel == PROG_TRANS_LR)) && (port_index[p] < 2));
+
     signature_rom_program :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_gnt[p] && prog_sel != PROG_RAM && prog_sel <= PROG_SEL_W'(NUM_ROM_PROGS)
-      |-> ##LATENCY rsp_signature == ((prog_sel == PROG_ROM_SIG) && (rsp_kind == KIND_MARCH)));
+      |-> ##LATENCY rsp_signature == ($past(sig_at[p], LATENCY) && (rsp_kind == KIND_MARCH)));
 
     // Only the inter-port program holds paired elements
     paired_two_port_program :
