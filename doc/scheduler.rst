@@ -157,8 +157,7 @@ program at BUDGET 2 is refused. The flags settle two cycles before the pass
 drains, so the check is whole when the result is reported. Program and budget
 errors are reported together in the same cycle when both apply. After a
 program error the flags hold only the march elements ahead of the failing
-one, so BUDGET_ERR then counts the types of those elements (the
-specification does not say which types count for a program that is refused).
+one, so BUDGET_ERR then counts the types of those elements.
 
 Mode error
 ----------
