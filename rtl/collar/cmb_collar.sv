@@ -17,6 +17,11 @@ module cmb_collar
            cmb_mem_if.master  mem,
            cmb_fail_if.collar fail,
     output logic              test_mode,
+    output logic              mem_req,
+    // The handshake is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              mem_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
     // A type without spares has no repair register to update
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic              chain_update,
@@ -587,29 +592,34 @@ module cmb_collar
     end
   end
 
-  assign op.busy                = busy;
-  assign op.fail                = fail_sticky && !repaired;
-  assign op.retest              = retest;
-  assign op.result.tested       = tested;
-  assign op.result.fail         = fail_sticky;
-  assign op.result.session      = session;
-  assign op.result.col_fail     = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
-  assign op.result.repaired     = repaired;
-  assign op.result.unrepairable = unrepairable;
-  assign op.result.passes       = passes;
-  assign op.result.repair       = repair_value;
+  assign op.busy                 = busy;
+  assign op.fail                 = fail_sticky && !repaired;
+  assign op.retest               = retest;
+  assign op.result.tested        = tested;
+  assign op.result.fail          = fail_sticky;
+  assign op.result.session       = session;
+  assign op.result.col_fail      = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
+  assign op.result.repaired      = repaired;
+  assign op.result.unrepairable  = unrepairable;
+  assign op.result.passes        = passes;
+  assign op.result.grant_timeout = 1'b0;
+  assign op.result.grant_lost    = 1'b0;
+  assign op.grant_wait           = 1'b0;
+  assign op.grant_event          = 1'b0;
+  assign mem_req                 = 1'b0;
+  assign op.result.repair        = repair_value;
 
   // ---------------------------------------------------------------------------
   // Macro pins
 
-  assign mem.rd_en              = test_mode ? mac_rd_en : func.rd_en;
-  assign mem.rd_addr            = test_mode ? mac_rd_addr : func.rd_addr;
-  assign mem.wr_en              = test_mode ? mac_wr_en : func.wr_en;
-  assign mem.wr_addr            = test_mode ? mac_wr_addr : func.wr_addr;
-  assign mem.wr_data            = test_mode ? mac_wr_data : func.wr_data;
-  assign mem.wr_mask            = test_mode ? mac_wr_mask : func.wr_mask;
+  assign mem.rd_en               = test_mode ? mac_rd_en : func.rd_en;
+  assign mem.rd_addr             = test_mode ? mac_rd_addr : func.rd_addr;
+  assign mem.wr_en               = test_mode ? mac_wr_en : func.wr_en;
+  assign mem.wr_addr             = test_mode ? mac_wr_addr : func.wr_addr;
+  assign mem.wr_data             = test_mode ? mac_wr_data : func.wr_data;
+  assign mem.wr_mask             = test_mode ? mac_wr_mask : func.wr_mask;
 
-  assign func.rd_data           = mem.rd_data;
+  assign func.rd_data            = mem.rd_data;
 
   // Repair port from the repair register in both modes; a retired spare is off
   for (genvar i = 0; i < MAX_SPARE_ROWS; i++) begin : g_rep_row

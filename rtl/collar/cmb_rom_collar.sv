@@ -16,6 +16,11 @@ module cmb_rom_collar
            cmb_mem_if.master  mem,
            cmb_fail_if.collar fail,
     output logic              test_mode,
+    output logic              mem_req,
+    // The handshake is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              mem_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
     // A ROM has no spares and sits on no chain segment
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic              chain_update,
@@ -359,35 +364,40 @@ module cmb_rom_collar
     end
   end
 
-  assign repair_value           = '0;
+  assign repair_value            = '0;
 
-  assign op.busy                = busy;
-  assign op.fail                = fail_sticky;
-  assign op.retest              = 1'b0;
-  assign op.result.tested       = tested;
-  assign op.result.fail         = fail_sticky;
-  assign op.result.session      = session;
-  assign op.result.col_fail     = {{(DATA_W - WIDTH) {1'b0}}, signature};
-  assign op.result.repaired     = 1'b0;
-  assign op.result.unrepairable = unrepairable;
-  assign op.result.passes       = passes;
-  assign op.result.repair       = '0;
+  assign op.busy                 = busy;
+  assign op.fail                 = fail_sticky;
+  assign op.retest               = 1'b0;
+  assign op.result.tested        = tested;
+  assign op.result.fail          = fail_sticky;
+  assign op.result.session       = session;
+  assign op.result.col_fail      = {{(DATA_W - WIDTH) {1'b0}}, signature};
+  assign op.result.repaired      = 1'b0;
+  assign op.result.unrepairable  = unrepairable;
+  assign op.result.passes        = passes;
+  assign op.result.grant_timeout = 1'b0;
+  assign op.result.grant_lost    = 1'b0;
+  assign op.grant_wait           = 1'b0;
+  assign op.grant_event          = 1'b0;
+  assign mem_req                 = 1'b0;
+  assign op.result.repair        = '0;
 
   // ---------------------------------------------------------------------------
   // Macro pins: reads only, and the write port and repair port at 0 in both modes
 
-  assign mem.rd_en              = test_mode ? mac_rd_en : func.rd_en;
-  assign mem.rd_addr            = test_mode ? mac_rd_addr : func.rd_addr;
-  assign mem.wr_en              = 1'b0;
-  assign mem.wr_addr            = '0;
-  assign mem.wr_data            = '0;
-  assign mem.wr_mask            = '0;
+  assign mem.rd_en               = test_mode ? mac_rd_en : func.rd_en;
+  assign mem.rd_addr             = test_mode ? mac_rd_addr : func.rd_addr;
+  assign mem.wr_en               = 1'b0;
+  assign mem.wr_addr             = '0;
+  assign mem.wr_data             = '0;
+  assign mem.wr_mask             = '0;
 
-  assign func.rd_data           = mem.rd_data;
+  assign func.rd_data            = mem.rd_data;
 
-  assign mem.rep_row_en         = '0;
-  assign mem.rep_row            = '0;
-  assign mem.rep_col_en         = '0;
-  assign mem.rep_col_io         = '0;
+  assign mem.rep_row_en          = '0;
+  assign mem.rep_row             = '0;
+  assign mem.rep_col_en          = '0;
+  assign mem.rep_col_io          = '0;
 
 endmodule
