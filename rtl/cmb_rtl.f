@@ -35,6 +35,10 @@ collar/cmb_bg_gen.sv
 collar/cmb_compare.sv
 diag/cmb_fail_fifo.sv
 collar/cmb_collar_front.sv
+collar/cmb_expect_gen.sv
+collar/cmb_tran_path.sv
+collar/cmb_grant_ctl.sv
+collar/cmb_collar_repair.sv
 collar/cmb_collar.sv
 collar/cmb_misr.sv
 collar/cmb_rom_collar.sv

@@ -360,11 +360,11 @@ module tb_top;
     if (KIND.spare_rows + KIND.spare_cols > 0) begin : g_soft
       always @(negedge clk) begin
         if (soft_poke[m]) begin
-          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.g_repair.u_repair_reg.soft_value = soft_poke_value[m];
-          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.g_repair.u_repair_reg.soft_load = 1'b1;
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.u_repair.g_repair.u_repair_reg.soft_value = soft_poke_value[m];
+          force dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.u_repair.g_repair.u_repair_reg.soft_load = 1'b1;
           @(negedge clk);
-          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.g_repair.u_repair_reg.soft_load;
-          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.g_repair.u_repair_reg.soft_value;
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.u_repair.g_repair.u_repair_reg.soft_load;
+          release dut.g_group[m / NUM_COLLARS].u_group.g_collar[m % NUM_COLLARS].g_sram.u_collar.u_repair.g_repair.u_repair_reg.soft_value;
           soft_poke[m] = 1'b0;
         end
       end

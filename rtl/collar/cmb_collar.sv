@@ -18,15 +18,9 @@ module cmb_collar
            cmb_fail_if.collar fail,
     output logic              test_mode,
     output logic              mem_req,
-    // The handshake is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              mem_grant,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // A type without spares has no repair register to update
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              chain_update,
     input  repair_t           chain_value,
-    /* verilator lint_on UNUSEDSIGNAL */
     output repair_t           repair_value
 );
 
@@ -37,9 +31,6 @@ module cmb_collar
   localparam int unsigned MUX = MT.mux;
   localparam int unsigned LATENCY = MT.latency;
   localparam int unsigned MASK_BYTES = MT.mask_bytes;
-  localparam int unsigned BYTE_BITS = MT.byte_bits;
-  localparam bit REPAIRABLE = (MT.spare_rows != 0) || (MT.spare_cols != 0);
-  localparam logic [PASS_W-1:0] PASSES_MAX = '1;
   localparam int unsigned PATTERN_W = 4;
 
   // Byte enables of a plain write
@@ -84,12 +75,13 @@ module cmb_collar
   logic                         cur_pairs;
   src_e                         cur_pair_src;
 
-  // Op register and generation. The bound checkers read the accept and the pass start.
+  // Op register and generation. The bound checkers read the accept and the pass start,
+  // and only the transparent datapath reads the op's lead bit.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         op_accept;
   logic                         pass_start;
-  /* verilator lint_on UNUSEDSIGNAL */
   op_word_t                     op_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         walk_active;
   logic        [    ADDR_W-1:0] walk_addr;
   logic        [     ROW_W-1:0] walk_row;
@@ -101,6 +93,7 @@ module cmb_collar
   logic                         issue;
   logic                         pair_read;
   logic                         read_issue;
+  logic        [     WIDTH-1:0] write_pattern;
   logic        [     WIDTH-1:0] write_bg;
   logic        [    MASK_W-1:0] pattern_bytes;
   logic        [    MASK_W-1:0] write_bytes;
@@ -120,8 +113,7 @@ module cmb_collar
   logic                         read_pending;
 
   // Read capture
-  logic        [     WIDTH-1:0] expect_bg;
-  logic        [     WIDTH-1:0] expect_keep;
+  logic        [     WIDTH-1:0] expect_data;
   logic                         capture_valid;
   logic        [     WIDTH-1:0] capture_data;
   logic        [     WIDTH-1:0] capture_expect;
@@ -144,9 +136,23 @@ module cmb_collar
   logic                         fail_sticky;
   logic        [     WIDTH-1:0] col_fail;
 
+  // Transparent datapath
+  logic                         tran_on;
+  logic        [     WIDTH-1:0] tran_write;
+  logic                         tran_lead;
+  logic        [     WIDTH-1:0] tran_expect;
+  logic                         tran_busy;
+  logic                         tran_fail;
+  logic                         tran_mute;
+  logic                         tran_record;
+  fail_entry_t                  tran_entry;
+
+  // Handshake
+  logic                         take_part;
+  logic                         grant_dropped;
+
   // Results
   logic                         busy;
-  logic                         test_mode_q;
   logic                         test_en_q;
   logic                         tested;
   logic        [ SESSION_W-1:0] session;
@@ -157,14 +163,12 @@ module cmb_collar
   logic                         pass_open;
   logic                         pipe_busy;
   logic                         vector_fail;
-  logic                         pass_fail;
-  logic                         pass_aborted;
   logic                         analysing;
-  logic                         ra_done;
-  logic                         ra_new_alloc;
-  logic                         ra_unrepairable;
+  // The bound cover points read the pass's fail flag and the soft-repair decision
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         pass_fail;
   logic                         soft_allowed;
-  logic        [    PASS_W-1:0] pass_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [    PASS_W-1:0] passes;
   logic                         retest;
   logic                         repaired;
@@ -178,7 +182,8 @@ module cmb_collar
   ) u_front (
       .clk          (clk),
       .rst_n        (rst_n),
-      .test_en      (op.test_en),
+      .test_en      (op.test_en && take_part),
+      .transparent  (op.transparent),
       .desc_valid   (op.desc_valid),
       .desc         (op.desc),
       .op           (op.op),
@@ -248,8 +253,10 @@ module cmb_collar
       .src  (op_q.src),
       .row  (walk_row),
       .col  (walk_col),
-      .data (write_bg)
+      .data (write_pattern)
   );
+
+  assign write_bg = tran_on ? tran_write : write_pattern;
 
   // Byte j of a masked op follows pattern bit j mod 4
   for (genvar j = 0; j < MASK_W; j++) begin : g_pattern_byte
@@ -260,7 +267,7 @@ module cmb_collar
     end
   end
 
-  assign write_bytes = op_q.mask ? pattern_bytes : ALL_BYTES;
+  assign write_bytes = (op_q.mask && !tran_on) ? pattern_bytes : ALL_BYTES;
 
   // ---------------------------------------------------------------------------
   // Stage 3: macro input register
@@ -336,43 +343,31 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Stage 4: read data capture and expected data
 
-  cmb_bg_gen #(
-      .WIDTH     (WIDTH),
-      .MUX       (MUX),
-      .ODD_MIRROR(MT.odd_mirror)
-  ) u_expect_bg (
-      .set  (read_expect[LATENCY].set),
-      .index(read_expect[LATENCY].index),
-      .src  (read_expect[LATENCY].src),
-      .row  (read_expect[LATENCY].row),
-      .col  (read_expect[LATENCY].col),
-      .data (expect_bg)
+  cmb_expect_gen #(
+      .TYPE(TYPE)
+  ) u_expect (
+      .set    (read_expect[LATENCY].set),
+      .index  (read_expect[LATENCY].index),
+      .src    (read_expect[LATENCY].src),
+      .row    (read_expect[LATENCY].row),
+      .col    (read_expect[LATENCY].col),
+      .mask   (read_expect[LATENCY].mask),
+      .pattern(read_expect[LATENCY].pattern),
+      .data   (expect_data)
   );
-
-  // A masked read expects the inverse in the bytes its pattern leaves out
-  if (MASK_BYTES != 0) begin : g_expect_mask
-    for (genvar i = 0; i < WIDTH; i++) begin : g_bit
-      localparam int unsigned PATTERN_BIT = (i / BYTE_BITS) % PATTERN_W;
-
-      assign expect_keep[i] = !read_expect[LATENCY].mask
-                           || read_expect[LATENCY].pattern[PATTERN_BIT];
-    end
-  end else begin : g_expect_plain
-    assign expect_keep = '1;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       capture_valid <= 1'b0;
     end else begin
-      capture_valid <= read_valid[LATENCY];
+      capture_valid <= read_valid[LATENCY] && !tran_lead;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_valid[LATENCY]) begin
       capture_data   <= mem.rd_data[WIDTH-1:0];
-      capture_expect <= expect_bg ^ ~expect_keep;
+      capture_expect <= tran_on ? tran_expect : expect_data;
       capture_log    <= read_log[LATENCY];
     end
   end
@@ -407,6 +402,46 @@ module cmb_collar
   assign result_log = log_tag_t'(result_tag);
 
   // ---------------------------------------------------------------------------
+  // Transparent datapath, in transparent-capable types only
+
+  if (is_transparent(TYPE)) begin : g_tran
+    cmb_tran_path #(
+        .TYPE(TYPE)
+    ) u_tran (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (op.clear),
+        .launch        (pass_begin),
+        .enable        (op.transparent),
+        .aborting      (op.aborting),
+        .session       (session),
+        .pass_start    (pass_start),
+        .pend_signature(pend_desc.signature),
+        .pend_order    (pend_desc.order),
+        .pend_restore  (pend_desc.restore),
+        .cur_elem      (cur_elem),
+        .issue         (issue),
+        .read_issue    (read_issue),
+        .op_q          (op_q),
+        .read_valid    (read_valid),
+        .rd_data       (mem.rd_data[WIDTH-1:0]),
+        .write_data    (tran_write),
+        .lead_return   (tran_lead),
+        .expect_data   (tran_expect),
+        .busy          (tran_busy),
+        .fail          (tran_fail),
+        .mute          (tran_mute),
+        .record_valid  (tran_record),
+        .record_entry  (tran_entry)
+    );
+
+    assign tran_on = op.transparent;
+  end else begin : g_no_tran
+    assign {tran_on, tran_write, tran_lead, tran_expect, tran_busy, tran_fail, tran_mute,
+            tran_record, tran_entry} = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Fail queue towards the diagnosis log
 
   assign fail_entry = '{
@@ -420,7 +455,8 @@ module cmb_collar
       };
 
   cmb_fail_fifo #(
-      .LATENCY(LATENCY)
+      .LATENCY  (LATENCY),
+      .SIGNATURE(is_transparent(TYPE))
   ) u_fail_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -429,6 +465,9 @@ module cmb_collar
       .result_valid(result_valid),
       .result_fail (result_fail),
       .result_entry(fail_entry),
+      .mute        (tran_mute),
+      .record_valid(tran_record),
+      .record_entry(tran_entry),
       .fail        (fail)
   );
 
@@ -452,127 +491,68 @@ module cmb_collar
   assign vector_fail = vector_valid && (vector != '0);
   assign vector_log  = log_tag_t'(vector_tag);
 
-  if (REPAIRABLE) begin : g_repair
-    logic    [DATA_W-1:0] fail_vector;
-    repair_t              ra_solution;
-    logic                 soft_load;
-
-    assign fail_vector = {{(DATA_W - WIDTH) {1'b0}}, vector};
-
-    cmb_ra #(
-        .TYPE(TYPE)
-    ) u_ra (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .start       (pass_begin),
-        .live        (repair_value),
-        .fail_valid  (vector_fail),
-        .fail_row    (vector_log.row),
-        .fail_vector (fail_vector),
-        .finish      (pass_end),
-        .done        (ra_done),
-        .new_alloc   (ra_new_alloc),
-        .unrepairable(ra_unrepairable),
-        .solution    (ra_solution)
-    );
-
-    assign soft_load = ra_done && soft_allowed;
-
-    cmb_repair_reg #(
-        .TYPE(TYPE)
-    ) u_repair_reg (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .soft_load   (soft_load),
-        .soft_value  (ra_solution),
-        .chain_update(chain_update),
-        .chain_value (chain_value),
-        .value       (repair_value)
-    );
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        analysing <= 1'b0;
-      end else if (pass_end) begin
-        analysing <= 1'b1;
-      end else if (ra_done) begin
-        analysing <= 1'b0;
-      end
-    end
-  end else begin : g_no_repair
-    // Without spares a failing pass has nothing to allocate, so it ends unrepairable
-    assign ra_done         = pass_end;
-    assign ra_new_alloc    = 1'b0;
-    assign ra_unrepairable = 1'b0;
-    assign repair_value    = '0;
-    assign analysing       = 1'b0;
-  end
-
-  // A pass cut short by ABORT is dropped, and a re-test needs a pass left
-  assign pass_limit = (op.max_passes == '0) ? PASS_W'(1) : op.max_passes;
-  assign soft_allowed = op.repair_mode && !pass_aborted && pass_fail && ra_new_alloc &&
-                        !ra_unrepairable && (passes < pass_limit);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pass_fail    <= 1'b0;
-      pass_aborted <= 1'b0;
-      passes       <= '0;
-      retest       <= 1'b0;
-      repaired     <= 1'b0;
-      unrepairable <= 1'b0;
-    end else if (op.clear) begin
-      pass_fail    <= 1'b0;
-      pass_aborted <= 1'b0;
-      passes       <= '0;
-      retest       <= 1'b0;
-      repaired     <= 1'b0;
-      unrepairable <= 1'b0;
-    end else if (pass_begin) begin
-      pass_fail    <= 1'b0;
-      pass_aborted <= op.aborting;
-      retest       <= 1'b0;
-      if (passes != PASSES_MAX) begin
-        passes <= passes + PASS_W'(1);
-      end
-    end else begin
-      if (vector_fail) begin
-        pass_fail <= 1'b1;
-      end
-      if (op.aborting && op.test_en) begin
-        pass_aborted <= 1'b1;
-      end
-      if (ra_done && op.repair_mode && !pass_aborted) begin
-        retest       <= soft_allowed;
-        repaired     <= !pass_fail && (passes > PASS_W'(1));
-        unrepairable <= pass_fail && !soft_allowed;
-      end
-    end
-  end
+  cmb_collar_repair #(
+      .TYPE(TYPE)
+  ) u_repair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (op.clear),
+      .test_en     (op.test_en),
+      .aborting    (op.aborting),
+      .repair_mode (op.repair_mode),
+      .max_passes  (op.max_passes),
+      .chain_update(chain_update),
+      .chain_value (chain_value),
+      .pass_begin  (pass_begin),
+      .pass_end    (pass_end),
+      .vector_fail (vector_fail),
+      .fail_row    (vector_log.row),
+      .fail_vector ({{(DATA_W - WIDTH) {1'b0}}, vector}),
+      .repair_value(repair_value),
+      .analysing   (analysing),
+      .pass_fail   (pass_fail),
+      .soft_allowed(soft_allowed),
+      .passes      (passes),
+      .retest      (retest),
+      .repaired    (repaired),
+      .unrepairable(unrepairable),
+      .rep_row_en  (mem.rep_row_en),
+      .rep_row     (mem.rep_row),
+      .rep_col_en  (mem.rep_col_en),
+      .rep_col_io  (mem.rep_col_io)
+  );
 
   // ---------------------------------------------------------------------------
   // Busy, mode and results
 
   // The analysis after a pass counts as busy in repair mode, so the context's done follows any
   // soft repair. Without repair mode its result is not used, and the test ends without waiting.
-  assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid;
+  assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid
+                   | tran_busy;
   assign busy = pipe_busy | pass_end | (analysing && op.repair_mode);
 
-  // Take the macro at once, but give it back only with nothing in flight
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      test_mode_q <= 1'b0;
-    end else if (op.test_en) begin
-      test_mode_q <= 1'b1;
-    end else if (!busy) begin
-      test_mode_q <= 1'b0;
-    end
-  end
-
-  // The mux follows the register alone, to keep the reset tree off some 300
-  // select bits. The macro leaves test mode at the first edge in reset, and an
-  // op already at its pins completes at that edge.
-  assign test_mode = test_mode_q;
+  // Test-mode register and handshake. The macro leaves test mode at the first edge in reset,
+  // and an op already at its pins completes at that edge.
+  cmb_grant_ctl u_grant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (op.clear),
+      .launch       (pass_begin),
+      .test_en      (op.test_en),
+      .busy         (busy),
+      .infield      (op.infield),
+      .aborting     (op.aborting),
+      .grant_expire (op.grant_expire),
+      .mem_grant    (mem_grant),
+      .test_mode    (test_mode),
+      .mem_req      (mem_req),
+      .take_part    (take_part),
+      .dropped      (grant_dropped),
+      .grant_wait   (op.grant_wait),
+      .grant_event  (op.grant_event),
+      .grant_timeout(op.result.grant_timeout),
+      .grant_lost   (op.result.grant_lost)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -589,57 +569,35 @@ module cmb_collar
         tested  <= 1'b1;
         session <= op.session;
       end
+      // A memory that never took its macro was not tested
+      if (grant_dropped) begin
+        tested <= 1'b0;
+      end
     end
   end
 
-  assign op.busy                 = busy;
-  assign op.fail                 = fail_sticky && !repaired;
-  assign op.retest               = retest;
-  assign op.result.tested        = tested;
-  assign op.result.fail          = fail_sticky;
-  assign op.result.session       = session;
-  assign op.result.col_fail      = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
-  assign op.result.repaired      = repaired;
-  assign op.result.unrepairable  = unrepairable;
-  assign op.result.passes        = passes;
-  assign op.result.grant_timeout = 1'b0;
-  assign op.result.grant_lost    = 1'b0;
-  assign op.grant_wait           = 1'b0;
-  assign op.grant_event          = 1'b0;
-  assign mem_req                 = 1'b0;
-  assign op.result.repair        = repair_value;
+  assign op.busy                = busy;
+  assign op.fail                = (fail_sticky || tran_fail) && !repaired;
+  assign op.retest              = retest;
+  assign op.result.tested       = tested;
+  assign op.result.fail         = fail_sticky || tran_fail;
+  assign op.result.session      = session;
+  assign op.result.col_fail     = {{(DATA_W - WIDTH) {1'b0}}, col_fail};
+  assign op.result.repaired     = repaired;
+  assign op.result.unrepairable = unrepairable;
+  assign op.result.passes       = passes;
+  assign op.result.repair       = repair_value;
 
   // ---------------------------------------------------------------------------
   // Macro pins
 
-  assign mem.rd_en               = test_mode ? mac_rd_en : func.rd_en;
-  assign mem.rd_addr             = test_mode ? mac_rd_addr : func.rd_addr;
-  assign mem.wr_en               = test_mode ? mac_wr_en : func.wr_en;
-  assign mem.wr_addr             = test_mode ? mac_wr_addr : func.wr_addr;
-  assign mem.wr_data             = test_mode ? mac_wr_data : func.wr_data;
-  assign mem.wr_mask             = test_mode ? mac_wr_mask : func.wr_mask;
+  assign mem.rd_en              = test_mode ? mac_rd_en : func.rd_en;
+  assign mem.rd_addr            = test_mode ? mac_rd_addr : func.rd_addr;
+  assign mem.wr_en              = test_mode ? mac_wr_en : func.wr_en;
+  assign mem.wr_addr            = test_mode ? mac_wr_addr : func.wr_addr;
+  assign mem.wr_data            = test_mode ? mac_wr_data : func.wr_data;
+  assign mem.wr_mask            = test_mode ? mac_wr_mask : func.wr_mask;
 
-  assign func.rd_data            = mem.rd_data;
-
-  // Repair port from the repair register in both modes; a retired spare is off
-  for (genvar i = 0; i < MAX_SPARE_ROWS; i++) begin : g_rep_row
-    if (i < MT.spare_rows) begin : g_used
-      assign mem.rep_row_en[i] = repair_value.rows[i].enable && !repair_value.rows[i].retired;
-      assign mem.rep_row[i]    = repair_value.rows[i].row;
-    end else begin : g_unused
-      assign mem.rep_row_en[i] = 1'b0;
-      assign mem.rep_row[i]    = '0;
-    end
-  end
-
-  for (genvar j = 0; j < MAX_SPARE_COLS; j++) begin : g_rep_col
-    if (j < MT.spare_cols) begin : g_used
-      assign mem.rep_col_en[j] = repair_value.cols[j].enable && !repair_value.cols[j].retired;
-      assign mem.rep_col_io[j] = repair_value.cols[j].io;
-    end else begin : g_unused
-      assign mem.rep_col_en[j] = 1'b0;
-      assign mem.rep_col_io[j] = '0;
-    end
-  end
+  assign func.rd_data           = mem.rd_data;
 
 endmodule

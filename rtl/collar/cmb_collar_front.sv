@@ -11,6 +11,7 @@ module cmb_collar_front
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      test_en,
+    input  logic                      transparent,
     input  logic                      desc_valid,
     input  desc_t                     desc,
     input  op_word_t                  op,
@@ -55,8 +56,14 @@ module cmb_collar_front
   always_comb begin
     pend_own_count = loop_iterations(TYPE, pend_desc.loop_mode, pend_desc.loop_count);
 
-    pend_take = elem_takes_part(TYPE, pend_desc.intra, pend_desc.intra_invert, pend_desc.has_mask,
-                                pend_desc.signature);
+    pend_take = elem_takes_part(
+      TYPE,
+      pend_desc.intra,
+      pend_desc.intra_invert,
+      pend_desc.has_mask,
+      pend_desc.signature,
+      transparent
+    );
     if (pend_desc.in_loop && pend_desc.iteration >= pend_own_count) begin
       pend_take = 1'b0;
     end

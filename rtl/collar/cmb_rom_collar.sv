@@ -17,10 +17,7 @@ module cmb_rom_collar
            cmb_fail_if.collar fail,
     output logic              test_mode,
     output logic              mem_req,
-    // The handshake is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              mem_grant,
-    /* verilator lint_on UNUSEDSIGNAL */
     // A ROM has no spares and sits on no chain segment
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic              chain_update,
@@ -94,10 +91,13 @@ module cmb_rom_collar
   logic                            record_valid;
   fail_entry_t                     record_entry;
 
+  // Handshake
+  logic                            take_part;
+  logic                            grant_dropped;
+
   // Results
   logic                            busy;
   logic                            pipe_busy;
-  logic                            test_mode_q;
   logic                            test_en_q;
   logic                            tested;
   logic        [    SESSION_W-1:0] session;
@@ -117,7 +117,8 @@ module cmb_rom_collar
   ) u_front (
       .clk          (clk),
       .rst_n        (rst_n),
-      .test_en      (op.test_en),
+      .test_en      (op.test_en && take_part),
+      .transparent  (1'b0),
       .desc_valid   (op.desc_valid),
       .desc         (op.desc),
       .op           (op.op),
@@ -208,6 +209,7 @@ module cmb_rom_collar
       .load     (pass_begin),
       .clear    (op.clear),
       .shift    (read_valid[LATENCY]),
+      .restart  (1'b0),
       .data     (mem.rd_data[WIDTH-1:0]),
       .signature(signature)
   );
@@ -333,18 +335,26 @@ module cmb_rom_collar
   assign pipe_busy = op_q.valid | mac_rd_en | read_pending;
   assign busy = pipe_busy | pass_end | verdict_due;
 
-  // Take the macro at once, but give it back only with nothing in flight
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      test_mode_q <= 1'b0;
-    end else if (op.test_en) begin
-      test_mode_q <= 1'b1;
-    end else if (!busy) begin
-      test_mode_q <= 1'b0;
-    end
-  end
-
-  assign test_mode = test_mode_q;
+  cmb_grant_ctl u_grant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (op.clear),
+      .launch       (pass_begin),
+      .test_en      (op.test_en),
+      .busy         (busy),
+      .infield      (op.infield),
+      .aborting     (op.aborting),
+      .grant_expire (op.grant_expire),
+      .mem_grant    (mem_grant),
+      .test_mode    (test_mode),
+      .mem_req      (mem_req),
+      .take_part    (take_part),
+      .dropped      (grant_dropped),
+      .grant_wait   (op.grant_wait),
+      .grant_event  (op.grant_event),
+      .grant_timeout(op.result.grant_timeout),
+      .grant_lost   (op.result.grant_lost)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -361,43 +371,42 @@ module cmb_rom_collar
         tested  <= 1'b1;
         session <= op.session;
       end
+      // A ROM that never took its macro was not tested
+      if (grant_dropped) begin
+        tested <= 1'b0;
+      end
     end
   end
 
-  assign repair_value            = '0;
+  assign repair_value           = '0;
 
-  assign op.busy                 = busy;
-  assign op.fail                 = fail_sticky;
-  assign op.retest               = 1'b0;
-  assign op.result.tested        = tested;
-  assign op.result.fail          = fail_sticky;
-  assign op.result.session       = session;
-  assign op.result.col_fail      = {{(DATA_W - WIDTH) {1'b0}}, signature};
-  assign op.result.repaired      = 1'b0;
-  assign op.result.unrepairable  = unrepairable;
-  assign op.result.passes        = passes;
-  assign op.result.grant_timeout = 1'b0;
-  assign op.result.grant_lost    = 1'b0;
-  assign op.grant_wait           = 1'b0;
-  assign op.grant_event          = 1'b0;
-  assign mem_req                 = 1'b0;
-  assign op.result.repair        = '0;
+  assign op.busy                = busy;
+  assign op.fail                = fail_sticky;
+  assign op.retest              = 1'b0;
+  assign op.result.tested       = tested;
+  assign op.result.fail         = fail_sticky;
+  assign op.result.session      = session;
+  assign op.result.col_fail     = {{(DATA_W - WIDTH) {1'b0}}, signature};
+  assign op.result.repaired     = 1'b0;
+  assign op.result.unrepairable = unrepairable;
+  assign op.result.passes       = passes;
+  assign op.result.repair       = '0;
 
   // ---------------------------------------------------------------------------
   // Macro pins: reads only, and the write port and repair port at 0 in both modes
 
-  assign mem.rd_en               = test_mode ? mac_rd_en : func.rd_en;
-  assign mem.rd_addr             = test_mode ? mac_rd_addr : func.rd_addr;
-  assign mem.wr_en               = 1'b0;
-  assign mem.wr_addr             = '0;
-  assign mem.wr_data             = '0;
-  assign mem.wr_mask             = '0;
+  assign mem.rd_en              = test_mode ? mac_rd_en : func.rd_en;
+  assign mem.rd_addr            = test_mode ? mac_rd_addr : func.rd_addr;
+  assign mem.wr_en              = 1'b0;
+  assign mem.wr_addr            = '0;
+  assign mem.wr_data            = '0;
+  assign mem.wr_mask            = '0;
 
-  assign func.rd_data            = mem.rd_data;
+  assign func.rd_data           = mem.rd_data;
 
-  assign mem.rep_row_en          = '0;
-  assign mem.rep_row             = '0;
-  assign mem.rep_col_en          = '0;
-  assign mem.rep_col_io          = '0;
+  assign mem.rep_row_en         = '0;
+  assign mem.rep_row            = '0;
+  assign mem.rep_col_en         = '0;
+  assign mem.rep_col_io         = '0;
 
 endmodule

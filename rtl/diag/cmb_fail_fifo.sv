@@ -2,11 +2,13 @@
 // the diagnosis mode and queued with the log tag they carried through the
 // pipeline, so each entry keeps the session captured at issue. The threshold
 // flag holds the group's contexts early enough that the fails still in flight
-// always fit; the depth is the slack plus the hold loop (doc/diag.rst).
+// always fit; the depth is the slack plus the hold loop (doc/diag.rst). A transparent
+// collar also queues its signature records, which first-fail does not filter.
 module cmb_fail_fifo
   import cmb_pkg::*;
 #(
-    parameter int unsigned LATENCY = 1
+    parameter int unsigned LATENCY   = 1,
+    parameter bit          SIGNATURE = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -15,12 +17,16 @@ module cmb_fail_fifo
     input logic              result_valid,
     input logic              result_fail,
     input fail_entry_t       result_entry,
+    input logic              mute,
+    input logic              record_valid,
+    input fail_entry_t       record_entry,
           cmb_fail_if.collar fail
 );
 
-  // Entries above which the threshold flag rises, and the queue depth
+  // Entries above which the threshold flag rises, and the queue depth. A signature record
+  // lands a cycle after the last read result of the hold loop.
   localparam int unsigned SLACK = 2;
-  localparam int unsigned HOLD_LOOP = 8 + LATENCY;
+  localparam int unsigned HOLD_LOOP = 8 + LATENCY + (SIGNATURE ? 1 : 0);
   localparam int unsigned DEPTH = SLACK + HOLD_LOOP;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -28,6 +34,8 @@ module cmb_fail_fifo
 
   diag_mode_e                mode;
   logic                      logged;
+  logic                      push_read;
+  logic                      push_record;
   logic                      push;
   logic                      pop;
   logic        [  PTR_W-1:0] wr_ptr;
@@ -35,7 +43,7 @@ module cmb_fail_fifo
   logic        [COUNT_W-1:0] count;
   logic        [COUNT_W-1:0] count_next;
   logic                      threshold;
-  fail_entry_t               storage    [DEPTH];
+  fail_entry_t               storage     [DEPTH];
 
   // Mode register at the collar end of the group's broadcast
   always_ff @(posedge clk) begin
@@ -49,10 +57,14 @@ module cmb_fail_fifo
   // Mode filter
   always_comb begin
     case (mode)
-      DIAG_FULL_LOG:   push = result_valid && result_fail;
-      DIAG_FIRST_FAIL: push = result_valid && result_fail && !logged;
-      default:         push = 1'b0;
+      DIAG_FULL_LOG:   push_read = result_valid && result_fail;
+      DIAG_FIRST_FAIL: push_read = result_valid && result_fail && !logged;
+      default:         push_read = 1'b0;
     endcase
+    push_read = push_read && !mute;
+    push_record = SIGNATURE && record_valid && !mute
+               && (mode == DIAG_FULL_LOG || mode == DIAG_FIRST_FAIL);
+    push = push_read || push_record;
   end
 
   // First fail of the session; a launch or START rearms it
@@ -61,7 +73,7 @@ module cmb_fail_fifo
       logged <= '0;
     end else if (clear || arm) begin
       logged <= '0;
-    end else if (push) begin
+    end else if (push_read) begin
       logged <= 1'b1;
     end
   end
@@ -90,7 +102,7 @@ module cmb_fail_fifo
 
   always_ff @(posedge clk) begin
     if (push) begin
-      storage[wr_ptr] <= result_entry;
+      storage[wr_ptr] <= push_record ? record_entry : result_entry;
     end
   end
 

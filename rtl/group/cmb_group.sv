@@ -79,6 +79,10 @@ module cmb_group
   logic [NC-1:0] collar_busy;
   logic [NC-1:0] collar_fail;
   logic [NC-1:0] collar_retest;
+  // The request leaves the group only once a context can run an in-field test
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NC-1:0] collar_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NC-1:0] retest;
   result_t [NC-1:0] collar_result;
   logic any_fail;
@@ -214,6 +218,10 @@ module cmb_group
     assign op_bus[c].repair_mode = repair_mode;
     assign op_bus[c].max_passes = max_passes;
     assign op_bus[c].golden = golden;
+    // No context drives a transparent or in-field run here, so the collars see neither
+    assign op_bus[c].transparent = 1'b0;
+    assign op_bus[c].infield = 1'b0;
+    assign op_bus[c].grant_expire = 1'b0;
 
     assign collar_busy[c] = op_bus[c].busy;
     assign collar_fail[c] = op_bus[c].fail;
@@ -260,6 +268,8 @@ module cmb_group
           .mem         (mem_bus[c].master),
           .fail        (fail_bus[c].collar),
           .test_mode   (mem_test[c]),
+          .mem_req     (collar_req[c]),
+          .mem_grant   (1'b0),
           .chain_update(collar_chain_update[c]),
           .chain_value (collar_chain_value[c]),
           .repair_value(collar_repair_value[c])
@@ -275,6 +285,8 @@ module cmb_group
           .mem         (mem_bus[c].master),
           .fail        (fail_bus[c].collar),
           .test_mode   (mem_test[c]),
+          .mem_req     (collar_req[c]),
+          .mem_grant   (1'b0),
           .chain_update(collar_chain_update[c]),
           .chain_value (collar_chain_value[c]),
           .repair_value(collar_repair_value[c])

@@ -46,6 +46,7 @@ module cmb_ra_pass_formal
   cmb_fail_if fail ();
 
   logic    test_mode;
+  logic    mem_req;
   repair_t repair_value;
 
   cmb_collar #(
@@ -58,6 +59,8 @@ module cmb_ra_pass_formal
       .mem         (mem),
       .fail        (fail),
       .test_mode   (test_mode),
+      .mem_req     (mem_req),
+      .mem_grant   (1'b0),
       .chain_update(chain_update),
       .chain_value (chain_value),
       .repair_value(repair_value)
@@ -184,6 +187,9 @@ module cmb_ra_pass_formal
   assign op.session = '0;
   assign op.repair_mode = repair_mode;
   assign op.max_passes = max_passes;
+  assign op.transparent = 1'b0;
+  assign op.infield = 1'b0;
+  assign op.grant_expire = 1'b0;
 
   // Environment: one mode and one watched cell of the type for the trace, and a repair load only
   // at power-up

@@ -11,6 +11,10 @@
 ../../../rtl/collar/cmb_compare.sv
 ../../../rtl/diag/cmb_fail_fifo.sv
 ../../../rtl/collar/cmb_collar_front.sv
+../../../rtl/collar/cmb_expect_gen.sv
+../../../rtl/collar/cmb_tran_path.sv
+../../../rtl/collar/cmb_grant_ctl.sv
+../../../rtl/collar/cmb_collar_repair.sv
 ../../../rtl/collar/cmb_collar.sv
 ../../../rtl/collar/cmb_misr.sv
 ../../../rtl/collar/cmb_rom_collar.sv

@@ -73,6 +73,8 @@ module tb_collar_pair;
       .mem         (mem_bus.master),
       .fail        (fail_bus.collar),
       .test_mode   (test_mode),
+      .mem_req     (),
+      .mem_grant   (1'b0),
       .chain_update(1'b0),
       .chain_value ('0),
       .repair_value()
@@ -88,6 +90,8 @@ module tb_collar_pair;
       .mem         (single_mem_bus.master),
       .fail        (single_fail_bus.collar),
       .test_mode   (single_test_mode),
+      .mem_req     (),
+      .mem_grant   (1'b0),
       .chain_update(1'b0),
       .chain_value ('0),
       .repair_value()
@@ -130,6 +134,12 @@ module tb_collar_pair;
   assign single_op_bus.repair_mode  = op_bus.repair_mode;
   assign single_op_bus.max_passes   = op_bus.max_passes;
   assign single_op_bus.golden       = 1'b0;
+  assign single_op_bus.transparent  = 1'b0;
+  assign single_op_bus.infield      = 1'b0;
+  assign single_op_bus.grant_expire = 1'b0;
+  assign op_bus.transparent         = 1'b0;
+  assign op_bus.infield             = 1'b0;
+  assign op_bus.grant_expire        = 1'b0;
   assign single_fail_bus.diag_mode  = DIAG_GONOGO;
   assign single_fail_bus.pop        = single_fail_bus.valid;
 

@@ -45,6 +45,8 @@ module tb_collar_take_part;
     .mem      (mem_bus.master),
     .fail        (fail_bus.collar),
     .test_mode   (test_mode),
+    .mem_req     (),
+    .mem_grant   (1'b0),
     .chain_update(1'b0),
     .chain_value ('0),
     .repair_value()
@@ -61,6 +63,8 @@ module tb_collar_take_part;
     .mem         (rom_mem_bus.master),
     .fail        (rom_fail_bus.collar),
     .test_mode   (rom_test_mode),
+    .mem_req     (),
+    .mem_grant   (1'b0),
     .chain_update(1'b0),
     .chain_value ('0),
     .repair_value()
@@ -105,12 +109,19 @@ module tb_collar_take_part;
   assign rom_op_bus.repair_mode = op_bus.repair_mode;
   assign rom_op_bus.max_passes  = op_bus.max_passes;
   assign rom_op_bus.golden      = 1'b0;
+  assign rom_op_bus.transparent  = 1'b0;
+  assign rom_op_bus.infield      = 1'b0;
+  assign rom_op_bus.grant_expire = 1'b0;
+  assign op_bus.transparent      = 1'b0;
+  assign op_bus.infield          = 1'b0;
+  assign op_bus.grant_expire     = 1'b0;
 
+  // The pins hold whatever the flops power up with until the first edge in reset
   always @(posedge clk) begin
-    if (mem_bus.wr_en) writes++;
-    if (test_mode && mem_bus.rd_en) reads++;
-    if (rom_mem_bus.wr_en) rom_writes++;
-    if (rom_test_mode && rom_mem_bus.rd_en) rom_reads++;
+    if (rst_n && mem_bus.wr_en) writes++;
+    if (rst_n && test_mode && mem_bus.rd_en) reads++;
+    if (rst_n && rom_mem_bus.wr_en) rom_writes++;
+    if (rst_n && rom_test_mode && rom_mem_bus.rd_en) rom_reads++;
     cycles++;
     if (cycles > WATCHDOG) begin
       $error("watchdog: no end after %0d cycles", WATCHDOG);

@@ -1,0 +1,330 @@
+// Transparent datapath of a transparent-capable SRAM collar. The read marked lead at each word
+// captures the content c, and the later ops at that word work on c XOR their pattern: a write
+// drives it and a read expects it. The c of every lead read is compressed into the prediction
+// register of its order in a signature pass, or into the element signature E in a march pass,
+// and E is compared with its prediction once the pass's last step has been issued.
+module cmb_tran_path
+  import cmb_pkg::*;
+#(
+    parameter int unsigned TYPE = 0
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    clear,
+    input  logic                                    launch,
+    input  logic                                    enable,
+    input  logic                                    aborting,
+    input  logic        [            SESSION_W-1:0] session,
+    // Pass, loaded with the front's current pass
+    input  logic                                    pass_start,
+    input  logic                                    pend_signature,
+    input  order_e                                  pend_order,
+    input  logic                                    pend_restore,
+    input  logic        [           ELEM_IDX_W-1:0] cur_elem,
+    // Issue stage and read pipe of the collar
+    input  logic                                    issue,
+    input  logic                                    read_issue,
+    // The op's valid, write, mask and index bits are the collar's business
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_word_t                                op_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [MEM_TYPES[TYPE].latency:0] read_valid,
+    input  logic        [MEM_TYPES[TYPE].width-1:0] rd_data,
+    output logic        [MEM_TYPES[TYPE].width-1:0] write_data,
+    output logic                                    lead_return,
+    output logic        [MEM_TYPES[TYPE].width-1:0] expect_data,
+    // Verdicts and records
+    output logic                                    busy,
+    output logic                                    fail,
+    output logic                                    mute,
+    output logic                                    record_valid,
+    output fail_entry_t                             record_entry
+);
+
+  localparam mem_type_t MT = MEM_TYPES[TYPE];
+  localparam int unsigned WIDTH = MT.width;
+  localparam int unsigned DEPTH = MT.depth;
+  localparam int unsigned LATENCY = MT.latency;
+  localparam logic [DATA_W-1:0] POLY_FULL = sig_poly(TYPE);
+  localparam logic [DATA_W-1:0] SEED_FULL = sig_seed(TYPE);
+  localparam logic [WIDTH-1:0] POLY = POLY_FULL[WIDTH-1:0];
+  localparam logic [WIDTH-1:0] SEED = SEED_FULL[WIDTH-1:0];
+  localparam int unsigned STEP_W = $clog2(DEPTH + 1);
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(DEPTH - 1);
+  localparam int unsigned RECORD_DIFF_W = 32;
+  localparam int unsigned DIFF_W = (WIDTH < RECORD_DIFF_W) ? WIDTH : RECORD_DIFF_W;
+
+  // Cycles from the final op at the issue stage to the compare. The compare reads E in the only
+  // cycle in which the pass's last lead read is in and the next pass's first one is not yet.
+  localparam int unsigned CLOSE_DELAY = LATENCY + 3;
+
+  if (!is_transparent(TYPE)) begin : g_bad_type
+    $error("cmb_tran_path: TYPE must be transparent-capable");
+  end
+
+  typedef enum logic [1:0] {
+    TARGET_E    = 2'd0,
+    TARGET_UP   = 2'd1,
+    TARGET_DOWN = 2'd2
+  } target_e;
+
+  typedef struct packed {
+    logic    lead;
+    logic    seed;
+    target_e target;
+    logic    invert;
+  } lead_tag_t;
+
+  // Current pass
+  logic                          pass_signature;
+  order_e                        pass_order;
+  logic                          pass_restore;
+  logic      [       STEP_W-1:0] steps;
+  logic      [       STEP_W-1:0] step_now;
+  logic                          final_op;
+
+  // Lead reads
+  lead_tag_t                     tags            [LATENCY+1];
+  logic      [        WIDTH-1:0] content;
+  logic                          compress;
+  logic                          compress_seed;
+  target_e                       compress_target;
+  logic      [        WIDTH-1:0] sig_up;
+  logic      [        WIDTH-1:0] sig_down;
+  logic      [        WIDTH-1:0] sig_elem;
+
+  // Verdict
+  logic      [  CLOSE_DELAY-1:0] closing;
+  order_e                        close_order;
+  logic                          close_restore;
+  logic      [   ELEM_IDX_W-1:0] close_elem;
+  logic      [        WIDTH-1:0] prediction;
+  logic                          verdict_due;
+  logic                          verdict_fail;
+  logic                          verdict_restore;
+  logic      [   ELEM_IDX_W-1:0] verdict_elem;
+  logic      [       DIFF_W-1:0] verdict_diff;
+  logic      [RECORD_DIFF_W-1:0] record_diff;
+  logic                          mute_q;
+
+  // ---------------------------------------------------------------------------
+  // Pass and step count
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_signature <= 1'b0;
+      pass_order     <= ORDER_UP;
+      pass_restore   <= 1'b0;
+    end else if (pass_start) begin
+      pass_signature <= pend_signature;
+      pass_order     <= (pend_order == ORDER_DOWN) ? ORDER_DOWN : ORDER_UP;
+      pass_restore   <= pend_restore;
+    end
+  end
+
+  // A pass cut short by ABORT never issues its final step, so it is never compared
+  assign step_now = op_q.first ? '0 : steps;
+  assign final_op = enable && issue && op_q.last && !pass_signature && (step_now == LAST_STEP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      steps <= '0;
+    end else if (issue) begin
+      steps <= op_q.last ? step_now + STEP_W'(1) : step_now;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write data and lead tags
+
+  assign write_data = content ^ {WIDTH{op_q.src == SRC_ND}};
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      tags[0] <= '{
+          lead: enable && op_q.lead,
+          seed: op_q.first,
+          target:
+          !
+          pass_signature
+          ?
+          TARGET_E
+          : (
+          pass_order == ORDER_DOWN
+          ) ?
+          TARGET_DOWN
+          :
+          TARGET_UP,
+          invert: op_q.src == SRC_ND
+      };
+    end
+    for (int unsigned k = 1; k <= LATENCY; k++) begin
+      if (read_valid[k-1]) begin
+        tags[k] <= tags[k-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Capture and expected data
+
+  assign lead_return = read_valid[LATENCY] && tags[LATENCY].lead;
+  assign expect_data = content ^ {WIDTH{tags[LATENCY].invert}};
+
+  always_ff @(posedge clk) begin
+    if (lead_return) begin
+      content <= rd_data ^ {WIDTH{tags[LATENCY].invert}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compress        <= 1'b0;
+      compress_seed   <= 1'b0;
+      compress_target <= TARGET_E;
+    end else begin
+      compress <= lead_return;
+      if (lead_return) begin
+        compress_seed   <= tags[LATENCY].seed;
+        compress_target <= tags[LATENCY].target;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prediction registers and element signature
+
+  cmb_misr #(
+      .WIDTH(WIDTH),
+      .POLY (POLY),
+      .SEED (SEED)
+  ) u_sig_up (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (1'b0),
+      .clear    (clear),
+      .shift    (compress && compress_target == TARGET_UP),
+      .restart  (compress_seed),
+      .data     (content),
+      .signature(sig_up)
+  );
+
+  cmb_misr #(
+      .WIDTH(WIDTH),
+      .POLY (POLY),
+      .SEED (SEED)
+  ) u_sig_down (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (1'b0),
+      .clear    (clear),
+      .shift    (compress && compress_target == TARGET_DOWN),
+      .restart  (compress_seed),
+      .data     (content),
+      .signature(sig_down)
+  );
+
+  cmb_misr #(
+      .WIDTH(WIDTH),
+      .POLY (POLY),
+      .SEED (SEED)
+  ) u_sig_elem (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (1'b0),
+      .clear    (clear),
+      .shift    (compress && compress_target == TARGET_E),
+      .restart  (compress_seed),
+      .data     (content),
+      .signature(sig_elem)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Element compare
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closing <= '0;
+    end else begin
+      closing <= {closing[CLOSE_DELAY-2:0], final_op};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_op) begin
+      close_order   <= pass_order;
+      close_restore <= pass_restore;
+      close_elem    <= cur_elem;
+    end
+  end
+
+  assign prediction = (close_order == ORDER_DOWN) ? sig_down : sig_up;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_due <= 1'b0;
+    end else begin
+      verdict_due <= closing[CLOSE_DELAY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (closing[CLOSE_DELAY-1]) begin
+      verdict_fail    <= sig_elem != prediction;
+      verdict_diff    <= DIFF_W'(sig_elem ^ prediction);
+      verdict_restore <= close_restore;
+      verdict_elem    <= close_elem;
+    end
+  end
+
+  // The record goes out a cycle after the verdict, in the slot of the next pass's first read,
+  // which is a lead read and makes no record of its own
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail         <= 1'b0;
+      record_valid <= 1'b0;
+    end else begin
+      record_valid <= verdict_due && verdict_fail && !verdict_restore;
+      if (clear) begin
+        fail <= 1'b0;
+      end else if (verdict_due && verdict_fail) begin
+        fail <= 1'b1;
+      end
+    end
+  end
+
+  assign record_diff = RECORD_DIFF_W'(verdict_diff);
+
+  // The verdict registers hold until the next pass's compare, so the entry needs no register
+  assign record_entry = '{
+          session: session,
+          addr: record_diff[12:0],
+          elem: verdict_elem,
+          iteration: '0,
+          op_index: '0,
+          paired: 1'b1,
+          syndrome: '{
+              low_bit: record_diff[20:13],
+              high_bit: record_diff[28:21],
+              count: {1'b0, record_diff[31:29]}
+          }
+      };
+
+  assign busy = compress | (|closing) | verdict_due | record_valid;
+
+  // ---------------------------------------------------------------------------
+  // No records from the ABORT on
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      mute_q <= 1'b0;
+    end else if (launch) begin
+      mute_q <= enable && aborting;
+    end else if (enable && aborting) begin
+      mute_q <= 1'b1;
+    end
+  end
+
+  assign mute = mute_q || (enable && aborting);
+
+endmodule
