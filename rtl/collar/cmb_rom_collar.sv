@@ -16,6 +16,8 @@ module cmb_rom_collar
            cmb_mem_if.master  mem,
            cmb_fail_if.collar fail,
     output logic              test_mode,
+    output logic              mem_req,
+    input  logic              mem_grant,
     // A ROM has no spares and sits on no chain segment
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic              chain_update,
@@ -89,10 +91,13 @@ module cmb_rom_collar
   logic                            record_valid;
   fail_entry_t                     record_entry;
 
+  // Handshake
+  logic                            take_part;
+  logic                            grant_dropped;
+
   // Results
   logic                            busy;
   logic                            pipe_busy;
-  logic                            test_mode_q;
   logic                            test_en_q;
   logic                            tested;
   logic        [    SESSION_W-1:0] session;
@@ -112,7 +117,8 @@ module cmb_rom_collar
   ) u_front (
       .clk          (clk),
       .rst_n        (rst_n),
-      .test_en      (op.test_en),
+      .test_en      (op.test_en && take_part),
+      .transparent  (1'b0),
       .desc_valid   (op.desc_valid),
       .desc         (op.desc),
       .op           (op.op),
@@ -203,6 +209,7 @@ module cmb_rom_collar
       .load     (pass_begin),
       .clear    (op.clear),
       .shift    (read_valid[LATENCY]),
+      .restart  (1'b0),
       .data     (mem.rd_data[WIDTH-1:0]),
       .signature(signature)
   );
@@ -328,18 +335,26 @@ module cmb_rom_collar
   assign pipe_busy = op_q.valid | mac_rd_en | read_pending;
   assign busy = pipe_busy | pass_end | verdict_due;
 
-  // Take the macro at once, but give it back only with nothing in flight
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      test_mode_q <= 1'b0;
-    end else if (op.test_en) begin
-      test_mode_q <= 1'b1;
-    end else if (!busy) begin
-      test_mode_q <= 1'b0;
-    end
-  end
-
-  assign test_mode = test_mode_q;
+  cmb_grant_ctl u_grant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (op.clear),
+      .launch       (pass_begin),
+      .test_en      (op.test_en),
+      .busy         (busy),
+      .infield      (op.infield),
+      .aborting     (op.aborting),
+      .grant_expire (op.grant_expire),
+      .mem_grant    (mem_grant),
+      .test_mode    (test_mode),
+      .mem_req      (mem_req),
+      .take_part    (take_part),
+      .dropped      (grant_dropped),
+      .grant_wait   (op.grant_wait),
+      .grant_event  (op.grant_event),
+      .grant_timeout(op.result.grant_timeout),
+      .grant_lost   (op.result.grant_lost)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -355,6 +370,10 @@ module cmb_rom_collar
       if (op.test_en && !test_en_q) begin
         tested  <= 1'b1;
         session <= op.session;
+      end
+      // A ROM that never took its macro was not tested
+      if (grant_dropped) begin
+        tested <= 1'b0;
       end
     end
   end
