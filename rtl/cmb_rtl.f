@@ -44,6 +44,8 @@ diag/cmb_rr_arbiter.sv
 diag/cmb_fail_collect.sv
 group/cmb_seq_pkg.sv
 group/cmb_seq_walker.sv
+group/cmb_seq_grant.sv
+group/cmb_seq_restore.sv
 group/cmb_seq_context.sv
 group/cmb_group_seq.sv
 group/cmb_group.sv

@@ -35,7 +35,9 @@ module cmb_group
     output logic [NUM_COLLARS-1:0][MAX_SPARE_ROWS-1:0]            mem_rep_row_en,
     output logic [NUM_COLLARS-1:0][MAX_SPARE_ROWS-1:0][ROW_W-1:0] mem_rep_row,
     output logic [NUM_COLLARS-1:0][MAX_SPARE_COLS-1:0]            mem_rep_col_en,
-    output logic [NUM_COLLARS-1:0][MAX_SPARE_COLS-1:0][ IO_W-1:0] mem_rep_col_io
+    output logic [NUM_COLLARS-1:0][MAX_SPARE_COLS-1:0][ IO_W-1:0] mem_rep_col_io,
+    output logic [NUM_COLLARS-1:0]                                mem_req,
+    input  logic [NUM_COLLARS-1:0]                                mem_grant
 );
 
   localparam int unsigned NC = NUM_COLLARS;
@@ -65,6 +67,7 @@ module cmb_group
   logic [NUM_CONTEXTS-1:0] ctx_test;
   logic [NUM_CONTEXTS-1:0] ctx_done;
   logic [NUM_CONTEXTS-1:0] ctx_hold;
+  logic [NUM_CONTEXTS-1:0] ctx_grant_expire;
 
   logic [NC-1:0] member;
   logic [NC-1:0][CTX_W-1:0] select;
@@ -75,10 +78,17 @@ module cmb_group
   logic repair_mode;
   logic [PASS_W-1:0] max_passes;
   logic golden;
+  logic transparent;
+  logic infield;
+  logic [GRANT_TIMEOUT_W-1:0] grant_timeout;
 
   logic [NC-1:0] collar_busy;
   logic [NC-1:0] collar_fail;
   logic [NC-1:0] collar_retest;
+  logic [NC-1:0] collar_grant_wait;
+  logic [NC-1:0] collar_grant_event;
+  logic [COLLAR_W:0] event_count;
+  logic [COLLAR_W:0] grant_events;
   logic [NC-1:0] retest;
   result_t [NC-1:0] collar_result;
   logic any_fail;
@@ -145,25 +155,30 @@ module cmb_group
   cmb_group_seq #(
       .GROUP(GROUP)
   ) u_seq (
-      .clk           (clk),
-      .rst_n         (seq_rst_n),
-      .test_start    (clear),
-      .launch        (launch.launch),
-      .launch_ctx    (launch.launch_ctx),
-      .launch_collars(launch.launch_collars),
-      .hold          (ctx_hold),
-      .abort_req     (launch.abort),
-      .collar_busy   (collar_busy),
-      .collar_test   (mem_test),
-      .prog          (prog),
-      .ctx_op        (ctx_op),
-      .ctx_desc_valid(ctx_desc_valid),
-      .ctx_desc      (ctx_desc),
-      .ctx_test      (ctx_test),
-      .ctx_busy      (launch.ctx_busy),
-      .ctx_done      (ctx_done),
-      .held          (seq_held),
-      .stopped       (seq_stopped)
+      .clk             (clk),
+      .rst_n           (seq_rst_n),
+      .test_start      (clear),
+      .launch          (launch.launch),
+      .launch_ctx      (launch.launch_ctx),
+      .launch_collars  (launch.launch_collars),
+      .hold            (ctx_hold),
+      .abort_req       (launch.abort),
+      .transparent     (transparent),
+      .infield         (infield),
+      .grant_timeout   (grant_timeout),
+      .collar_busy     (collar_busy),
+      .collar_test     (mem_test),
+      .collar_wait     (collar_grant_wait),
+      .prog            (prog),
+      .ctx_op          (ctx_op),
+      .ctx_desc_valid  (ctx_desc_valid),
+      .ctx_desc        (ctx_desc),
+      .ctx_test        (ctx_test),
+      .ctx_grant_expire(ctx_grant_expire),
+      .ctx_busy        (launch.ctx_busy),
+      .ctx_done        (ctx_done),
+      .held            (seq_held),
+      .stopped         (seq_stopped)
   );
 
   assign launch.held = seq_held;
@@ -182,12 +197,18 @@ module cmb_group
       repair_mode <= 1'b0;
       max_passes <= '0;
       golden <= 1'b0;
+      transparent <= 1'b0;
+      infield <= 1'b0;
+      grant_timeout <= '0;
     end else begin
       clear <= launch.test_start;
       aborting <= launch.abort;
       repair_mode <= launch.repair_mode;
       max_passes <= launch.max_passes;
       golden <= launch.golden;
+      transparent <= launch.transparent;
+      infield <= launch.infield;
+      grant_timeout <= launch.grant_timeout;
       for (int unsigned c = 0; c < NC; c++) begin
         test_en[c] <= member[c] && ctx_test[select[c]];
         if (member[c] && ctx_done[select[c]]) begin
@@ -214,12 +235,17 @@ module cmb_group
     assign op_bus[c].repair_mode = repair_mode;
     assign op_bus[c].max_passes = max_passes;
     assign op_bus[c].golden = golden;
+    assign op_bus[c].transparent = transparent;
+    assign op_bus[c].infield = infield;
+    assign op_bus[c].grant_expire = member[c] && ctx_grant_expire[select[c]];
 
     assign collar_busy[c] = op_bus[c].busy;
     assign collar_fail[c] = op_bus[c].fail;
     assign collar_retest[c] = op_bus[c].retest;
     assign collar_result[c] = op_bus[c].result;
     assign collar_threshold[c] = fail_bus[c].threshold;
+    assign collar_grant_wait[c] = member[c] && op_bus[c].grant_wait;
+    assign collar_grant_event[c] = op_bus[c].grant_event;
 
     // Functional side
     assign func_bus[c].rd_en = func_rd_en[c];
@@ -282,6 +308,9 @@ module cmb_group
     end
   end
 
+  // Request and grant: no collar drives the handshake yet
+  assign mem_req = '0;
+
   // Repair chain: commands and si are registered here because the chain
   // crosses the floorplan. Bits move from the last repairable collar towards
   // the first, whose segment drives so.
@@ -338,6 +367,24 @@ module cmb_group
   end
 
   assign launch.any_fail = any_fail;
+
+  // Grant events of this cycle, counted into a register
+  always_comb begin
+    event_count = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      event_count += (COLLAR_W + 1)'(collar_grant_event[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_events <= '0;
+    end else begin
+      grant_events <= event_count;
+    end
+  end
+
+  assign launch.grant_events = grant_events;
 
   // Re-tests of the batch whose context is done this cycle
   always_comb begin

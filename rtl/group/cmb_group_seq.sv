@@ -19,8 +19,13 @@ module cmb_group_seq
     input logic [NUM_CONTEXTS-1:0] hold,
     input logic                    abort_req,
 
+    input logic                       transparent,
+    input logic                       infield,
+    input logic [GRANT_TIMEOUT_W-1:0] grant_timeout,
+
     input logic [NUM_COLLARS-1:0] collar_busy,
     input logic [NUM_COLLARS-1:0] collar_test,
+    input logic [NUM_COLLARS-1:0] collar_wait,
 
     cmb_prog_if.requester prog,
 
@@ -28,6 +33,7 @@ module cmb_group_seq
     output logic     [NUM_CONTEXTS-1:0] ctx_desc_valid,
     output desc_t    [NUM_CONTEXTS-1:0] ctx_desc,
     output logic     [NUM_CONTEXTS-1:0] ctx_test,
+    output logic     [NUM_CONTEXTS-1:0] ctx_grant_expire,
     output logic     [NUM_CONTEXTS-1:0] ctx_busy,
     output logic     [NUM_CONTEXTS-1:0] ctx_done,
     output logic                        held,
@@ -39,10 +45,13 @@ module cmb_group_seq
   logic [NUM_COLLARS-1:0] launch_collars_q;
   logic [NUM_CONTEXTS-1:0] starting;
   logic [NUM_CONTEXTS-1:0] ctx_running;
+  logic [NUM_CONTEXTS-1:0] hold_live;
   logic [NUM_CONTEXTS-1:0] hold_q;
   logic abort_q;
+  logic restore_q;
   logic [NUM_COLLARS-1:0] collar_busy_q;
   logic [NUM_COLLARS-1:0] collar_test_q;
+  logic [NUM_COLLARS-1:0] collar_wait_q;
 
   logic [NUM_CONTEXTS-1:0] fetch_req;
   logic [NUM_CONTEXTS-1:0][ELEM_IDX_W-1:0] fetch_index;
@@ -60,6 +69,10 @@ module cmb_group_seq
   logic [NUM_CONTEXTS-1:0] winner;
   logic [CTX_W-1:0] winner_tag;
 
+  // In a transparent run an ABORT lifts every hold, its own included, and the contexts take
+  // it as a restore request instead
+  assign hold_live = (transparent && abort_req) ? '0 : hold;
+
   // Input registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,16 +81,20 @@ module cmb_group_seq
       launch_collars_q <= '0;
       hold_q <= '0;
       abort_q <= 1'b0;
+      restore_q <= 1'b0;
       collar_busy_q <= '0;
       collar_test_q <= '0;
+      collar_wait_q <= '0;
     end else begin
       launch_q <= launch;
       launch_ctx_q <= launch_ctx;
       launch_collars_q <= launch_collars;
-      hold_q <= hold;
-      abort_q <= abort_req;
+      hold_q <= hold_live;
+      abort_q <= abort_req && !transparent;
+      restore_q <= abort_req && transparent;
       collar_busy_q <= collar_busy;
       collar_test_q <= collar_test;
+      collar_wait_q <= collar_wait;
     end
   end
 
@@ -101,8 +118,13 @@ module cmb_group_seq
         .start_collars(launch_collars_q),
         .hold         (hold_q[k]),
         .abort_req    (abort_q),
+        .restore_req  (restore_q),
+        .transparent  (transparent),
+        .infield      (infield),
+        .grant_timeout(grant_timeout),
         .collar_busy  (collar_busy_q),
         .collar_test  (collar_test_q),
+        .collar_wait  (collar_wait_q),
         .fetch_req    (fetch_req[k]),
         .fetch_index  (fetch_index[k]),
         .fetch_take   (fetch_take[k]),
@@ -112,6 +134,7 @@ module cmb_group_seq
         .desc_valid   (ctx_desc_valid[k]),
         .desc         (ctx_desc[k]),
         .test_active  (ctx_test[k]),
+        .grant_expire (ctx_grant_expire[k]),
         .busy         (ctx_running[k]),
         .done         (ctx_done[k]),
         .held         (ctx_held[k]),

@@ -18,9 +18,15 @@ module cmb_seq_context
     input logic [NUM_COLLARS-1:0] start_collars,
     input logic                   hold,
     input logic                   abort_req,
+    input logic                   restore_req,
+
+    input logic                       transparent,
+    input logic                       infield,
+    input logic [GRANT_TIMEOUT_W-1:0] grant_timeout,
 
     input logic [NUM_COLLARS-1:0] collar_busy,
     input logic [NUM_COLLARS-1:0] collar_test,
+    input logic [NUM_COLLARS-1:0] collar_wait,
 
     output logic                   fetch_req,
     output logic  [ELEM_IDX_W-1:0] fetch_index,
@@ -32,6 +38,7 @@ module cmb_seq_context
     output logic     desc_valid,
     output desc_t    desc,
     output logic     test_active,
+    output logic     grant_expire,
 
     output logic busy,
     output logic done,
@@ -66,6 +73,21 @@ module cmb_seq_context
   pass_t plan;
   logic push;
   logic walk_stopped;
+  logic [GAP_W-1:0] write_gap_cycles;
+  logic [ADDR_W-1:0] depth_last;
+
+  // Grant wait and transparent ABORT
+  logic grant_open;
+  logic timed_out;
+  logic finishing;
+  logic restore_ok;
+  logic restore_clear;
+  logic restore_load;
+  pass_t restore_plan;
+  logic from_p0;
+  src_e p0_src;
+  logic restore_halt;
+  logic restore_active;
 
   // Pass queue, slot 0 the head and slots 1 and 2 behind it
   pass_t [SLOTS-1:0] slot;
@@ -91,6 +113,11 @@ module cmb_seq_context
   logic [DELAY_W-1:0] delay_units;
   logic [TICK_W-1:0] delay_ticks;
   logic pass_started;
+  logic at_lead;
+  logic [GAP_W-1:0] gap_left;
+  logic gap_block;
+  logic step_end;
+  logic delay_run;
   logic desc_allowed;
   logic desc_ripe;
   op_t head_op;
@@ -118,7 +145,7 @@ module cmb_seq_context
   logic released;
 
   assign launch_now = start && (state == CTX_IDLE);
-  assign stopping   = abort_seen || abort_req;
+  assign stopping   = abort_seen || abort_req || restore_halt || timed_out;
   assign batch_busy = |(collar_busy & batch);
   assign batch_test = |(collar_test & batch);
 
@@ -126,24 +153,73 @@ module cmb_seq_context
   cmb_seq_walker #(
       .GROUP(GROUP)
   ) u_walker (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .test_start      (test_start),
+      .launch          (launch_now),
+      .start_collars   (start_collars),
+      .idle            (state == CTX_IDLE),
+      .running         (state == CTX_RUN),
+      .stopping        (stopping || restore_active),
+      .transparent     (transparent),
+      .fetch_req       (fetch_req),
+      .fetch_index     (fetch_index),
+      .fetch_take      (fetch_take),
+      .elem_valid      (elem_valid),
+      .elem            (elem),
+      .room            (!queue_full),
+      .plan            (plan),
+      .push            (push),
+      .stopped         (walk_stopped),
+      .write_gap_cycles(write_gap_cycles),
+      .depth_last      (depth_last)
+  );
+
+  // Grant wait
+  cmb_seq_grant u_grant (
       .clk          (clk),
       .rst_n        (rst_n),
-      .test_start   (test_start),
-      .launch       (launch_now),
-      .start_collars(start_collars),
+      .start        (start),
       .idle         (state == CTX_IDLE),
-      .running      (state == CTX_RUN),
-      .stopping     (stopping),
-      .fetch_req    (fetch_req),
-      .fetch_index  (fetch_index),
-      .fetch_take   (fetch_take),
-      .elem_valid   (elem_valid),
-      .elem         (elem),
-      .room         (!queue_full),
-      .plan         (plan),
-      .push         (push),
-      .stopped      (walk_stopped)
+      .infield      (infield),
+      .grant_timeout(grant_timeout),
+      .batch_wait   (|(collar_wait & batch)),
+      .batch_test   (batch_test),
+      .open         (grant_open),
+      .expire       (grant_expire),
+      .timed_out    (timed_out)
   );
+
+  // Transparent ABORT and restore
+  cmb_seq_restore u_restore (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .launch        (launch_now),
+      .idle          (state == CTX_IDLE),
+      .running       (state == CTX_RUN),
+      .abort         (restore_req),
+      .issue         (issue),
+      .step_end      (step_end),
+      .pass_end      (pass_end),
+      .pass_started  (pass_started),
+      .at_lead       (at_lead),
+      .step          (step),
+      .depth_last    (depth_last),
+      .head_march    (head_march),
+      .head_write    (slot[0].has_write),
+      .head_write_src(slot[0].last_write_src),
+      .head_desc     (slot[0].desc),
+      .finishing     (finishing),
+      .issue_ok      (restore_ok),
+      .clear         (restore_clear),
+      .load          (restore_load),
+      .plan          (restore_plan),
+      .from_p0       (from_p0),
+      .p0_src        (p0_src),
+      .halt          (restore_halt)
+  );
+
+  assign restore_active = finishing || restore_load || restore_halt || (restore_req && busy);
 
   // Head of the queue
   assign head_op = slot[0].ops[op_index];
@@ -152,9 +228,11 @@ module cmb_seq_context
   assign head_end = slot_valid[0] && (slot[0].kind == KIND_END);
 
   assign issue = (state == CTX_RUN) && !stopping && !hold && head_march && slot_described[0]
-      && (pass_started || desc_ripe);
-  assign pass_end = issue && last_repeat && last_op && last_step;
-  assign delay_end = (state == CTX_RUN) && !stopping && head_delay && last_unit && last_tick;
+      && (pass_started || desc_ripe) && grant_open && !gap_block && restore_ok;
+  assign step_end = issue && last_repeat && last_op;
+  assign pass_end = step_end && last_step;
+  assign delay_run = (state == CTX_RUN) && !stopping && !finishing && head_delay;
+  assign delay_end = delay_run && last_unit && last_tick;
   assign pop = pass_end || delay_end;
 
   // Order behind the head
@@ -180,7 +258,8 @@ module cmb_seq_context
     desc_pick[younger] = ordered[2];
   end
 
-  assign desc_send = (state == CTX_RUN) && !stopping && desc_allowed && (desc_candidate != '0);
+  assign desc_send = (state == CTX_RUN) && !stopping && !finishing && desc_allowed
+      && (desc_candidate != '0);
 
   always_comb begin
     desc_next = '0;
@@ -210,6 +289,11 @@ module cmb_seq_context
       slot_valid_next[push_slot] = 1'b1;
       slot_described_next[push_slot] = 1'b0;
     end
+
+    // The restore pass enters an emptied queue as its head
+    if (restore_load) begin
+      slot_valid_next[0] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -218,7 +302,7 @@ module cmb_seq_context
       slot_described <= '0;
       behind_first <= 1'b0;
       queue_full <= 1'b0;
-    end else if (launch_now) begin
+    end else if (launch_now || restore_clear) begin
       slot_valid <= '0;
       slot_described <= '0;
       behind_first <= 1'b0;
@@ -236,7 +320,7 @@ module cmb_seq_context
   // The pop only loads the head. The slots behind it take a plan on push alone, and a plan
   // that a pop moves straight to the head lands in a slot that stays invalid.
   assign head_load   = pop || !slot_valid[0];
-  assign head_source = behind_any ? slot[older] : plan;
+  assign head_source = behind_any ? slot[older] : (restore_load ? restore_plan : plan);
 
   // The slots are data qualified by slot_valid, so they take no reset, which keeps the reset
   // tree off the whole pass queue
@@ -260,7 +344,7 @@ module cmb_seq_context
       delay_units <= '0;
       delay_ticks <= '0;
       pass_started <= 1'b0;
-    end else if (pop || (launch_now)) begin
+    end else if (pop || launch_now || restore_clear) begin
       step <= '0;
       op_index <= '0;
       repeat_count <= '0;
@@ -284,7 +368,7 @@ module cmb_seq_context
       end
 
       // A delay keeps counting under hold
-      if ((state == CTX_RUN) && !stopping && head_delay) begin
+      if (delay_run) begin
         if (last_tick) begin
           delay_ticks <= '0;
           delay_units <= delay_units + DELAY_W'(1);
@@ -325,7 +409,7 @@ module cmb_seq_context
         end
       end
 
-      if ((state == CTX_RUN) && !stopping && head_delay) begin
+      if (delay_run) begin
         if (last_tick) begin
           last_tick <= (slot[0].tick_last == '0);
           last_unit <= (delay_units + DELAY_W'(1) == slot[0].delay_last);
@@ -341,7 +425,7 @@ module cmb_seq_context
     if (!rst_n) begin
       desc_allowed <= 1'b0;
       desc_ripe <= 1'b0;
-    end else if (launch_now) begin
+    end else if (launch_now || restore_clear) begin
       desc_allowed <= 1'b1;
       desc_ripe <= 1'b0;
     end else begin
@@ -351,6 +435,33 @@ module cmb_seq_context
       end else if (issue && !pass_started) begin
         desc_allowed <= 1'b1;
       end
+    end
+  end
+
+  // First issue at each address, and the write gap in front of an element's first write at each
+  // step. The gap counts down in every idle cycle, held ones included.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at_lead   <= 1'b1;
+      gap_left  <= '0;
+      gap_block <= 1'b0;
+    end else if (head_load || launch_now || restore_clear) begin
+      at_lead   <= 1'b1;
+      gap_left  <= '0;
+      gap_block <= 1'b0;
+    end else if (issue) begin
+      at_lead <= last_repeat && last_op;
+      if (last_repeat && !last_op && slot[0].has_write
+          && (op_index + OP_INDEX_W'(1) == slot[0].first_write)) begin
+        gap_left  <= write_gap_cycles;
+        gap_block <= (write_gap_cycles != '0);
+      end else begin
+        gap_left  <= '0;
+        gap_block <= 1'b0;
+      end
+    end else if (gap_left != '0) begin
+      gap_left  <= gap_left - GAP_W'(1);
+      gap_block <= (gap_left != GAP_W'(1));
     end
   end
 
@@ -365,9 +476,10 @@ module cmb_seq_context
       if (issue) begin
         op.valid <= 1'b1;
         op.first <= !pass_started;
+        op.lead <= at_lead;
         op.last <= last_repeat && last_op;
         op.write <= head_op.write;
-        op.src <= head_op.src;
+        op.src <= (from_p0 && at_lead) ? p0_src : head_op.src;
         op.mask <= head_op.mask;
         op.op_index <= op_index;
       end
@@ -418,7 +530,7 @@ module cmb_seq_context
           abort_seen <= abort_seen || abort_req;
           // The last op has already passed the collars' test_en gate when test_active drops,
           // and each collar keeps its macro until its own ops have completed.
-          if (stopping || head_end) begin
+          if (stopping || (head_end && !restore_active)) begin
             state <= CTX_DRAIN;
             test_active <= 1'b0;
             test_wait <= '0;

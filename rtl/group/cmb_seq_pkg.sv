@@ -7,6 +7,7 @@ package cmb_seq_pkg;
   localparam int unsigned DELAY_W = 24;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned TICK_W = (1 << SHIFT_W) - 1;
+  localparam int unsigned GAP_W = 3;
 
   // One planned pass, a delay or the end of the program
   typedef struct packed {
@@ -18,6 +19,9 @@ package cmb_seq_pkg;
     logic [ADDR_W-1:0]     step_last;
     logic [DELAY_W-1:0]    delay_last;
     logic [TICK_W-1:0]     tick_last;
+    logic                  has_write;
+    logic [OP_INDEX_W-1:0] first_write;
+    src_e                  last_write_src;
   } pass_t;
 
 endpackage

@@ -18,6 +18,7 @@ module cmb_seq_walker
     input logic                   idle,
     input logic                   running,
     input logic                   stopping,
+    input logic                   transparent,
 
     output logic                   fetch_req,
     output logic  [ELEM_IDX_W-1:0] fetch_index,
@@ -25,10 +26,12 @@ module cmb_seq_walker
     input  logic                   elem_valid,
     input  elem_t                  elem,
 
-    input  logic  room,
-    output pass_t plan,
-    output logic  push,
-    output logic  stopped
+    input  logic               room,
+    output pass_t              plan,
+    output logic               push,
+    output logic               stopped,
+    output logic  [ GAP_W-1:0] write_gap_cycles,
+    output logic  [ADDR_W-1:0] depth_last
 );
 
   localparam int unsigned BY_DEPTH = 0;
@@ -98,6 +101,8 @@ module cmb_seq_walker
   logic [NUM_TYPES-1:0] deepest;
   logic [ADDR_W-1:0] barrier_last;
   logic [MAX_OPS-1:0] op_used;
+  logic [MAX_OPS-1:0] write_used;
+  logic [NUM_TYPES-1:0] deepest_present;
   logic has_mask;
   logic fresh_mask;
   loop_mode_e plan_loop_mode;
@@ -155,7 +160,7 @@ module cmb_seq_walker
     end
 
     assign fresh_takes[t] = elem_takes_part(
-        t, arrival.intra, arrival.intra_invert, fresh_mask, arrival.signature
+        t, arrival.intra, arrival.intra_invert, fresh_mask, arrival.signature, transparent
     );
     assign fresh_part[t] = present[t] && in_count[t] && fresh_takes[t];
 
@@ -164,6 +169,7 @@ module cmb_seq_walker
     assign next_in_count[t] = ({1'b0, iteration} + (ITER_W + 1)'(1)) < {1'b0, type_limit[t]};
 
     assign deepest[t] = takes_part[t] && !(|(takes_part & DEEPER));
+    assign deepest_present[t] = present[t] && !(|(present & DEEPER));
   end
 
   always_comb begin
@@ -174,6 +180,18 @@ module cmb_seq_walker
       batch_width |= widest[t] ? ITER_W'(MEM_TYPES[t].width) : '0;
       batch_levels |= widest[t] ? ITER_W'(type_levels(t)) : '0;
       barrier_last |= deepest[t] ? ADDR_W'(MEM_TYPES[t].depth - 1) : '0;
+    end
+  end
+
+  // Batch depth and write gap, for the transparent issuer and its restore pass
+  always_comb begin
+    depth_last = '0;
+    write_gap_cycles = '0;
+    for (int unsigned t = 0; t < NUM_TYPES; t++) begin
+      depth_last |= deepest_present[t] ? ADDR_W'(MEM_TYPES[t].depth - 1) : '0;
+      if (transparent && present[t] && (GAP_W'(write_gap(t)) > write_gap_cycles)) begin
+        write_gap_cycles = GAP_W'(write_gap(t));
+      end
     end
   end
 
@@ -189,6 +207,13 @@ module cmb_seq_walker
   always_comb begin
     for (int unsigned k = 0; k < MAX_OPS; k++) begin
       op_used[k] = (k < work_elem.op_count);
+    end
+  end
+
+  // Writes among the used ops. A signature element only reads.
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_OPS; k++) begin
+      write_used[k] = op_used[k] && work_elem.ops[k].write && !work_elem.signature;
     end
   end
 
@@ -233,6 +258,17 @@ module cmb_seq_walker
     plan.step_last = barrier_last;
     plan.delay_last = work_elem.delay_count - DELAY_W'(1);
     plan.tick_last = TICK_W'((1 << work_elem.delay_shift) - 1);
+    plan.has_write = (write_used != '0);
+    for (int k = MAX_OPS - 1; k >= 0; k--) begin
+      if (write_used[k]) begin
+        plan.first_write = OP_INDEX_W'(k);
+      end
+    end
+    for (int unsigned k = 0; k < MAX_OPS; k++) begin
+      if (write_used[k]) begin
+        plan.last_write_src = work_elem.ops[k].src;
+      end
+    end
   end
 
   assign plan_march = (work_elem.kind == KIND_MARCH) && (takes_part != '0);

@@ -83,6 +83,9 @@ module cmb_scheduler
     assign launch[g].repair_mode = ctrl.repair_mode;
     assign launch[g].max_passes = ctrl.max_passes;
     assign launch[g].golden = golden_q;
+    assign launch[g].transparent = ctrl.transparent;
+    assign launch[g].infield = ctrl.infield;
+    assign launch[g].grant_timeout = ctrl.grant_timeout;
     assign ctx_busy[g] = launch[g].ctx_busy;
     assign ctx_done[g] = launch[g].ctx_done;
     assign group_held[g] = launch[g].held;

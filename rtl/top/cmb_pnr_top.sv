@@ -47,6 +47,8 @@ module cmb_pnr_top
     input  logic [NUM_MEMS-1:0][DATA_W-1:0] func_wr_data,
     input  logic [NUM_MEMS-1:0][MASK_W-1:0] func_wr_mask,
     output logic [NUM_MEMS-1:0][DATA_W-1:0] func_rd_data,
+    output logic [NUM_MEMS-1:0]             mem_req,
+    input  logic [NUM_MEMS-1:0]             mem_grant,
 
     // Repair port of SPARE_MEM
     output logic [MAX_SPARE_ROWS-1:0]            rep_row_en,
@@ -100,6 +102,8 @@ module cmb_pnr_top
       .func_wr_data  (func_wr_data),
       .func_wr_mask  (func_wr_mask),
       .func_rd_data  (func_rd_data),
+      .mem_req       (mem_req),
+      .mem_grant     (mem_grant),
       .mem_test      (),
       .mem_rd_en     (mem_rd_en),
       .mem_rd_addr   (mem_rd_addr),

@@ -46,6 +46,8 @@ module cmb_top
     input  logic [NUM_MEMS-1:0][DATA_W-1:0] func_wr_data,
     input  logic [NUM_MEMS-1:0][MASK_W-1:0] func_wr_mask,
     output logic [NUM_MEMS-1:0][DATA_W-1:0] func_rd_data,
+    output logic [NUM_MEMS-1:0]             mem_req,
+    input  logic [NUM_MEMS-1:0]             mem_grant,
 
     // Macro side, per memory
     output logic [NUM_MEMS-1:0]                                mem_test,
@@ -249,7 +251,9 @@ module cmb_top
         .mem_rep_row_en(mem_rep_row_en[g*NC+:NC]),
         .mem_rep_row   (mem_rep_row[g*NC+:NC]),
         .mem_rep_col_en(mem_rep_col_en[g*NC+:NC]),
-        .mem_rep_col_io(mem_rep_col_io[g*NC+:NC])
+        .mem_rep_col_io(mem_rep_col_io[g*NC+:NC]),
+        .mem_req       (mem_req[g*NC+:NC]),
+        .mem_grant     (mem_grant[g*NC+:NC])
     );
   end
 
