@@ -153,6 +153,61 @@ module cmb_tb_sram
 
   initial unknown_idle = $test$plusargs("sram_x");
 
+  // Start content and snapshot. By default the storage starts cleared, as it
+  // always did; content_seed gives every word a random value instead.
+  localparam int unsigned DEPTH = KIND.depth;
+
+  bit [DATA_W-1:0] snapshot [DEPTH];
+
+  // Random start content from seed, handed to the model word by word, and taken as the snapshot
+  function automatic void content_seed(input int seed);
+    if (ROM) return;
+    void'($urandom(seed * 7919 + MEM * 104729 + 1));
+    for (int addr = 0; addr < int'(DEPTH); addr++) begin
+      bit [DATA_W-1:0] word;
+      for (int part = 0; part < DATA_W / 32; part++) word[part*32 +: 32] = $urandom();
+      word &= WIDTH_MASK;
+      void'(cmb_model_set_start_word(MEM, addr, word));
+      snapshot[addr] = word;
+    end
+  endfunction
+
+  // Snapshot of what a read of each word returns now
+  function automatic void snapshot_take();
+    if (ROM) return;
+    for (int addr = 0; addr < int'(DEPTH); addr++) begin
+      bit [DATA_W-1:0] word;
+      cmb_mem_read(MEM, addr, word, cycle);
+      snapshot[addr] = word & WIDTH_MASK;
+    end
+  endfunction
+
+  // Every word read against the snapshot, or against the model's final content where
+  // against_model is set (a faulty memory). Returns the number of words that differ.
+  function automatic int content_check(input bit against_model, input string what);
+    int differ;
+    differ = 0;
+    if (ROM) return 0;
+    for (int addr = 0; addr < int'(DEPTH); addr++) begin
+      bit [DATA_W-1:0] word;
+      bit [DATA_W-1:0] wanted;
+      cmb_mem_read(MEM, addr, word, cycle);
+      word &= WIDTH_MASK;
+      if (against_model) cmb_model_final_word(MEM, addr, wanted);
+      else wanted = snapshot[addr];
+      wanted &= WIDTH_MASK;
+      if (word != wanted) begin
+        differ++;
+        if (differ <= 4) begin
+          $error("mem %0d: %s: word %0d holds %h, %s %h", MEM, what, addr, word,
+                 against_model ? "model" : "snapshot", wanted);
+        end
+      end
+    end
+    errors += differ;
+    return differ;
+  endfunction
+
   // Port rules
   always @(posedge clk) begin
     if (check_en) begin
