@@ -1,5 +1,6 @@
 +incdir+.
 cmb_model_dpi_pkg.sv
+cmb_tb_grant.sv
 cmb_tb_sram.sv
 cmb_tb_efuse.sv
 cmb_tb_op_monitor.sv

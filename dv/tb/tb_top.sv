@@ -6,6 +6,7 @@ module tb_top;
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
   import cmb_model_dpi_pkg::*;
+  import cmb_tb_grant_pkg::*;
 
   // 425 MHz
   localparam real CLK_HALF = 1.1765;
@@ -24,12 +25,17 @@ module tb_top;
   localparam logic [REG_ADDR_W-1:0] REG_CYCLES_HI      = 12'h028;
   localparam logic [REG_ADDR_W-1:0] REG_SESSIONS       = 12'h02C;
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_FAIL     = 12'h030;
+  localparam logic [REG_ADDR_W-1:0] REG_PERIOD         = 12'h034;
+  localparam logic [REG_ADDR_W-1:0] REG_TIMER_RUNS     = 12'h038;
+  localparam logic [REG_ADDR_W-1:0] REG_TIMER_OVERRUNS = 12'h03C;
   localparam logic [REG_ADDR_W-1:0] REG_MEM_EN         = 12'h040;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA0      = 12'h060;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA1      = 12'h064;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_DATA2      = 12'h068;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_STATUS     = 12'h06C;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_POP        = 12'h070;
+  localparam logic [REG_ADDR_W-1:0] REG_GRANT_TIMEOUT  = 12'h074;
+  localparam logic [REG_ADDR_W-1:0] REG_GRANT_ERRS     = 12'h078;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_SEL     = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_STATUS  = 12'h084;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT_COLFAIL = 12'h0A0;
@@ -45,7 +51,9 @@ module tb_top;
   localparam int ST_ERROR = 9;
   localparam int LOG_DRAINED = 8, LOG_IS_FULL = 9;
   localparam int ERR_PROG = 0, ERR_BUDGET = 1, ERR_NOT_READY = 2, ERR_CMD = 3;
-  localparam int ERR_BURN = 4, ERR_IMAGE = 5;
+  localparam int ERR_BURN = 4, ERR_IMAGE = 5, ERR_MODE = 6, ERR_GRANT = 7;
+  localparam int MODE_REPAIR = 4, MODE_TRANSPARENT = 5, MODE_INFIELD = 6;
+  localparam int RS_GRANT_TIMEOUT = 8, RS_GRANT_LOST = 9;
   localparam logic [31:0] CMD_START = 32'h01, CMD_ABORT = 32'h02, CMD_PAUSE = 32'h04;
   localparam logic [31:0] CMD_RESUME = 32'h08, CMD_CONTINUE = 32'h10, CMD_BURN = 32'h20;
 
@@ -96,6 +104,8 @@ module tb_top;
   wire  [NUM_MEMS-1:0][MASK_W-1:0]          func_wr_mask;
   wire  [NUM_MEMS-1:0][DATA_W-1:0]          func_rd_data;
   wire  [NUM_MEMS-1:0]                      mem_test;
+  wire  [NUM_MEMS-1:0]                      mem_req;
+  wire  [NUM_MEMS-1:0]                      mem_grant;
   wire  [NUM_MEMS-1:0]                      mem_rd_en;
   wire  [NUM_MEMS-1:0][ADDR_W-1:0]          mem_rd_addr;
   wire  [NUM_MEMS-1:0]                      mem_wr_en;
@@ -142,6 +152,8 @@ module tb_top;
     .func_wr_mask  (func_wr_mask),
     .func_rd_data  (func_rd_data),
     .mem_test      (mem_test),
+    .mem_req       (mem_req),
+    .mem_grant     (mem_grant),
     .mem_rd_en     (mem_rd_en),
     .mem_rd_addr   (mem_rd_addr),
     .mem_wr_en     (mem_wr_en),
@@ -234,6 +246,48 @@ module tb_top;
   int                       fail_reads [NUM_MEMS];
   longint                   fail_cycle [NUM_MEMS];
 
+  // MODE as last written and accepted, back to its reset value in a system reset
+  logic [31:0]              tb_mode = 32'h0000_0300;
+  logic                     monitor_exact_gaps = 1'b0;
+
+  // Grant model settings per memory (see cmb_tb_grant); a new epoch re-arms every model
+  grant_behaviour_e         grant_behaviour [NUM_MEMS];
+  int                       grant_delay [NUM_MEMS];
+  int                       grant_param [NUM_MEMS];
+  int                       grant_seed = 1;
+  int                       grant_epoch = 0;
+  logic [NUM_MEMS-1:0]      grant_functional_check = '1;
+  logic [1:0]               grant_result_expected [NUM_MEMS];
+
+  initial begin
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      grant_behaviour[m] = GRANT_PROMPT;
+      grant_delay[m]     = 2;
+      grant_param[m]     = 4;
+      grant_result_expected[m] = 2'b00;
+    end
+  end
+
+  // Content requests to the macro models: seed, snapshot or check, one memory or all (mem -1)
+  typedef enum int {
+    CONTENT_SEED     = 0,
+    CONTENT_SNAPSHOT = 1,
+    CONTENT_CHECK    = 2
+  } content_action_e;
+
+  typedef struct {
+    int              mem;
+    content_action_e action;
+    int              seed;
+    logic [NUM_MEMS-1:0] against_model;
+  } content_request_t;
+
+  content_request_t content_request;
+  string            content_what = "";
+  event             content_event;
+  int               content_answers = 0;
+  int               content_differ [NUM_MEMS];
+
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned TYPE = mem_type(m / NUM_COLLARS, m % NUM_COLLARS);
     localparam mem_type_t   KIND = MEM_TYPES[TYPE];
@@ -266,6 +320,20 @@ module tb_top;
       for (int word = 0; word < DATA_W / 32; word++) wr_data[word*32 +: 32] <= $urandom;
       wr_mask <= $urandom;
     end
+
+    cmb_tb_grant #(
+      .MEM(m)
+    ) grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (mem_req[m]),
+      .grant    (mem_grant[m]),
+      .behaviour(grant_behaviour[m]),
+      .delay    (grant_delay[m]),
+      .param    (grant_param[m]),
+      .seed     (grant_seed),
+      .epoch    (grant_epoch)
+    );
 
     cmb_tb_sram #(
       .MEM (m),
@@ -302,6 +370,8 @@ module tb_top;
       .faulty      (monitor_faulty),
       .repeats     (monitor_repeats),
       .quiet       (monitor_quiet),
+      .transparent (tb_mode[MODE_TRANSPARENT]),
+      .exact_gaps  (monitor_exact_gaps),
       .func_rd_en  (func_rd_en[m]),
       .func_rd_addr(func_rd_addr[m]),
       .func_wr_en  (func_wr_en[m]),
@@ -342,6 +412,20 @@ module tb_top;
     );
 
     assign sram_errors[m] = sram.errors;
+
+    always @(content_event) begin
+      if (content_request.mem < 0 || content_request.mem == m) begin
+        content_differ[m] = 0;
+        case (content_request.action)
+          CONTENT_SEED:     sram.content_seed(content_request.seed);
+          CONTENT_SNAPSHOT: sram.snapshot_take();
+          default: begin
+            content_differ[m] = sram.content_check(content_request.against_model[m], content_what);
+          end
+        endcase
+        content_answers++;
+      end
+    end
 
     always @(spare_event) begin
       if (spare_request.mem < 0) begin
@@ -397,6 +481,7 @@ module tb_top;
     if (reset_edges > 1 && repair_ready !== 1'b0) fail("repair_ready high during system reset");
 
     if (rst_n && reset_release_cycle < 0) reset_release_cycle = cycle;
+    if (!rst_n) tb_mode = 32'h0000_0300;
     if (!rst_n) begin
       reset_release_cycle = -1;
       repair_ready_cycle  = -1;
