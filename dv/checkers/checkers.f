@@ -11,4 +11,5 @@ cmb_regs_checker.sv
 cmb_sched_checker.sv
 cmb_fuse_checker.sv
 cmb_diag_checker.sv
+cmb_grant_checker.sv
 cmb_cover.sv
