@@ -15,6 +15,10 @@ module cmb_tb_op_monitor
   input  logic              faulty,
   input  logic              repeats,
   input  logic              quiet,
+  // Transparent run: lead reads are captures, not compares, and each op keeps the
+  // model's idle cycles before it (exactly so with exact_gaps, at least so otherwise)
+  input  logic              transparent,
+  input  logic              exact_gaps,
 
   input  logic              func_rd_en,
   input  logic [ADDR_W-1:0] func_rd_addr,
@@ -76,6 +80,7 @@ module cmb_tb_op_monitor
     int              index;
     int              addr;
     bit [DATA_W-1:0] data;
+    bit              lead;
   } pending_read_t;
 
   pending_read_t pending [$];
@@ -188,6 +193,16 @@ module cmb_tb_op_monitor
       return;
     end
     cmb_model_get_op(MEM, seen, model_write, model_addr, model_data, model_mask);
+    if (transparent && seen > 0 && last_cycle >= 0) begin
+      longint idle;
+      int     gap;
+      idle = cycle - last_cycle - 1;
+      gap  = cmb_model_op_gap(MEM, seen);
+      if (idle < longint'(gap) || (exact_gaps && idle != longint'(gap))) begin
+        report($sformatf("op %0d: %0d idle cycles before it, model %0d%s", seen, idle, gap,
+                         exact_gaps ? "" : " or more"));
+      end
+    end
     if (first_cycle < 0) first_cycle = cycle;
     last_cycle = cycle;
 
@@ -205,6 +220,7 @@ module cmb_tb_op_monitor
       entry.index = seen;
       entry.addr  = model_addr;
       entry.data  = model_data;
+      entry.lead  = transparent && cmb_model_op_lead(MEM, seen) != 0;
       pending.push_back(entry);
     end
     seen++;
@@ -325,6 +341,13 @@ module cmb_tb_op_monitor
           report($sformatf("op %0d: unknown read data", pending[0].index));
         end else if (ROM) begin
           signature = compress(signature, mem_rd_data);
+        end else if (difference != '0 && pending[0].lead) begin
+          // A first read is captured, not compared; a faulty memory's shows in its signature
+          if (!faulty) begin
+            report($sformatf("op %0d: first read at %0h returned %h, expected %h",
+                             pending[0].index, pending[0].addr, mem_rd_data & WIDTH_MASK,
+                             pending[0].data));
+          end
         end else if (difference != '0) begin
           int row;
           int column;

@@ -133,6 +133,7 @@ function automatic bit mem_takes_part(input int mem);
   if (launch_prog_sel == int'(PROG_ROM_SIG)) return is_rom(type_id);
   if (launch_prog_sel > 0 && launch_prog_sel < int'(PROG_ROM_SIG)) return !is_rom(type_id);
   if (launch_prog_sel == int'(PROG_TWO_PORT)) return !is_rom(type_id);
+  if (launch_prog_sel == int'(PROG_TRANS_CM) || launch_prog_sel == int'(PROG_TRANS_LR)) return 1'b1;
   if (launch_prog_sel != 0) return 1'b0;
   for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
     elem_t elem;
@@ -142,7 +143,10 @@ function automatic bit mem_takes_part(input int mem);
     if (elem.kind != KIND_MARCH) continue;
     has_mask = 1'b0;
     for (int k = 0; k < int'(elem.op_count) && k < MAX_OPS; k++) has_mask |= elem.ops[k].mask;
-    if (elem_takes_part(type_id, elem.intra, elem.intra_invert, has_mask, elem.signature)) return 1'b1;
+    if (elem_takes_part(type_id, elem.intra, elem.intra_invert, has_mask, elem.signature,
+                        tb_mode[MODE_TRANSPARENT])) begin
+      return 1'b1;
+    end
   end
   return 1'b0;
 endfunction
@@ -216,6 +220,7 @@ class host_tasks;
     logic [31:0] unused;
     logic        error;
     host_access(1'b1, addr, data, unused, error);
+    if (addr == REG_MODE && error === 1'b0) tb_mode = data;
     if (error !== expect_error) begin
       fail($sformatf("write %03h = %h: error %b, expected %b", addr, data, error, expect_error));
     end
@@ -350,14 +355,18 @@ class host_tasks;
     bit                launched;
     bit                rom;
     bit                any_fail;
+    bit                any_grant_error;
+    bit                transparent;
     logic [31:0]       group_fail;
     logic [31:0]       sessions;
     longint            span;
     longint            cycles;
 
-    any_fail   = 1'b0;
-    group_fail = '0;
-    span       = 0;
+    any_fail        = 1'b0;
+    any_grant_error = 1'b0;
+    group_fail      = '0;
+    span            = 0;
+    transparent     = tb_mode[MODE_TRANSPARENT];
 
     reg_read(REG_STATUS, status);
     if (status[ST_BUSY] !== 1'b0 || status[ST_DONE] !== 1'b1 || status[ST_PAUSED] !== 1'b0) begin
@@ -403,7 +412,9 @@ class host_tasks;
         fail($sformatf("%s: ROM mem %0d signature of the reads at the pins %h, model %h", what, m,
                        seen_signature[m], model_col_fail));
       end
-      if (!rom && !aborted && (seen_fail[m] != model_fail || seen_col_fail[m] != model_col_fail)) begin
+      // In a transparent run a signature compare can fail a memory whose compared reads all pass
+      if (!rom && !aborted && ((transparent ? seen_fail[m] && !model_fail : seen_fail[m] != model_fail) ||
+                               seen_col_fail[m] != model_col_fail)) begin
         fail($sformatf("%s: mem %0d reads seen at the pins fail %b col %h, model fail %b col %h",
                        what, m, seen_fail[m], seen_col_fail[m], model_fail, model_col_fail));
       end
@@ -433,9 +444,14 @@ class host_tasks;
         fail($sformatf("%s: mem %0d SESSION %0d, SESSIONS %0d", what, m, result[25:16], sessions));
       end
       // REPAIRED and UNREPAIRABLE stay clear outside repair mode
-      if (result !== (result & (tb_repair_mode ? 32'h03FF_00FF : 32'h03FF_00F3))) begin
+      if (result !== (result & (tb_repair_mode ? 32'h03FF_03FF : 32'h03FF_03F3))) begin
         fail($sformatf("%s: mem %0d RESULT_STATUS reserved bits set: %h", what, m, result));
       end
+      if (result[RS_GRANT_LOST:RS_GRANT_TIMEOUT] !== grant_result_expected[m]) begin
+        fail($sformatf("%s: mem %0d GRANT_LOST, GRANT_TIMEOUT %b, expected %b", what, m,
+                       result[RS_GRANT_LOST:RS_GRANT_TIMEOUT], grant_result_expected[m]));
+      end
+      if (grant_result_expected[m] != 2'b00) any_grant_error = 1'b1;
       // Outside repair mode a tested memory has run exactly one pass
       if (result[7:4] !== {3'b000, result[0]}) begin
         fail($sformatf("%s: mem %0d PASSES %0d, TESTED %b", what, m, result[7:4], result[0]));
@@ -449,9 +465,9 @@ class host_tasks;
     if (status[ST_FAIL] !== any_fail) begin
       fail($sformatf("%s: STATUS.FAIL %b, expected %b", what, status[ST_FAIL], any_fail));
     end
-    if (status[ST_PASS] !== (!any_fail && !aborted)) begin
+    if (status[ST_PASS] !== (!any_fail && !aborted && !any_grant_error)) begin
       fail($sformatf("%s: STATUS.PASS %b, expected %b", what, status[ST_PASS],
-                     !any_fail && !aborted));
+                     !any_fail && !aborted && !any_grant_error));
     end
     reg_expect(REG_GROUP_FAIL, group_fail, '1, {what, ": GROUP_FAIL"});
     if (launched_mems(enables) != '0 && !aborted && sessions == 0) begin
@@ -596,4 +612,59 @@ endtask
 
 task automatic power_up();
   host_tasks::power_up();
+endtask
+
+// Grant model control. grant_set gives one memory a behaviour (cmb_tb_grant_pkg) with its
+// delay and parameter, and turns the checker's functional-side rules off for the two
+// behaviours that break them; grant_arm restarts every model, which a stale grant needs.
+function automatic void grant_set(input int mem, input grant_behaviour_e behaviour,
+                                  input int delay = 2, input int param = 4);
+  grant_behaviour[mem]        = behaviour;
+  grant_delay[mem]            = delay;
+  grant_param[mem]            = param;
+  grant_functional_check[mem] = !grant_violates(behaviour);
+endfunction
+
+function automatic void grant_set_all(input grant_behaviour_e behaviour, input int delay = 2,
+                                      input int param = 4);
+  for (int m = 0; m < NUM_MEMS; m++) grant_set(m, behaviour, delay, param);
+endfunction
+
+function automatic void grant_arm();
+  grant_epoch++;
+endfunction
+
+// Macro content. content_seed gives every SRAM random start content from seed and takes it
+// as the snapshot (after model_setup, before predict_and_arm); content_snapshot takes what
+// the memories hold now; content_check compares every word of the enabled SRAMs with the
+// snapshot, or with the model's final content for the memories in against_model.
+task automatic content_request_all(input content_action_e action, input int seed,
+                                   input logic [NUM_MEMS-1:0] against_model, input string what);
+  int answers;
+  answers = content_answers;
+  content_request = '{mem: -1, action: action, seed: seed, against_model: against_model};
+  content_what    = what;
+  ->content_event;
+  wait (content_answers == answers + int'(NUM_MEMS));
+endtask
+
+task automatic content_seed(input int seed);
+  int plusarg_seed;
+  if ($value$plusargs("CONTENT_SEED=%d", plusarg_seed)) seed = plusarg_seed;
+  content_request_all(CONTENT_SEED, seed, '0, "seed");
+endtask
+
+task automatic content_snapshot();
+  content_request_all(CONTENT_SNAPSHOT, 0, '0, "snapshot");
+endtask
+
+task automatic content_check(input logic [NUM_MEMS-1:0] enables,
+                             input logic [NUM_MEMS-1:0] against_model, input string what);
+  int differ;
+  content_request_all(CONTENT_CHECK, 0, against_model, what);
+  differ = 0;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (enables[m] || against_model[m]) differ += content_differ[m];
+  end
+  if (differ != 0) fail($sformatf("%s: %0d words differ from the content expected", what, differ));
 endtask
