@@ -90,6 +90,8 @@ module tb_pnr;
   logic [NUM_MEMS-1:0][DATA_W-1:0]          func_wr_data = '0;
   logic [NUM_MEMS-1:0][MASK_W-1:0]          func_wr_mask = '0;
   logic [NUM_MEMS-1:0][DATA_W-1:0]          func_rd_data;
+  logic [NUM_MEMS-1:0]                      mem_req;
+  logic [NUM_MEMS-1:0]                      mem_grant = '0;
   logic [MAX_SPARE_ROWS-1:0]                rep_row_en;
   logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0]     rep_row;
   logic [MAX_SPARE_COLS-1:0]                rep_col_en;
@@ -128,6 +130,8 @@ module tb_pnr;
     .func_wr_data(func_wr_data),
     .func_wr_mask(func_wr_mask),
     .func_rd_data(func_rd_data),
+    .mem_req     (mem_req),
+    .mem_grant   (mem_grant),
     .rep_row_en  (rep_row_en),
     .rep_row     (rep_row),
     .rep_col_en  (rep_col_en),
@@ -161,8 +165,10 @@ module tb_pnr;
     $error("%t: %s", $time, message);
   endfunction
 
-  // Control outputs from two clocks after reset release on
+  // Control outputs from two clocks after reset release on. No run here sets INFIELD, so
+  // every request stays low.
   always @(posedge clk) begin
+    if (check_outputs && mem_req !== '0) fail($sformatf("request %b outside INFIELD mode", mem_req));
     if (check_outputs && $isunknown({pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm,
                                      rep_row_en, rep_col_en})) begin
       fail($sformatf("unknown control output: pready %b pslverr %b irq %b repair_ready %b tdo_en %b efuse_rd %b efuse_pgm %b rep_row_en %b rep_col_en %b",
