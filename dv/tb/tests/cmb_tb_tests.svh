@@ -47,6 +47,7 @@
 `include "tests/cmb_tb_tests_rom_events.svh"
 `include "tests/cmb_tb_tests_pair.svh"
 `include "tests/cmb_tb_tests_pair_control.svh"
+`include "tests/cmb_tb_tests_tran.svh"
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))
