@@ -158,14 +158,6 @@ package cmb_model_dpi_pkg;
                                                    output int aggr_addr, output int aggr_bit,
                                                    output int value, output int param);
 
-  // Transparent runs: the mode, each SRAM's start content, the lead flag and the
-  // idle cycles before each op, and what a read of each word returns after the run
-  import "DPI-C" function void cmb_model_set_transparent(int enable);
-  import "DPI-C" function int cmb_model_set_start_word(int mem, int addr, input bit [255:0] data);
-  import "DPI-C" function int cmb_model_op_lead(int mem, int index);
-  import "DPI-C" function int cmb_model_op_gap(int mem, int index);
-  import "DPI-C" function void cmb_model_final_word(int mem, int addr, output bit [255:0] data);
-
   // Faulty storage behind the macro models
   import "DPI-C" function void cmb_mem_clear(int mem);
   import "DPI-C" function void cmb_mem_write(int mem, int addr, input bit [255:0] data,

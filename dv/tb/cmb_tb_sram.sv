@@ -167,7 +167,7 @@ module cmb_tb_sram
       bit [DATA_W-1:0] word;
       for (int part = 0; part < DATA_W / 32; part++) word[part*32 +: 32] = $urandom();
       word &= WIDTH_MASK;
-      void'(cmb_model_set_start_word(MEM, addr, word));
+      void'(cmb_model_set_word(MEM, addr, word));
       snapshot[addr] = word;
     end
   endfunction
@@ -193,7 +193,7 @@ module cmb_tb_sram
       bit [DATA_W-1:0] wanted;
       cmb_mem_read(MEM, addr, word, cycle);
       word &= WIDTH_MASK;
-      if (against_model) cmb_model_final_word(MEM, addr, wanted);
+      if (against_model) void'(cmb_model_get_word(MEM, addr, wanted));
       else wanted = snapshot[addr];
       wanted &= WIDTH_MASK;
       if (word != wanted) begin

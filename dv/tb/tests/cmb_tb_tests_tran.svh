@@ -25,6 +25,7 @@ endfunction
 task automatic tran_model_setup(input int prog_sel, input int seed);
   model_setup(prog_sel);
   cmb_model_set_transparent(1);
+  cmb_model_set_infield(1);
   content_seed(seed);
 endtask
 
