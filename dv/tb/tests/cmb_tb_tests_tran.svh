@@ -21,11 +21,19 @@ function automatic bit record_is_signature(input bit [95:0] record);
   return record[51];
 endfunction
 
-// Model in transparent mode, with fresh start content in every SRAM
+// Model in transparent mode with the memories that a transparent run may enable, and fresh
+// start content in every SRAM
 task automatic tran_model_setup(input int prog_sel, input int seed);
   model_setup(prog_sel);
   cmb_model_set_transparent(1);
   cmb_model_set_infield(1);
+  cmb_model_set_collars(NUM_COLLARS);
+  for (int m = 0; m < NUM_MEMS; m++) cmb_model_set_enable(m, int'(tran_mems()[m]));
+  cmb_model_set_budget(16'hFFFF);
+  if (cmb_model_start_error() != 0) begin
+    fail($sformatf("model refuses select %0d in transparent mode: %h", prog_sel,
+                   cmb_model_start_error()));
+  end
   content_seed(seed);
 endtask
 
