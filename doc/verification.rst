@@ -20,7 +20,11 @@ the START check the program store serves the groups in turn, and it takes
 four groups or more for the last prefetches to land at or after the first
 launch. ``dv/tb/tb_rom.f`` builds it around ``tb_rom``, two groups with
 both full-size ROM types (brom and lrom), the small ROM types ra (twice) and
-rb, and the test SRAM types ta to td. ``dv/tb/tb_chip.f`` holds the whole chip table (8 groups of 24
+rb, and the test SRAM types ta to td. ``dv/tb/tb_tran.f`` builds it around
+``tb_tran`` for the transparent tests: two groups with the transparent-capable
+test types tf (twice), tg (twice) and th, the ROM ra and the plain types ta and
+td. Its ROM content and golden come from ``dv/bin/gen_rom`` as for tb_rom.
+``dv/tb/tb_chip.f`` holds the whole chip table (8 groups of 24
 collars). Each list pulls in the build's RTL list, the bound checkers of
 ``dv/checkers``, the testbench and the model sources. The chip build takes up to about 8 GB in the
 four-state simulator and runs only in ``make chip-sim``, outside CI.
@@ -47,7 +51,10 @@ Structure
        record checks in ``_diag`` and its meeting with delays, commands,
        resets and re-tests in ``_diag_events``, fuses)
    * - ``dv/tb/cmb_tb_sram.sv``
-     - macro model of one memory type, storage and faults in the model
+     - macro model of one memory type, storage and faults in the model, and
+       the start content, snapshot and content check of a transparent run
+   * - ``dv/tb/cmb_tb_grant.sv``
+     - functional side of one memory's request and grant handshake
    * - ``dv/tb/cmb_tb_efuse.sv``
      - eFuse array of 256 words: reads with two cycles of latency, program
        pulses checked for set-up, hold and width, bits that never blow, and
@@ -146,6 +153,19 @@ Per-cycle checks
      - ``tdo_en`` high in every shift bit, low in Run-Test/Idle and in TRST;
        bits 47:44 of REGACC captured as 0; an answer names the address of its
        own access
+   * - request and grant
+     - ``cmb_grant_checker``, bound into ``tb_top``: the request rises only
+       after the grant was sampled low, ``mem_test`` rises only after request
+       and grant were both high, the request stays high while the macro is
+       taken and falls only with ``mem_test`` low, and stays low with INFIELD
+       clear and from the second edge of a reset; on the functional side the
+       grant rises only while the request is high and falls only after it
+       has fallen, unless the test breaks these rules on purpose
+   * - write gap
+     - in a transparent run each op at the pins follows the previous op of
+       its memory after exactly the idle cycles the model gives
+       (``cmb_model_op_gap``), or at least as many where a full log or a
+       queue threshold can hold the context
    * - watchdog
      - a test that has not ended after 3,000,000 cycles (or ``+WATCHDOG=N``)
        fails
@@ -960,6 +980,73 @@ by the per-cycle budget check.
        delay element with a pair field: accepted, fail-free as the model
        predicts, with the paired reads the table gives
      -
+
+Transparent tests
+~~~~~~~~~~~~~~~~~
+
+The transparent tests run on ``tb_tran`` with MODE.TRANSPARENT and
+MODE.INFIELD set and every grant prompt. Types ta and td are not
+transparent-capable, so they stay disabled, and ra runs the two signature
+elements as a ROM does in any mode.
+
+Before each run every SRAM gets random start content from a seed
+(``content_seed``, the test's seed or ``+CONTENT_SEED=N``). The macro model
+hands it to the model word by word (``cmb_model_set_word``), which also loads
+it into the storage, and keeps it as its snapshot. The model then predicts
+the op stream of the run from that content, with each op's lead bit and the
+idle cycles before it. The op monitor checks every op against it as in any
+test, and in addition the idle cycles before each op. A first read (the lead
+bit) is a capture, not a compare, so it counts neither in the column-fail
+vector nor in the failing reads, and only a fault-free memory must return
+exactly the predicted word there. After DONE every fault-free SRAM must hold
+its snapshot word for word, and a faulty one the model's final content
+(``cmb_model_get_word``).
+
+A signature compare can fail a memory whose compared reads all pass, so in a
+transparent run the monitors' read fails need only imply the model's FAIL.
+Records are compared with the model record for record. A signature record
+must carry PAIRED, a march element's index (2 or more), iteration and op
+index 0 and the session of the launch, and in full-log mode the read records
+of a memory must be as many as its failing compared reads at the pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``tran_cm_clean``, ``tran_lr_clean``
+     - select 12 or 13 without faults, in first-fail and then full-log mode:
+       PASS, no record, each op stream with its gaps exactly, no grant error,
+       every SRAM back at its start content
+     -
+   * - ``tran_cm_faults_*``, ``tran_lr_faults_*``
+     - select 12 or 13 in go/no-go, first-fail and full-log mode, one round
+       per fault class (stuck-at, transition, coupling, address decoder and
+       read disturb) with one transparent SRAM fault-free in turn: results,
+       column fails and records against the model, the fault-free memory's
+       content unchanged
+     -
+   * - ``tran_cm_log_full``, ``tran_lr_log_full``
+     - a bit stuck at 0 in every word of every transparent SRAM in full-log
+       mode, so that every verify read of not D fails: the log fills at least
+       twice, each fill takes CONTINUE, and every record matches the model's
+     -
+   * - ``tran_stuck_addresses``
+     - select 12 with one stuck bit in one memory, in first-fail and full-log
+       mode: FAIL with exactly that column-fail bit, and read records naming
+       the stuck word
+     - T8
+
+The host tasks that the tests share are ``grant_set``, ``grant_set_all`` and
+``grant_arm`` for the grant models (prompt, late, never, dropped and stale,
+described in ``cmb_tb_grant_pkg``), ``content_seed``, ``content_snapshot`` and
+``content_check`` for the content, and ``grant_result_expected``, which
+``check_results`` compares with RESULT_STATUS.GRANT_TIMEOUT and GRANT_LOST
+and takes into the expected STATUS.PASS. The dropped and stale behaviours
+break the functional side's rules, so ``grant_set`` turns that half of the
+grant checker off for their memories.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
