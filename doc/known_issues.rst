@@ -286,6 +286,24 @@ Two-port inter-port test
      - the later features come one at a time, and the ROM signature test and
        the two-port inter-port test are the first two
 
+Transparent in-field test
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - ``top_tran_*`` (the tests of ``cmb_tb_tests_tran.svh`` on tb_tran):
+       every one fails
+     - ``cmb_top`` has no ``mem_req`` and ``mem_grant`` ports yet, so the
+       testbench, which wires them, does not elaborate; before the ports
+       came, the same tests ran against a copy of the testbench without them
+       and failed at the grant checker (``mem_test`` high with the request
+       low) and at the op monitors (the collars issue select 12 as a
+       destructive test, with no signature elements on the SRAMs, no write
+       gaps and background writes instead of c XOR x)
+
 Fuse, chip build and sign-off
 -----------------------------
 
