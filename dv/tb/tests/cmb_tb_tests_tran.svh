@@ -25,6 +25,7 @@ endfunction
 // start content in every SRAM
 task automatic tran_model_setup(input int prog_sel, input int seed);
   model_setup(prog_sel);
+  rom_golden_agree("tb_tran golden");
   cmb_model_set_transparent(1);
   cmb_model_set_infield(1);
   cmb_model_set_collars(NUM_COLLARS);
