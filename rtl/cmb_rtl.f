@@ -22,6 +22,7 @@ access/cmb_regs_snapshot.sv
 access/cmb_regs.sv
 prog/cmb_prog_rom.sv
 prog/cmb_prog_store.sv
+sched/cmb_prog_check.sv
 sched/cmb_sched_plan.sv
 sched/cmb_sched_launch.sv
 sched/cmb_scheduler.sv
@@ -33,6 +34,7 @@ collar/cmb_addr_gen.sv
 collar/cmb_bg_gen.sv
 collar/cmb_compare.sv
 diag/cmb_fail_fifo.sv
+collar/cmb_collar_front.sv
 collar/cmb_collar.sv
 collar/cmb_misr.sv
 collar/cmb_rom_collar.sv
