@@ -163,9 +163,10 @@ Per-cycle checks
        has fallen, unless the test breaks these rules on purpose
    * - write gap
      - in a transparent run each op at the pins follows the previous op of
-       its memory after exactly the idle cycles the model gives
-       (``cmb_model_op_gap``), or at least as many where a full log or a
-       queue threshold can hold the context
+       its memory after exactly the idle cycles the model gives (the
+       difference of ``cmb_model_op_cycle``, write gaps and retention delays),
+       or at least as many where a full log or a queue threshold can hold the
+       context
    * - watchdog
      - a test that has not ended after 3,000,000 cycles (or ``+WATCHDOG=N``)
        fails

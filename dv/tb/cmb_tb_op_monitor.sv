@@ -16,7 +16,8 @@ module cmb_tb_op_monitor
   input  logic              repeats,
   input  logic              quiet,
   // Transparent run: lead reads are captures, not compares, and each op keeps the
-  // model's idle cycles before it (exactly so with exact_gaps, at least so otherwise)
+  // model's idle cycles before it, write gaps and retention delays (exactly so with
+  // exact_gaps, at least so otherwise)
   input  logic              transparent,
   input  logic              exact_gaps,
 
@@ -195,12 +196,12 @@ module cmb_tb_op_monitor
     cmb_model_get_op(MEM, seen, model_write, model_addr, model_data, model_mask);
     if (transparent && seen > 0 && last_cycle >= 0) begin
       longint idle;
-      int     gap;
+      longint gap;
       idle = cycle - last_cycle - 1;
-      gap  = cmb_model_op_gap(MEM, seen);
-      if (idle < longint'(gap) || (exact_gaps && idle != longint'(gap))) begin
-        report($sformatf("op %0d: %0d idle cycles before it, model %0d%s", seen, idle, gap,
-                         exact_gaps ? "" : " or more"));
+      gap  = cmb_model_op_cycle(MEM, seen) - cmb_model_op_cycle(MEM, seen - 1) - 1;
+      if (idle < gap || (exact_gaps && idle != gap)) begin
+        report($sformatf("op %0d: %0d idle cycles before it, model %0d (write gap %0d)%s", seen,
+                         idle, gap, cmb_model_op_gap(MEM, seen), exact_gaps ? "" : " or more"));
       end
     end
     if (first_cycle < 0) first_cycle = cycle;
