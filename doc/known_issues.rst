@@ -297,12 +297,12 @@ Transparent in-field test
    * - ``top_tran_*`` (the tests of ``cmb_tb_tests_tran.svh`` on tb_tran):
        every one fails
      - ``cmb_top`` has no ``mem_req`` and ``mem_grant`` ports yet, so the
-       testbench, which wires them, does not elaborate; before the ports
-       came, the same tests ran against a copy of the testbench without them
-       and failed at the grant checker (``mem_test`` high with the request
-       low) and at the op monitors (the collars issue select 12 as a
-       destructive test, with no signature elements on the SRAMs, no write
-       gaps and background writes instead of c XOR x)
+       testbench, which wires them, does not elaborate. A copy of the
+       testbench without the two ports, run on the same RTL, fails at the
+       grant checker (``mem_test`` rises with the request low) and at the op
+       monitors: under select 12 the SRAMs skip the two signature elements
+       and start with element 2 (on tf, read 0, write 0, read 0, read 1 where
+       the model reads words 0, 1, 2 and 3), with no write gaps
 
 Fuse, chip build and sign-off
 -----------------------------
