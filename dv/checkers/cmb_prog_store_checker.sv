@@ -87,15 +87,11 @@ module cmb_prog_store_checker
       port_gnt[p] && prog_sel == PROG_RAM && port_index[p] >= ELEM_IDX_W'(PROG_RAM_ELEMS)
       |-> ##LATENCY rsp_kind == KIND_END);
 
-    // Of the built-in programs, every march element of the ROM signature program is a
-    // signature element, and elements 0 and 1 of the two transparent programs are
+    // Only the ROM signature program holds signature elements, and every march element of it is one
     signature_rom_program :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_gnt[p] && prog_sel != PROG_RAM && prog_sel <= PROG_SEL_W'(NUM_ROM_PROGS)
-      |-> ##LATENCY rsp_signature == (rsp_kind == KIND_MARCH &&
-                                      (prog_sel == PROG_ROM_SIG ||
-                                       ((prog_sel == PROG_TRANS_CM || prog_sel == PROG_TRANS_LR) &&
-                                        $past(port_index[p], LATENCY) < ELEM_IDX_W'(2)))));
+      |-> ##LATENCY rsp_signature == ((prog_sel == PROG_ROM_SIG) && (rsp_kind == KIND_MARCH)));
 
     // Only the inter-port program holds paired elements
     paired_two_port_program :
