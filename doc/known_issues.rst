@@ -286,6 +286,24 @@ Two-port inter-port test
      - the later features come one at a time, and the ROM signature test and
        the two-port inter-port test are the first two
 
+Transparent in-field test
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - ``top_tran_*`` (the tests of ``cmb_tb_tests_tran.svh`` on tb_tran):
+       every one fails
+     - ``cmb_top`` has no ``mem_req`` and ``mem_grant`` ports yet, so the
+       testbench, which wires them, does not elaborate. A copy of the
+       testbench without the two ports, run on the same RTL, fails at the
+       grant checker (``mem_test`` rises with the request low) and at the op
+       monitors: under select 12 the SRAMs skip the two signature elements
+       and start with element 2 (on tf, read 0, write 0, read 0, read 1 where
+       the model reads words 0, 1, 2 and 3), with no write gaps
+
 Fuse, chip build and sign-off
 -----------------------------
 
