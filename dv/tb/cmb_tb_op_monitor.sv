@@ -19,6 +19,9 @@ module cmb_tb_op_monitor
   // model's idle cycles before it (exactly so with exact_gaps, at least so otherwise)
   input  logic              transparent,
   input  logic              exact_gaps,
+  // After a transparent ABORT the restore pass follows no model stream: ops from the
+  // edge after the ABORT on are counted, and reads already in flight are still checked
+  input  logic              released,
 
   input  logic              func_rd_en,
   input  logic [ADDR_W-1:0] func_rd_addr,
@@ -53,6 +56,7 @@ module cmb_tb_op_monitor
   output longint            first_cycle,
   output longint            last_cycle,
   output longint            test_cycles,
+  output int                released_ops,
 
   // Repair outcome predicted from the reads seen, by the model's analysis
   output int                passes,
@@ -100,6 +104,7 @@ module cmb_tb_op_monitor
     first_cycle = -1;
     last_cycle  = -1;
     test_cycles = 0;
+    released_ops = 0;
     passes       = 0;
     repaired     = 1'b0;
     unrepairable = 1'b0;
@@ -273,6 +278,7 @@ module cmb_tb_op_monitor
       first_cycle = -1;
       last_cycle  = -1;
       test_cycles = 0;
+      released_ops = 0;
       pending.delete();
       passes       = 0;
       repaired     = 1'b0;
@@ -318,7 +324,12 @@ module cmb_tb_op_monitor
           report("test mode: ROM write outputs not 0");
         end
         if ((mem_rd_en === 1'b1 || mem_wr_en === 1'b1) && quiet) report("op issued while held");
-        if (mem_wr_en === 1'b1) begin
+        if (released) begin
+          if (mem_rd_en === 1'b1 || mem_wr_en === 1'b1) begin
+            released_ops++;
+            last_cycle = cycle;
+          end
+        end else if (mem_wr_en === 1'b1) begin
           take_op(1'b1, mem_wr_addr, mem_wr_data, mem_wr_mask);
           if (mem_rd_en === 1'b1) take_paired(mem_rd_addr, mem_wr_addr);
           else missing_paired();

@@ -249,6 +249,8 @@ module tb_top;
   // MODE as last written and accepted, back to its reset value in a system reset
   logic [31:0]              tb_mode = 32'h0000_0300;
   logic                     monitor_exact_gaps = 1'b0;
+  logic [NUM_MEMS-1:0]      monitor_released = '0;
+  int                       released_ops [NUM_MEMS];
 
   // Grant model settings per memory (see cmb_tb_grant); a new epoch re-arms every model
   grant_behaviour_e         grant_behaviour [NUM_MEMS];
@@ -372,6 +374,7 @@ module tb_top;
       .quiet       (monitor_quiet),
       .transparent (tb_mode[MODE_TRANSPARENT]),
       .exact_gaps  (monitor_exact_gaps),
+      .released    (monitor_released[m]),
       .func_rd_en  (func_rd_en[m]),
       .func_rd_addr(func_rd_addr[m]),
       .func_wr_en  (func_wr_en[m]),
@@ -395,6 +398,7 @@ module tb_top;
       .first_cycle (first_op_cycle[m]),
       .last_cycle  (last_op_cycle[m]),
       .test_cycles (test_mode_cycles[m]),
+      .released_ops(released_ops[m]),
       .rep_row_en  (mem_rep_row_en[m]),
       .rep_row     (mem_rep_row[m]),
       .rep_col_en  (mem_rep_col_en[m]),
