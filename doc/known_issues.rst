@@ -303,6 +303,17 @@ Transparent in-field test
        low) and at the op monitors (the collars issue select 12 as a
        destructive test, with no signature elements on the SRAMs, no write
        gaps and background writes instead of c XOR x)
+   * - ``top_tran_abort_*``, ``top_tran_refused*``, ``top_tran_reset*``,
+       ``top_tran_trst``, ``top_tran_grant*``, ``top_tran_timer_*``,
+       ``top_tran_mixed*`` and ``top_*_tran_efficiency*`` (the tests of
+       ``cmb_tb_tests_tran_control.svh`` and ``cmb_tb_tests_tran_grant.svh``):
+       every one fails
+     - the testbench does not elaborate for the same reason; against a copy
+       of it without the two ports they fail because the register block
+       answers PERIOD, TIMER_RUNS, TIMER_OVERRUNS, GRANT_TIMEOUT and
+       GRANT_ERRS with an error, START accepts the refused transparent
+       programs and mode combinations and runs them, and the collars run
+       selects 12 and 13 as destructive tests
 
 Fuse, chip build and sign-off
 -----------------------------

@@ -48,6 +48,8 @@
 `include "tests/cmb_tb_tests_pair.svh"
 `include "tests/cmb_tb_tests_pair_control.svh"
 `include "tests/cmb_tb_tests_tran.svh"
+`include "tests/cmb_tb_tests_tran_control.svh"
+`include "tests/cmb_tb_tests_tran_grant.svh"
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))
