@@ -2821,8 +2821,10 @@ write restarts the count, and the timer expires every PERIOD x 65,536 cycles
 after the cycle of the write. An expiry starts a run exactly as an accepted
 START write, with its checks and errors, when all of these hold in its cycle:
 BUSY clear, FUSE_BUSY clear, IRQ_STATUS.DONE clear, STATUS.ERROR clear, the
-log empty (LOG_STATUS.COUNT 0), and no START write taking effect in the same
-cycle. It then counts in TIMER_RUNS. Any other expiry starts nothing and
+log empty (LOG_STATUS.COUNT 0), and no CTRL command taking effect in the same
+cycle. These are read as a STATUS or IRQ_STATUS read in that cycle would see
+them, so an error event or DONE in the cycle of the expiry also makes it an
+overrun. It then counts in TIMER_RUNS. Any other expiry starts nothing and
 counts in TIMER_OVERRUNS. So a run never overwrites results that the host has
 not taken, and the host re-arms the timer by clearing IRQ_STATUS.DONE (and
 ERROR) after reading them.
