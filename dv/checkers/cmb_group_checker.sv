@@ -8,7 +8,7 @@ package cmb_group_checker_pkg;
   // Steps of a pass: the deepest collar of the batch that takes part, 0 when none does
   function automatic logic [STEP_W-1:0] barrier_of(input int unsigned group,
                                                    input logic [NUM_COLLARS-1:0] collars,
-                                                   input desc_t pass);
+                                                   input desc_t pass, input logic transparent = 1'b0);
     logic [STEP_W-1:0] result;
     int unsigned type_id;
     logic part;
@@ -16,11 +16,25 @@ package cmb_group_checker_pkg;
     for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
       type_id = mem_type(group, c);
       part = collars[c] &&
-          elem_takes_part(type_id, pass.intra, pass.intra_invert, pass.has_mask, pass.signature) &&
+          elem_takes_part(type_id, pass.intra, pass.intra_invert, pass.has_mask, pass.signature,
+                          transparent) &&
           (!pass.in_loop ||
            pass.iteration < loop_iterations(type_id, pass.loop_mode, pass.loop_count));
       if (part && STEP_W'(MEM_TYPES[type_id].depth) > result) begin
         result = STEP_W'(MEM_TYPES[type_id].depth);
+      end
+    end
+    return result;
+  endfunction
+
+  // Write gap of a transparent batch: the largest of its types
+  function automatic int unsigned gap_of(input int unsigned group,
+                                         input logic [NUM_COLLARS-1:0] collars);
+    int unsigned result;
+    result = 0;
+    for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+      if (collars[c] && write_gap(mem_type(group, c)) > result) begin
+        result = write_gap(mem_type(group, c));
       end
     end
     return result;
@@ -43,7 +57,10 @@ module cmb_group_checker
     input logic [ NUM_COLLARS-1:0] launch_collars,
     input logic [NUM_CONTEXTS-1:0] hold,
     input logic                    abort,
+    input logic                    transparent,
+    input logic                    infield,
     input logic [ NUM_COLLARS-1:0] collar_busy,
+    input logic [ NUM_COLLARS-1:0] collar_wait,
 
     input logic                  prog_req,
     input logic [ELEM_IDX_W-1:0] prog_index,
@@ -59,6 +76,7 @@ module cmb_group_checker
 );
 
   localparam int unsigned LEN_W = 16;
+  localparam int unsigned IDLE_W = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -86,6 +104,11 @@ module cmb_group_checker
 
   logic [NUM_CONTEXTS-1:0][NUM_COLLARS-1:0] batch;
 
+  // In a transparent run an ABORT lifts every hold
+  logic [NUM_CONTEXTS-1:0] live_hold;
+
+  assign live_hold = (transparent && abort) ? '0 : hold;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       batch <= '0;
@@ -107,6 +130,36 @@ module cmb_group_checker
     logic prev_last;
     logic abort_seen;
     logic [1:0] hold_history;
+    logic [IDLE_W-1:0] idle_run;
+    logic held_in_run;
+    logic step_written;
+    logic pass_restore;
+    logic pass_write;
+    src_e pass_write_src;
+    src_e polarity;
+    src_e restore_p0;
+    src_e restore_p1;
+    logic [STEP_W-1:0] restore_stop;
+    logic first_write;
+    logic pass_ends;
+    logic [IDLE_W-1:0] gap;
+    src_e restore_src;
+    logic aborted_write;
+    src_e entry_p1;
+    logic [STEP_W-1:0] entry_stop;
+    logic words_at_d;
+
+    assign gap = transparent ? IDLE_W'(gap_of(GROUP, batch[k])) : '0;
+    assign first_write = ctx_op[k].valid && ctx_op[k].write && !step_written;
+    assign pass_ends = ctx_op[k].valid && ctx_op[k].last && !ctx_op[k].first
+        && (steps_done + STEP_W'(1) == pass_barrier);
+    assign restore_src = (steps_done < restore_stop) ? restore_p1 : restore_p0;
+
+    // A pass with a write left unfinished: its words below the stop step are under P1
+    assign aborted_write = pass_open && steps_done < pass_barrier && pass_write;
+    assign entry_p1 = aborted_write ? pass_write_src : polarity;
+    assign entry_stop = aborted_write ? steps_done : '0;
+    assign words_at_d = (polarity == SRC_D) && (entry_p1 == SRC_D);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -122,8 +175,54 @@ module cmb_group_checker
         prev_last <= 1'b1;
         abort_seen <= 1'b0;
         hold_history <= '0;
+        idle_run <= '0;
+        held_in_run <= 1'b0;
+        step_written <= 1'b0;
+        pass_restore <= 1'b0;
+        pass_write <= 1'b0;
+        pass_write_src <= SRC_D;
+        polarity <= SRC_D;
+        restore_p0 <= SRC_D;
+        restore_p1 <= SRC_D;
+        restore_stop <= '0;
       end else begin
-        hold_history <= {hold_history[0], hold[k]};
+        hold_history <= {hold_history[0], live_hold[k]};
+
+        // Idle cycles since the last op, and whether a hold reached the context meanwhile
+        if (ctx_op[k].valid) begin
+          idle_run <= '0;
+          held_in_run <= 1'b0;
+          step_written <= (step_written || ctx_op[k].write) && !ctx_op[k].last;
+        end else begin
+          if (idle_run != '1) begin
+            idle_run <= idle_run + IDLE_W'(1);
+          end
+          held_in_run <= held_in_run || hold_history[1];
+        end
+
+        // Polarity of the batch's words: the last write source of each pass with a write that
+        // ran to its end, learned from the pass's first step
+        if (launch && launch_ctx == CTX_W'(k)) begin
+          polarity <= SRC_D;
+          pass_write <= 1'b0;
+        end else if (ctx_op[k].valid) begin
+          if (ctx_op[k].first) begin
+            pass_restore <= last_desc.restore;
+            pass_write <= ctx_op[k].write && !last_desc.signature;
+            pass_write_src <= ctx_op[k].src;
+            if (last_desc.restore) begin
+              restore_p0 <= polarity;
+              restore_p1 <= entry_p1;
+              restore_stop <= entry_stop;
+            end
+          end else if (steps_done == '0 && ctx_op[k].write) begin
+            pass_write <= !pass_signature;
+            pass_write_src <= ctx_op[k].src;
+          end
+          if (pass_ends && pass_write) begin
+            polarity <= ctx_op[k].write ? ctx_op[k].src : pass_write_src;
+          end
+        end
         if (desc_age != 2'd3) begin
           desc_age <= desc_age + 2'd1;
         end
@@ -145,7 +244,7 @@ module cmb_group_checker
           if (ctx_op[k].first) begin
             desc_pending <= 1'b0;
             pass_open <= 1'b1;
-            pass_barrier <= barrier_of(GROUP, batch[k], last_desc);
+            pass_barrier <= barrier_of(GROUP, batch[k], last_desc, transparent);
             pass_signature <= last_desc.signature;
             steps_done <= ctx_op[k].last ? STEP_W'(1) : '0;
             step_len <= ctx_op[k].last ? '0 : LEN_W'(1);
@@ -194,7 +293,7 @@ module cmb_group_checker
     else $error("context %0d drives an op or descriptor while idle", k);
 
     // Descriptor after the previous pass's first op and two cycles before its own
-    assert property (ctx_desc_valid[k] |-> !desc_pending)
+    assert property (ctx_desc_valid[k] && !ctx_desc[k].restore |-> !desc_pending)
     else $error("context %0d sent a descriptor before the previous pass started", k);
 
     assert property (ctx_op[k].valid && ctx_op[k].first |-> desc_pending && desc_age >= 2'd1)
@@ -202,13 +301,14 @@ module cmb_group_checker
 
     // First and last marks and the pass length
     assert property (ctx_op[k].valid && ctx_op[k].first
-                     |-> prev_last && (!pass_open || steps_done == pass_barrier))
+                     |-> prev_last && (!pass_open || steps_done == pass_barrier || last_desc.restore))
     else $error("context %0d first op inside a step or pass", k);
 
     assert property (ctx_op[k].valid && !ctx_op[k].first |-> pass_open && steps_done < pass_barrier)
     else $error("context %0d op outside a pass", k);
 
-    assert property (ctx_op[k].valid && ctx_op[k].first |-> barrier_of(GROUP, batch[k], last_desc) != '0)
+    assert property (ctx_op[k].valid && ctx_op[k].first
+                     |-> barrier_of(GROUP, batch[k], last_desc, transparent) != '0)
     else $error("context %0d runs a pass that no collar takes part in", k);
 
     // A signature pass is read only, so the ROM collars never see a write
@@ -221,8 +321,8 @@ module cmb_group_checker
     else $error("context %0d step length differs from the first step", k);
 
     // One op per cycle inside a pass unless held or aborted
-    assert property (pass_open && steps_done < pass_barrier && !abort_seen && !hold_history[1]
-                     |-> ctx_op[k].valid)
+    assert property (!transparent && pass_open && steps_done < pass_barrier && !abort_seen
+                     && !hold_history[1] |-> ctx_op[k].valid)
     else $error("context %0d left a bubble inside a pass", k);
 
     // No op while held
@@ -231,6 +331,56 @@ module cmb_group_checker
 
     assert property (held |-> !ctx_op[k].valid)
     else $error("context %0d issued an op while held", k);
+
+    // Transparent runs: exactly G idle cycles before the first write of each step, at least G
+    // under a hold, and no other bubble inside a pass
+    a_gap_least :
+    assert property (transparent && first_write |-> idle_run >= gap)
+    else $error("context %0d: %0d idle cycles before a first write, gap %0d", k, $sampled(idle_run),
+                $sampled(gap));
+
+    a_gap_exact :
+    assert property (transparent && first_write && !held_in_run && !hold_history[1]
+                     |-> idle_run == gap)
+    else $error("context %0d: %0d idle cycles before a first write, gap %0d", k, $sampled(idle_run),
+                $sampled(gap));
+
+    a_no_other_bubble :
+    assert property (transparent && pass_open && steps_done < pass_barrier && ctx_op[k].valid
+                     && !ctx_op[k].first && !first_write && !held_in_run && !hold_history[1]
+                     |-> idle_run == '0)
+    else $error("context %0d: bubble of %0d cycles inside a transparent pass", k,
+                $sampled(idle_run));
+
+    // No op while a collar of the batch waits for its grant
+    a_grant_wait :
+    assert property (infield && ctx_op[k].valid |-> (collar_wait & batch[k]) == '0)
+    else $error("context %0d issued an op while a collar of its batch waits for its grant", k);
+
+    // A restore pass goes on under every hold: the only idle cycles are the gap before its write
+    a_restore_no_hold :
+    assert property (pass_restore && pass_open && steps_done < pass_barrier && !ctx_op[k].valid
+                     |-> !prev_last && idle_run < gap)
+    else $error("context %0d stopped inside its restore pass", k);
+
+    // Restore ops: a read under P1 below the stop step and P0 from it on, then a write of D
+    a_restore_ops :
+    assert property (ctx_op[k].valid && (ctx_op[k].first ? last_desc.restore : pass_restore)
+                     |-> (ctx_op[k].lead ? !ctx_op[k].write && !ctx_op[k].last
+                          && ctx_op[k].src == (ctx_op[k].first ? ((entry_stop != '0) ? entry_p1 : polarity)
+                                               : restore_src)
+                          : ctx_op[k].write && ctx_op[k].last && ctx_op[k].src == SRC_D))
+    else $error("context %0d: restore op at step %0d out of rule", k, $sampled(steps_done));
+
+    // A restore pass runs only when some word is not under D, and a transparent run ends with
+    // every word of its batch under D
+    a_restore_needed :
+    assert property (ctx_op[k].valid && ctx_op[k].first && last_desc.restore |-> !words_at_d)
+    else $error("context %0d ran a restore pass with every word under D", k);
+
+    a_words_restored :
+    assert property (transparent && ctx_done[k] |-> words_at_d)
+    else $error("context %0d done with words not under D", k);
 
     // A collar's soft repair is over before its context reports done
     assert property (ctx_done[k] |-> (collar_busy & batch[k]) == '0)
@@ -249,7 +399,10 @@ bind cmb_group_seq cmb_group_checker #(
     .launch_collars(launch_collars),
     .hold          (hold),
     .abort         (abort_req),
+    .transparent   (transparent),
+    .infield       (infield),
     .collar_busy   (collar_busy_q),
+    .collar_wait   (collar_wait_q),
     .prog_req      (prog.req),
     .prog_index    (prog.index),
     .prog_tag      (prog.tag),
@@ -276,6 +429,7 @@ module cmb_group_hold_checker
 
     input logic                                    sched_hold,
     input logic                                    abort,
+    input logic                                    transparent,
     input logic                                    log_hold,
     input logic [ NUM_COLLARS-1:0]                 collar_threshold,
     input logic [ NUM_COLLARS-1:0]                 member,
@@ -381,8 +535,8 @@ module cmb_group_hold_checker
     assign own_quiet = threshold_history[k][2:1] == '0 && shared_history[2:1] == '0;
 
     a_others_issue :
-    assert property (other_held && own_quiet && pass_open && steps_done < pass_barrier && !abort_seen
-                     |-> ctx_op[k].valid)
+    assert property (!transparent && other_held && own_quiet && pass_open
+                     && steps_done < pass_barrier && !abort_seen |-> ctx_op[k].valid)
     else $error("context %0d stopped while only another context held on its queue threshold", k);
 
     c_others_issue :
@@ -398,6 +552,7 @@ bind cmb_group cmb_group_hold_checker #(
     .rst_n           (rst_n),
     .sched_hold      (launch.hold),
     .abort           (launch.abort),
+    .transparent     (transparent),
     .log_hold        (log_hold),
     .collar_threshold(collar_threshold),
     .member          (member),
@@ -419,6 +574,7 @@ module cmb_group_signature_checker
     input logic clk,
     input logic rst_n,
 
+    input logic                                  transparent,
     input logic     [ NUM_COLLARS-1:0]           member,
     input logic     [ NUM_COLLARS-1:0][CTX_W-1:0] select,
     input logic     [NUM_CONTEXTS-1:0]           ctx_busy,
@@ -495,8 +651,10 @@ module cmb_group_signature_checker
         end
       end
 
+      // A transparent-capable SRAM reads its content in the signature passes of a transparent run
       a_sram_sits_out :
-      assert property (sent[OP_TO_MACRO-1] && mem_test[c] |-> !mem_rd_en[c] && !mem_wr_en[c])
+      assert property (sent[OP_TO_MACRO-1] && mem_test[c] && !(transparent && is_transparent(TYPE))
+                       |-> !mem_rd_en[c] && !mem_wr_en[c])
       else $error("SRAM collar %0d issued a macro op in a signature pass", c);
     end
   end
@@ -508,6 +666,7 @@ bind cmb_group cmb_group_signature_checker #(
 ) u_group_signature_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .transparent   (transparent),
     .member        (member),
     .select        (select),
     .ctx_busy      (launch.ctx_busy),

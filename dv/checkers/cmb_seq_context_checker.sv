@@ -45,11 +45,13 @@ module cmb_seq_context_checker
     input logic       last_step,
     input logic       last_unit,
     input logic       last_tick,
+    input logic       at_lead,
     input logic       compare_op,
     input logic       compare_repeat,
     input logic       compare_step,
     input logic       compare_unit,
     input logic       compare_tick,
+    input logic       compare_lead,
     input logic [1:0] older,
     input logic [1:0] younger
 );
@@ -142,6 +144,12 @@ module cmb_seq_context_checker
               $sampled(last_tick), $sampled(compare_op), $sampled(compare_repeat),
               $sampled(compare_step), $sampled(compare_unit), $sampled(compare_tick));
 
+  // The lead flag marks the first issue at an address, in every mode
+  a_lead :
+  assert property (head_valid |-> at_lead == compare_lead)
+  else $error("lead flag %0b with op index and repeat at %0b", $sampled(at_lead),
+              $sampled(compare_lead));
+
   // The queue fills from the head, then the older slot behind it, then the younger
   a_queue_order :
   assert property ((!slot_valid[older] || slot_valid[0])
@@ -195,11 +203,13 @@ bind cmb_seq_context cmb_seq_context_checker #(
     .last_step     (last_step),
     .last_unit     (last_unit),
     .last_tick     (last_tick),
+    .at_lead       (at_lead),
     .compare_op    (op_index == slot[0].op_last),
     .compare_repeat(!head_op.hammer || (repeat_count == slot[0].repeat_last)),
     .compare_step  (step == slot[0].step_last),
     .compare_unit  (delay_units == slot[0].delay_last),
     .compare_tick  (delay_ticks == slot[0].tick_last),
+    .compare_lead  ((op_index == '0) && (repeat_count == '0)),
     .older         (older),
     .younger       (younger)
 );
