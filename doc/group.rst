@@ -26,6 +26,11 @@ The modules are:
    * - ``cmb_seq_walker``
      - the element walker of a context: fetch, loops, take-part and barrier,
        and the planned pass it offers to the queue
+   * - ``cmb_seq_grant``
+     - the grant wait of a context in INFIELD mode and its grant deadline
+   * - ``cmb_seq_restore``
+     - the ABORT of a transparent run in a context: the polarity of the batch's
+       words, the end of the current step and the restore pass
    * - ``cmb_seq_pkg``
      - the planned pass (``pass_t``) and its field widths, shared by the
        context and its walker
@@ -389,6 +394,139 @@ already granted is allowed to return. The context then drains and releases
 its collars as at END and pulses ``ctx_done``. An abort while the context is
 idle has no effect.
 
+Transparent runs
+----------------
+
+The group registers TRANSPARENT, INFIELD and GRANT_TIMEOUT from the launch
+interface once, like REPAIR_MODE, and passes them to the contexts and, on
+``cmb_op_if``, to every collar. In a transparent run the walker calls
+``elem_takes_part`` with the transparent argument, so the signature elements
+also run on the transparent-capable SRAMs, and it adds three fields to each
+planned pass: whether the element has a write among its first ``op count``
+ops (never in a signature element), the index of its first write, and the
+source of its last write. Every op word carries ``lead`` on the first issue
+at each address (op 0, its first repeat), in every mode.
+
+Write gap
+~~~~~~~~~
+
+At launch the walker takes the batch's gap G as the largest ``write_gap`` of
+its types, and 0 outside transparent mode, so an ordinary run sees no change.
+When the issuer moves on to an element's first write op at a step, it loads a
+down-counter with G and does not issue while it is non-zero. The counter
+counts every idle cycle, held ones included, so the gap is exactly G without a
+hold and at least G under one. The block is a flop of its own in the issue
+decision, set a cycle ahead like the end flags.
+
+The example shows a tf word (G = 2) under (rD, w¬D, r¬D), with the context's
+output registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - op valid
+     - lead
+     - write
+     - src
+     - last
+   * - 0
+     - 1
+     - 1
+     - 0
+     - D
+     - 0
+   * - 1
+     - 0
+     -
+     -
+     -
+     -
+   * - 2
+     - 0
+     -
+     -
+     -
+     -
+   * - 3
+     - 1
+     - 0
+     - 1
+     - ¬D
+     - 0
+   * - 4
+     - 1
+     - 0
+     - 0
+     - ¬D
+     - 1
+   * - 5
+     - 1
+     - 1
+     - 0
+     - D
+     - 0
+
+Grant wait
+~~~~~~~~~~
+
+In INFIELD mode ``cmb_seq_grant`` keeps the first op of the batch back. The
+collars' ``grant_wait`` flags reach the context through the sequencer's input
+register, and the context ORs those of its batch. A collar is expected to
+raise ``grant_wait`` no later than the cycle after it first sees ``test_en``,
+so the context reads the OR only from the fifth cycle after its start on. The
+wait ends when no collar of the batch waits. ``grant_expire`` is a register
+that rises T cycles after the context's start cycle, where T is GRANT_TIMEOUT
+and 0 counts as 1, and stays high until the context is done. The group
+routes it to the collars that follow the context, and their own timeout
+follows from it. When the wait ends after the deadline and no collar of the
+batch has taken its macro, every collar timed out, so the context drains and
+reports done without an op. Outside INFIELD mode the gate is open from the
+start, as before.
+
+ABORT and restore
+~~~~~~~~~~~~~~~~~
+
+In a transparent run ``cmb_group_seq`` clears every hold of the contexts (the
+scheduler's, the log's and the thresholds) while ABORT is high, and gives the
+contexts a restore request instead of the abort, both through its input
+registers. The request reaches ``cmb_seq_restore`` one cycle later than an
+ordinary abort reaches the issuer, so the op issued in the first cycle of the
+request still goes out. From then on the context issues only while it is
+inside a step of a started pass with a write, so it finishes that step and
+then stops at a step boundary. In any other pass, in a delay or between
+passes it stops at once.
+
+The restore logic follows the polarity of the batch's words. It is D at
+launch and takes the last write source of every pass with a write when that
+pass pops. Where the context stopped decides the restore pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stopped
+     - restore pass
+   * - before the batch's first op
+     - none
+   * - at step p of a pass with a write
+     - in the pass's order, reading under the pass's last write source (P1)
+       below step p and under the polarity (P0) from p on, unless both are D
+   * - after the last step of such a pass
+     - in the pass's order, reading under the new polarity, unless it is D
+   * - elsewhere
+     - in up order, reading under the polarity, unless it is D
+
+The restore pass is a planned pass of two ops per step, a read and a write of
+D, over the depth of the batch, with the write gap before the write. Its
+descriptor carries ``restore`` set and ``signature`` clear and the other
+fields of the last pass that started. The context empties the queue in the
+cycle it decides, loads the restore pass as its head in the next, and paces
+its descriptor as for any pass. The read source switches from P1 to P0 at the
+op word, at the first read of step p. When the restore pass pops, or when no
+restore is needed, the context stops and drains as after an ordinary abort.
+For example, an ABORT at step 5 of a tf batch under up(rD, w¬D, r¬D) gives a
+restore pass up(r¬D, wD) at steps 0 to 5 and up(rD, wD) at steps 6 to 31.
+
 Reset
 -----
 
@@ -450,6 +588,15 @@ Group outputs
    * - ``readback.rsp_valid``
      - two cycles after ``readback.req``, with the result of the collar that
        the request named; a collar number beyond the group reads as 0
+   * - ``launch.grant_events``
+     - the number of collars that pulsed ``grant_event`` in a cycle, one
+       register
+   * - ``op_bus[c].grant_expire``
+     - the deadline of the context that collar c follows, while it is a member
+       of that context's batch
+   * - ``mem_req[c]``
+     - the collar's request (see "Request and grant" in doc/interface.rst);
+       ``mem_grant[c]`` goes to the collar unregistered
 
 Repair chain
 ------------
@@ -493,4 +640,22 @@ whose own hold sources are low issues an op in every cycle of its pass
 A fourth, ``cmb_group_signature_checker``, is also bound to ``cmb_group``. It
 checks at the macro pins that an SRAM collar issues no read or write for an op
 of a signature pass, two cycles after the op word reaches it (its op register
-and its macro input register), and that a ROM collar never drives a write.
+and its macro input register), and that a ROM collar never drives a write. In
+a transparent run a transparent-capable SRAM is exempt, because it reads its
+content there.
+
+In transparent runs ``cmb_group_checker`` replaces its bubble rule with these:
+exactly G idle cycles before the first write of each step, at least G under a
+hold, and no other bubble inside a pass. It also checks that no op goes out
+while a collar of the batch waits for its grant, that a restore pass never
+stops except in its gap whatever the holds, and that its ops follow the rule
+above, from its own model of the polarity. Every transparent run must end with
+the model's words under D. ``cmb_seq_context_checker`` holds the lead flag to
+the op index and repeat count. The directed unit test ``group_seq_transparent``
+(dv/unit/group) runs ``cmb_group_seq`` with a program store and collar models:
+an ordinary run, transparent March C- with verify reads on tf (G = 2) and th
+(G = 4), a grant after six cycles, no grant with GRANT_TIMEOUT 0 and 25, and
+ABORT in a signature pass, at 16 points across the writing elements (some
+under PAUSE) and in a retention delay. Its own monitor checks the gap before
+every write, the lead bit, that every read names its word's polarity, and
+that every word ends under D.
