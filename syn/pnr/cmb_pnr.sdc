@@ -43,6 +43,15 @@ set_input_delay  -clock clk -min $port_min $func_in
 set_output_delay -clock clk -max $read_max [get_ports func_rd_data]
 set_output_delay -clock clk -min $port_min [get_ports func_rd_data]
 
+# Request and grant of each memory, exchanged with the functional logic: the
+# grant arrives with the functional requests' budget and goes to a collar
+# register, and the functional logic takes the registered request 45% before
+# the edge, as it takes read data
+set_input_delay  -clock clk -max $func_max [get_ports mem_grant]
+set_input_delay  -clock clk -min $port_min [get_ports mem_grant]
+set_output_delay -clock clk -max $read_max [get_ports mem_req]
+set_output_delay -clock clk -min $port_min [get_ports mem_req]
+
 # Repair port of the memory with spares, which goes to the macro's repair pins
 # outside this top with the budget of the mem_* outputs in cmb.sdc
 set repair_out [get_ports {rep_row_en rep_row rep_col_en rep_col_io}]
