@@ -1,4 +1,5 @@
-// Collar assertions: macro bus rules, paired reads, read-to-result timing, busy and mode switch
+// Collar assertions: macro bus rules, paired reads, read-to-result timing, busy and mode switch,
+// the transparent datapath and the request and grant handshake
 module cmb_collar_checker
   import cmb_pkg::*;
 #(
@@ -9,6 +10,7 @@ module cmb_collar_checker
 
   // Group side
   input logic              test_en,
+  input logic              transparent,
   input logic              op_valid,
   input logic              op_first,
   input logic              desc_valid,
@@ -19,6 +21,8 @@ module cmb_collar_checker
   input logic              op_accept,
   input logic              issue,
   input logic              issue_write,
+  input logic              issue_lead,
+  input src_e              issue_src,
   input logic              pass_start,
   input pair_e             pend_pair,
   input logic              result_valid,
@@ -54,6 +58,10 @@ module cmb_collar_checker
 
   localparam int unsigned REQUEST_W = 2 + 2 * ADDR_W + DATA_W + MASK_W;
 
+  localparam bit TRANSPARENT = is_transparent(TYPE);
+  localparam int unsigned WIDTH = MEM_TYPES[TYPE].width;
+  localparam logic [MASK_W-1:0] ALL_BYTES = MASK_W'((64'd1 << MEM_TYPES[TYPE].mask_bytes) - 64'd1);
+
   logic                      first_op;
   logic                      desc_seen;
   logic                      issue_q;
@@ -64,6 +72,37 @@ module cmb_collar_checker
   logic [     REQUEST_W-1:0] mem_request;
 
   assign first_op = op_valid && op_first;
+
+  // Transparent mode: the lead read at the pins, the polarity of the op at the pins, and our own
+  // copy of the content that the last lead read returned (bit k of the history is k+1 cycles ago)
+  logic             tran_mode;
+  logic             pins_lead;
+  logic             pins_invert;
+  logic [LATENCY-1:0] lead_history;
+  logic [LATENCY-1:0] invert_history;
+  logic [  WIDTH-1:0] content;
+
+  assign tran_mode = TRANSPARENT && transparent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pins_lead      <= 1'b0;
+      pins_invert    <= 1'b0;
+      lead_history   <= '0;
+      invert_history <= '0;
+    end else begin
+      pins_lead      <= tran_mode && issue && !issue_write && issue_lead;
+      pins_invert    <= issue_src == SRC_ND;
+      lead_history   <= LATENCY'({lead_history, pins_lead && mem_rd_en});
+      invert_history <= LATENCY'({invert_history, pins_invert});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lead_history[LATENCY-1]) begin
+      content <= mem_rd_data[WIDTH-1:0] ^ {WIDTH{invert_history[LATENCY-1]}};
+    end
+  end
 
   // Scramble of the type; it is its own inverse
   function automatic int unsigned scramble(input int unsigned address);
@@ -201,8 +240,19 @@ module cmb_collar_checker
 
   // Read to compare result
   a_read_result :
-  assert property (test_mode && mem_rd_en |-> ##READ_TO_RESULT result_valid)
+  assert property (test_mode && mem_rd_en && !pins_lead |-> ##READ_TO_RESULT result_valid)
   else $error("collar: read result not %0d cycles after the read", READ_TO_RESULT);
+
+  // Transparent mode
+  a_lead_not_compared :
+  assert property (test_mode && mem_rd_en && pins_lead |-> ##READ_TO_RESULT !result_valid)
+  else $error("collar: lead read of a transparent pass compared");
+
+  a_tran_write :
+  assert property (tran_mode && test_mode && mem_wr_en |->
+      mem_wr_data == {{(DATA_W - WIDTH) {1'b0}}, content ^ {WIDTH{pins_invert}}}
+      && mem_wr_mask == ALL_BYTES)
+  else $error("collar: transparent write is not the content XOR its pattern with every byte");
 
   a_result_from_read :
   assert property (result_valid |-> read_history[READ_TO_RESULT-1])
@@ -264,6 +314,7 @@ bind cmb_collar cmb_collar_checker #(
   .clk         (clk),
   .rst_n       (rst_n),
   .test_en     (op.test_en),
+  .transparent (op.transparent),
   .op_valid    (op.op.valid),
   .op_first    (op.op.first),
   .desc_valid  (op.desc_valid),
@@ -272,6 +323,8 @@ bind cmb_collar cmb_collar_checker #(
   .op_accept   (op_accept),
   .issue       (issue),
   .issue_write (op_q.write),
+  .issue_lead  (op_q.lead),
+  .issue_src   (op_q.src),
   .pass_start  (pass_start),
   .pend_pair   (pend_desc.pair),
   .result_valid(result_valid),
@@ -290,4 +343,62 @@ bind cmb_collar cmb_collar_checker #(
   .mem_wr_data (mem.wr_data),
   .mem_wr_mask (mem.wr_mask),
   .mem_rd_data (mem.rd_data)
+);
+
+// Request and grant handshake of a collar
+module cmb_grant_ctl_checker (
+  input logic clk,
+  input logic rst_n,
+  input logic infield,
+  input logic mem_req,
+  input logic mem_grant,
+  input logic test_mode,
+  input logic grant_wait,
+  input logic grant_event
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_req_after_low_grant :
+  assert property ($rose(mem_req) |-> !$past(mem_grant))
+  else $error("grant: request rose after the grant was sampled high");
+
+  a_take_with_grant :
+  assert property (infield && $rose(test_mode) |-> $past(mem_req && mem_grant))
+  else $error("grant: macro taken in INFIELD mode without request and grant");
+
+  a_req_in_test :
+  assert property (infield && test_mode |-> mem_req)
+  else $error("grant: macro held with the request low");
+
+  a_req_falls_with_mode :
+  assert property ($fell(mem_req) |-> !test_mode)
+  else $error("grant: request fell with the macro still taken");
+
+  a_req_infield :
+  assert property (!infield |-> !mem_req)
+  else $error("grant: request high with INFIELD clear");
+
+  a_wait_not_held :
+  assert property (grant_wait |-> !test_mode)
+  else $error("grant: waiting with the macro taken");
+
+  a_event_pulse :
+  assert property (grant_event |=> !grant_event)
+  else $error("grant: event longer than one cycle");
+
+endmodule
+
+bind cmb_grant_ctl cmb_grant_ctl_checker u_checker (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .infield    (infield),
+  .mem_req    (mem_req),
+  .mem_grant  (mem_grant),
+  .test_mode  (test_mode),
+  .grant_wait (grant_wait),
+  .grant_event(grant_event)
 );

@@ -12,6 +12,8 @@ module cmb_fail_fifo_checker
     input logic                     clear,
     input diag_mode_e               mode,
     input logic                     push,
+    input logic                     push_read,
+    input logic                     push_record,
     input logic                     pop,
     input logic       [COUNT_W-1:0] count
 );
@@ -23,6 +25,10 @@ module cmb_fail_fifo_checker
   a_no_overflow :
   assert property (push && !pop && !clear |-> count < COUNT_W'(DEPTH))
   else $error("fail queue: push into a full queue of %0d", DEPTH);
+
+  a_one_source :
+  assert property (!(push_read && push_record))
+  else $error("fail queue: read record and signature record in one cycle");
 
   a_no_underflow :
   assert property (pop |-> count != '0)
@@ -43,6 +49,8 @@ bind cmb_fail_fifo cmb_fail_fifo_checker #(
     .clear(clear),
     .mode (mode),
     .push (push),
+    .push_read(push_read),
+    .push_record(push_record),
     .pop  (pop),
     .count(count)
 );

@@ -23,3 +23,6 @@
 ../../checkers/cmb_rom_collar_checker.sv
 tb_collar_take_part.sv
 tb_collar_pair.sv
+tb_collar_tran.sv
+tb_collar_tran_th.sv
+tb_collar_grant.sv
