@@ -1,10 +1,8 @@
-// Memory collar. In functional mode the macro pins follow the chip's own bus
-// through a plain mux. In test mode we take the group's op word, walk our own
-// depth with the address generator, drive one macro op per cycle from a register
-// and regenerate each read's expected data from a short tag that travels with
-// the read, so the compare never needs a copy of the written data. A two-port
-// collar in a paired pass also reads the write's neighbour on the read port in
-// the cycle of each write, and that read runs down the same pipe as any other.
+// Memory collar. In functional mode the macro pins follow the chip's own bus through a plain
+// mux. In test mode we take the group's op word, walk our own depth, drive one macro op per cycle
+// from a register and rebuild each read's expected data from a short tag that travels with it.
+// A transparent-capable type adds the datapath of a transparent run, and a two-port collar in a
+// paired pass also reads the write's neighbour in the cycle of each write.
 module cmb_collar
   import cmb_pkg::*;
 #(
@@ -119,8 +117,7 @@ module cmb_collar
   logic        [     WIDTH-1:0] capture_expect;
   log_tag_t                     capture_log;
 
-  // Compare outputs. The fail vector goes to the RA with the physical row of
-  // its tag, and the read result goes to the log, which takes no physical row.
+  // Compare outputs: the fail vector with its row for the RA, the read result for the log
   logic                         vector_valid;
   logic        [     WIDTH-1:0] vector;
   logic        [ LOG_TAG_W-1:0] vector_tag;
@@ -397,8 +394,6 @@ module cmb_collar
       .col_fail       (col_fail)
   );
 
-  // Fail output point. The diagnosis log takes result_valid && result_fail with
-  // result_syndrome and result_log; the RA takes the vector with its row.
   assign result_log = log_tag_t'(result_tag);
 
   // ---------------------------------------------------------------------------
