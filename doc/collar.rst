@@ -14,6 +14,25 @@ The collar is built once per memory with the type number as its only
 parameter. Depth, width B, mux, latency L, byte mask, scramble and organization
 all come from the type's row of ``MEM_TYPES`` in ``cmb_pkg``.
 
+Besides the shared front end (``cmb_collar_front``), the address generator and
+the comparator, the collar holds these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - work
+   * - ``cmb_expect_gen``
+     - expected data of a read from its tag
+   * - ``cmb_tran_path``
+     - the transparent datapath, in transparent-capable types only
+   * - ``cmb_grant_ctl``
+     - the test-mode register and the request and grant handshake, also used
+       by the ROM collar
+   * - ``cmb_collar_repair``
+     - the analyzer, the repair register, the pass count, the repair results
+       and the macro's repair port
+
 Ports
 -----
 
@@ -29,9 +48,10 @@ Ports
    * - ``op``
      - ``cmb_op_if.collar``
      - op word, descriptor, ``test_en``, session, clear, ``aborting``,
-       ``repair_mode``, ``max_passes`` and ``golden`` from the group;
-       ``busy``, ``fail``, ``retest`` and ``result`` back (the SRAM collar
-       leaves ``golden`` unread)
+       ``repair_mode``, ``max_passes``, ``golden``, ``transparent``,
+       ``infield`` and ``grant_expire`` from the group; ``busy``, ``fail``,
+       ``retest``, ``result``, ``grant_wait`` and ``grant_event`` back (the
+       SRAM collar leaves ``golden`` unread)
    * - ``func``
      - ``cmb_mem_if.slave``
      - the chip's functional bus to this memory
@@ -41,6 +61,12 @@ Ports
    * - ``test_mode``
      - out
      - the memory is taken over by a test (drives ``mem_test``)
+   * - ``mem_req``
+     - out
+     - request to the functional side, in INFIELD mode only
+   * - ``mem_grant``
+     - in
+     - grant from the functional side, read in INFIELD mode only
    * - ``chain_update``, ``chain_value``
      - in
      - merge of the chain segment into the repair register (types with
@@ -59,8 +85,10 @@ is ``mem.rd_data`` in both modes. Bits above the memory's own width are passed
 through unchanged, so the chip's logic must drive them 0 for the rule on unused
 bits to hold at the top level.
 
-``test_mode`` is a register that sets in the cycle after ``test_en`` rises. It
-clears only when ``test_en`` is low and nothing is in flight, so the mux never
+``test_mode`` is a register (in ``cmb_grant_ctl``) that sets in the cycle
+after ``test_en`` rises, or in INFIELD mode in the cycle after the grant is
+taken (see "Request and grant"). It clears only when ``test_en`` is low and
+nothing is in flight, so the mux never
 switches under an op even if ``test_en`` falls early. A system reset clears it
 synchronously, and the mux is driven by the register alone, so the memory
 returns to functional mode at the first rising edge of ``clk`` with ``rst_n``
@@ -340,6 +368,262 @@ Each stage therefore holds at most one 256-bit reduction, which is about eight
 levels of small logic and fits the 2.353 ns cycle with margin. A saturating add
 per level gives the same result as a full count clipped at 15.
 
+Transparent datapath
+--------------------
+
+A transparent-capable type (``is_transparent(TYPE)``) carries a
+``cmb_tran_path``, which the collar instantiates in a generate branch, so no
+other type has any of its flops. It works only while ``op.transparent`` is
+high. Outside a transparent run the collar behaves exactly as without it.
+
+In a transparent run the data source of an op stands for a pattern x, all
+zeros for D and all ones for not D. The op word's ``lead`` bit marks the first
+issue at each word, which is always a read. We treat the reads and writes of a
+word as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - what the collar does
+   * - lead read
+     - captures c = read data XOR x into the content register when it
+       returns, and compresses c into a signature register a cycle later; it
+       is not compared, so it makes no fail vector, no record and no RA input
+   * - other read
+     - expects c XOR x, formed from the content register when the read
+       returns, and is compared as any read
+   * - write
+     - drives c XOR x from the content register with every byte enabled
+
+The lead read carries its own small tag beside the ordinary read tag: the
+lead bit, whether it is the pass's first op, its target register and its
+polarity. The datapath registers are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - width
+     - use
+   * - content
+     - B
+     - c of the last lead read
+   * - UP, DOWN
+     - B each
+     - predictions, loaded by the signature passes of their order (either
+       counts as up)
+   * - E
+     - B
+     - element signature of the current march pass or restore pass
+   * - step count
+     - log2(depth + 1)
+     - steps issued in the current pass
+
+The three signature registers are ``cmb_misr`` instances with the type's
+``sig_poly`` and ``sig_seed``. The first lead read of a pass compresses into
+the seed instead of the register (the ``restart`` input), so a pass needs no
+load cycle and the register of the previous pass stays readable until the
+new pass's first word arrives.
+
+Timing at the word
+~~~~~~~~~~~~~~~~~~
+
+Both timing paths of the datapath are one XOR and a mux: from ``mem.rd_data``
+to the content register, and from the content register to the macro input
+register. The context leaves G = L + 1 idle cycles before the first write of
+an element at each word, which is exactly what the second path needs. For
+example, on th (L = 3, G = 4) under an element (rD, w not D, r not D), with
+the lead read at the collar input in cycle t:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - lead read rD
+     - write w not D
+     - verify read r not D
+   * - t
+     - at the collar input
+     -
+     -
+   * - t + 1
+     - op register, tag launched
+     -
+     -
+   * - t + 2
+     - at the pins
+     -
+     -
+   * - t + 5
+     - data on ``rd_data``, c registered at the end of the cycle
+     - at the collar input
+     -
+   * - t + 6
+     - c compressed into E
+     - c XOR x into the macro input register
+     - at the collar input
+   * - t + 7
+     -
+     - at the pins
+     - op register
+   * - t + 8
+     -
+     -
+     - at the pins
+   * - t + 11
+     -
+     -
+     - data on ``rd_data``, c XOR x into the capture register
+   * - t + 14
+     -
+     -
+     - read result in stage 6
+
+The next word's lead read can be at the collar input in cycle t + 7. Its data
+returns in cycle t + 12, one cycle after the verify read has taken its
+expected data from the content register, so one content register is enough.
+
+Element compare
+~~~~~~~~~~~~~~~
+
+A march pass that is not a signature element is compared once its final step
+has been issued. We count the steps (ops with ``last``) from the pass's first
+op, and the op that completes the depth's last step is the final op. A pass
+cut short by ABORT never issues it and so is never compared. With the final op
+at the collar input in cycle f:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - f + 4 + L
+     - E holds the pass's last lead read; E XOR prediction (of the pass's
+       order) registered, its low 32 bits kept for the record
+   * - f + 5 + L
+     - verdict: a nonzero difference sets FAIL
+   * - f + 6 + L
+     - FAIL visible; the signature record is pushed into the fail queue
+       (first-fail and full-log modes, not for a restore pass)
+
+Cycle f + 4 + L is the only cycle that works: it is the first in which E
+holds the final op's own lead read, and the last before the next pass's
+first lead read, which can follow the final op at once, restarts E. The push
+in cycle f + 6 + L takes the queue slot of that next lead read, which makes no
+record of its own, so the signature record lands after every read record of
+its pass and before any record of the next one, with at most one push per
+cycle.
+
+The record has the pass's element index, iteration 0, op index 0 and PAIRED
+1, the launch's session, D[12:0] in the address and D[31:13] in the syndrome
+fields as in a ROM record, with D the difference zero-extended to 32 bits. The
+mismatch sets FAIL but not the column-fail vector. First-fail filtering
+applies to read records only, so a signature record neither needs nor uses up
+the session's first fail.
+
+From ``op.aborting`` on, in a transparent run, the queue takes no record at
+all (``mute``), read records and signature records alike. FAIL, the column
+fails and the compares go on, so the restore pass can still set FAIL. The
+mute is cleared at the next launch and by ``clear``.
+
+``busy`` covers the compress and the compare up to the push, so ``ctx_done``
+always follows FAIL and the record.
+
+Flops per type
+~~~~~~~~~~~~~~
+
+Counted from the RTL: four words of B bits (content, UP, DOWN, E), the step
+count, a five-bit lead tag per read-pipe stage, L + 3 bits of compare delay,
+and about 60 bits of pass, verdict and record state, including up to 32 bits
+of difference. The fail queue of these types is one entry (63 bits) deeper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - B
+     - L
+     - datapath flops
+   * - spad
+     - 144
+     - 2
+     - 670
+   * - cache
+     - 64
+     - 3
+     - 357
+   * - buf
+     - 128
+     - 2
+     - 604
+   * - fifo
+     - 72
+     - 1
+     - 375
+   * - tf
+     - 16
+     - 1
+     - 129
+   * - tg
+     - 8
+     - 2
+     - 94
+   * - th
+     - 12
+     - 3
+     - 120
+
+Request and grant
+-----------------
+
+``cmb_grant_ctl`` holds the test-mode register and, in INFIELD mode
+(``op.infield``), the four-phase handshake with the functional side. Both
+collars instantiate it. With ``op.infield`` low the request stays low, the
+grant is ignored and the macro is taken in the cycle after ``test_en`` rises,
+as in any test. In INFIELD mode a launch goes through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - leaves on an edge with
+     - to
+   * - seek (from the launch cycle)
+     - grant sampled low; ``mem_req`` rises in the next cycle
+     - ask
+   * - ask
+     - grant sampled high; ``test_mode`` rises in the next cycle
+     - held
+   * - held
+     - ``test_en`` low and nothing in flight; ``test_mode`` and ``mem_req``
+       fall together
+     - idle
+   * - seek, ask
+     - ``grant_expire`` high: ``mem_req`` falls, GRANT_TIMEOUT, one
+       ``grant_event``
+     - out
+   * - seek, ask
+     - ``aborting`` high or ``test_en`` low: ``mem_req`` falls, no flag
+     - out
+   * - out
+     - ``test_en`` low
+     - idle
+
+The launch cycle samples the grant too, so a grant that is low at the launch
+gives a request in the next cycle. ``grant_expire`` wins over a grant sampled
+high in the same cycle, since the deadline has then passed. ``grant_wait`` is
+high in seek and ask while ``test_en`` is high. In out the collar takes part
+in nothing: the front end sees ``test_en`` low, so no op is accepted, and
+``busy`` and ``test_mode`` stay low. A launch that ends in out also clears
+TESTED, since the memory was never tested.
+
+In held, the first grant sampled low sets GRANT_LOST and gives one
+``grant_event``. The macro is kept until the pass ends, and the request with
+it. GRANT_TIMEOUT and GRANT_LOST are cleared by ``clear``. ``grant_event`` is
+a register, high for one cycle in the cycle after the edge that decided the
+event.
+
 Results
 -------
 
@@ -356,7 +640,14 @@ Results
      - ``op.session`` when ``test_en`` rises
      - ``clear``, reset
    * - ``result.fail``, ``fail``
-     - any failing read, in stage 6
+     - any failing read, in stage 6, or a failing element compare
+     - ``clear``, reset
+   * - ``result.tested``
+     - (cleared) a launch that timed out or was aborted while waiting for its
+       grant
+     -
+   * - ``result.grant_timeout``, ``result.grant_lost``
+     - see "Request and grant"
      - ``clear``, reset
    * - ``result.col_fail``
      - bit i on a read failing in bit i, in stage 6
@@ -447,8 +738,13 @@ Assertions
      - every issued op reaches the pins once, a cycle later, and nothing else
        does
    * - ``a_read_result``, ``a_result_from_read``
-     - a read at the pins has its result exactly L + 3 cycles later, and every
-       result has its read
+     - a read at the pins has its result exactly L + 3 cycles later, unless it
+       is the lead read of a transparent run, and every result has its read
+   * - ``a_lead_not_compared``
+     - a transparent lead read at the pins has no result L + 3 cycles later
+   * - ``a_tran_write``
+     - a transparent write drives the checker's own copy of c XOR x with
+       every byte enabled
    * - ``a_passthrough``, ``a_read_data``
      - functional mode passes the bus through, and read data always
    * - ``a_busy_accept``, ``a_busy_read``, ``a_busy_write``
@@ -464,6 +760,32 @@ Assertions
    * - ``a_clear_idle``
      - ``clear`` only with nothing in flight
 
+``cmb_grant_ctl_checker`` is bound to the handshake of every collar, ROM
+collars included:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``a_req_after_low_grant``
+     - the request never rises in the cycle after a grant sampled high
+   * - ``a_take_with_grant``
+     - in INFIELD mode ``test_mode`` rises only after a cycle with request
+       and grant high
+   * - ``a_req_in_test``, ``a_req_falls_with_mode``
+     - in INFIELD mode the request is high while the macro is taken, and it
+       never falls before the macro is given back
+   * - ``a_req_infield``
+     - the request is low with INFIELD clear
+   * - ``a_wait_not_held``, ``a_event_pulse``
+     - no ``grant_wait`` with the macro taken, and each ``grant_event`` lasts
+       one cycle
+
+The fail queue's overflow assertion (``cmb_fail_fifo_checker``, doc/diag.rst)
+also holds for the signature records, and ``a_one_source`` checks that a read
+record and a signature record never meet in one cycle.
+
 The unit tests in ``dv/unit/collar/tests.list`` run the collar alone.
 ``collar_take_part`` checks the take-part decision. ``collar_pair`` runs the
 inter-port elements (both orders, all four relations, both sources) on a te
@@ -474,8 +796,24 @@ with the paired read at the neighbour that it computes from its own walk and
 scramble, 640 paired reads per walk and none on the tb collar, and no fail on
 a good macro under a checkerboard. With a read fault on one cell that only a
 paired read sees, it checks for exactly one fail entry, with the cell's
-address, ``paired`` set and the write's op index. The top-level tests run the
-collar with these assertions on.
+address, ``paired`` set and the write's op index.
+
+``collar_tran`` (tg) and ``collar_tran_th`` (th, L = 3) drive the op streams
+of selects 12 and 13 as a context does: descriptors inside the previous pass,
+passes back to back, the write gap G before each element's first write at
+every word. The memory model starts from random content. On a good memory
+the bench checks that no record or FAIL appears and that every word ends at
+its start value. With one stuck bit it checks FAIL, read records in full-log
+mode, exactly one read record in first-fail mode, none in go/no-go, and every
+signature record against the bench's own signature model fed from the lead
+reads at the pins, each placed after its element's read records and before
+later ones. ``collar_grant`` runs a tg collar in INFIELD mode against a stale
+grant, a grant 40 cycles late, no grant (timeout), a grant dropped while the
+macro is held, an ABORT while waiting, and INFIELD clear, and checks the
+request, the take and the release to the cycle, the result flags, TESTED and
+the number of grant events. The bench does not cover a transparent ABORT
+with its restore pass, which the top-level transparent tests exercise. The
+top-level tests run the collar with these assertions on.
 
 ``cmb_cover_collar`` (``dv/checkers/cmb_cover.sv``) holds three covers on
 two-port types: ``c_paired_read_issued``, ``c_paired_read_edge_skip`` (a
@@ -496,7 +834,9 @@ background generator, comparator, analyzer, repair register or chain segment.
 The collar takes two parameters: the type number and ``GOLDEN``, the
 instance's ``rom_golden(GROUP, c)`` from the build's ``cmb_cfg_pkg``. Its ports
 are those of the SRAM collar. ``chain_update`` and ``chain_value`` are unused,
-and ``repair_value`` and the macro's repair port are driven 0.
+and ``repair_value`` and the macro's repair port are driven 0. The test-mode
+register and the request and grant handshake are the SRAM collar's
+``cmb_grant_ctl``, and a ROM ignores ``op.transparent``.
 
 Functional mode and the write port
 ----------------------------------

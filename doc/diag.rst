@@ -51,12 +51,21 @@ and the mode asks for it:
   session;
 - go/no-go and the reserved mode: nothing.
 
+A transparent-capable collar also offers the signature record of a failing
+element compare (doc/collar.rst, "Transparent datapath"). It is pushed in
+first-fail and full-log modes whatever the ``logged`` flag says, and it does
+not set the flag, because first-fail filtering applies to read records only.
+From ``aborting`` on in a transparent run the collar mutes the queue, and
+neither kind of record is pushed.
+
 The entry is built from the tag that travelled with the read, so its session
 is the one captured at issue. A paired read of a two-port collar (the read
 issued beside a write in an element with a pair relation) makes an entry like
 any other read. Its address is the neighbour's logical address, its op index
 is that of the write it was paired with, and its ``paired`` bit is set. The bit
-is 0 in every other entry, the ROM's signature record included. It travels in
+is 0 in every other read entry and in the ROM's signature record, and 1 in
+the signature record of a transparent element compare, which no read shares
+because transparent runs have no paired reads. It travels in
 ``fail_entry_t`` through the queue, the collector and the log unchanged, and
 the register block shows it as bit 19 of record word 1, beside the op index
 (doc/interface.rst, "Diagnosis records").
@@ -118,6 +127,16 @@ most S entries. The depth is therefore S+8+L:
      - 3
      - 13
      - 63
+
+A transparent-capable collar also queues signature records, at most one per
+pass. Its record is pushed 6+L cycles after the pass's final op, one
+cycle after that op's own read result, in the slot of the next pass's first
+read, which is a lead read and pushes nothing. So its pushes never exceed one
+per cycle, but the last op issued in Y+1 can still give a push in Y+8+L,
+which is 9+L pushes on top of S entries. Its queue is therefore one entry
+deeper, S+9+L: 12 on fifo and tf, 13 on spad, buf and tg, and 14 on cache and
+th. The queue takes the depth from its ``SIGNATURE`` parameter, which the
+collar sets to ``is_transparent(TYPE)``.
 
 The slack of 2 lets a single collar that fails on every read keep its
 queue below the threshold, since the collector takes an entry two cycles after
@@ -228,7 +247,8 @@ The checkers are in ``dv/checkers/cmb_diag_checker.sv``.
      - rule
    * - ``cmb_fail_fifo_checker``
      - ``cmb_fail_fifo``
-     - no push into a full queue (the depth bound), no pop of an empty queue,
+     - no push into a full queue (the depth bound), no read record and
+       signature record in one cycle, no pop of an empty queue,
        no push outside the logging modes
    * - ``cmb_fail_collect_checker``
      - ``cmb_fail_collect``
