@@ -657,8 +657,9 @@ Results
 ``test_en`` in one cycle, the rise wins for ``tested`` and ``session``.
 
 ``busy`` is the OR of the valid bits of stages 1 to 5, including the reads
-waiting out the macro latency, the end of the pass, and in repair mode the
-repair analysis after a pass. It rises in the cycle after an accepted op is at
+waiting out the macro latency, the transparent element compare up to its
+record, the end of the pass, and in repair mode the repair analysis after a
+pass. It rises in the cycle after an accepted op is at
 the collar input and falls in the cycle in which the last result is visible.
 The context drops ``test_en`` in the cycle after its last op, which has then
 already been taken at the collar input, so the collar sees ``test_en`` low
