@@ -286,6 +286,8 @@ module cmb_group
           .mem         (mem_bus[c].master),
           .fail        (fail_bus[c].collar),
           .test_mode   (mem_test[c]),
+          .mem_req     (mem_req[c]),
+          .mem_grant   (mem_grant[c]),
           .chain_update(collar_chain_update[c]),
           .chain_value (collar_chain_value[c]),
           .repair_value(collar_repair_value[c])
@@ -301,15 +303,14 @@ module cmb_group
           .mem         (mem_bus[c].master),
           .fail        (fail_bus[c].collar),
           .test_mode   (mem_test[c]),
+          .mem_req     (mem_req[c]),
+          .mem_grant   (mem_grant[c]),
           .chain_update(collar_chain_update[c]),
           .chain_value (collar_chain_value[c]),
           .repair_value(collar_repair_value[c])
       );
     end
   end
-
-  // Request and grant: no collar drives the handshake yet
-  assign mem_req = '0;
 
   // Repair chain: commands and si are registered here because the chain
   // crosses the floorplan. Bits move from the last repairable collar towards

@@ -10,6 +10,11 @@
 ../../../rtl/collar/cmb_bg_gen.sv
 ../../../rtl/collar/cmb_compare.sv
 ../../../rtl/diag/cmb_fail_fifo.sv
+../../../rtl/collar/cmb_collar_front.sv
+../../../rtl/collar/cmb_expect_gen.sv
+../../../rtl/collar/cmb_tran_path.sv
+../../../rtl/collar/cmb_grant_ctl.sv
+../../../rtl/collar/cmb_collar_repair.sv
 ../../../rtl/collar/cmb_collar.sv
 ../../../rtl/collar/cmb_misr.sv
 ../../../rtl/collar/cmb_rom_collar.sv
@@ -18,3 +23,6 @@
 ../../checkers/cmb_rom_collar_checker.sv
 tb_collar_take_part.sv
 tb_collar_pair.sv
+tb_collar_tran.sv
+tb_collar_tran_th.sv
+tb_collar_grant.sv
