@@ -286,11 +286,11 @@ module cmb_group
           .mem         (mem_bus[c].master),
           .fail        (fail_bus[c].collar),
           .test_mode   (mem_test[c]),
+          .mem_req     (mem_req[c]),
+          .mem_grant   (mem_grant[c]),
           .chain_update(collar_chain_update[c]),
           .chain_value (collar_chain_value[c]),
-          .repair_value(collar_repair_value[c]),
-          .mem_req     (mem_req[c]),
-          .mem_grant   (mem_grant[c])
+          .repair_value(collar_repair_value[c])
       );
     end else begin : g_sram
       cmb_collar #(
@@ -303,11 +303,11 @@ module cmb_group
           .mem         (mem_bus[c].master),
           .fail        (fail_bus[c].collar),
           .test_mode   (mem_test[c]),
+          .mem_req     (mem_req[c]),
+          .mem_grant   (mem_grant[c]),
           .chain_update(collar_chain_update[c]),
           .chain_value (collar_chain_value[c]),
-          .repair_value(collar_repair_value[c]),
-          .mem_req     (mem_req[c]),
-          .mem_grant   (mem_grant[c])
+          .repair_value(collar_repair_value[c])
       );
     end
   end
