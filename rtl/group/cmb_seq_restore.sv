@@ -67,7 +67,9 @@ module cmb_seq_restore
   assign at_write_step = head_march && head_write && pass_started;
 
   assign finishing = (state == RESTORE_FINISH);
-  assign issue_ok = !finishing || in_write_step;
+  // The ABORT stops issue in its own cycle, before the state below has moved, because it also
+  // drops the hold that may have kept the next op back
+  assign issue_ok = !(finishing || ((state == RESTORE_IDLE) && running && abort)) || in_write_step;
   assign decide = finishing && !in_write_step;
   assign p1_next = at_write_step ? head_write_src : polarity;
   assign needed = any_issued && ((polarity != SRC_D) || (p1_next != SRC_D));
