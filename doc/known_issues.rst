@@ -308,7 +308,7 @@ Transparent in-field test
        ``top_tran_mixed*`` and ``top_*_tran_efficiency*`` (the tests of
        ``cmb_tb_tests_tran_control.svh`` and ``cmb_tb_tests_tran_grant.svh``):
        every one fails
-     - the testbench does not elaborate for the same reason; against a copy
+     - the testbench does not elaborate, for the same reason. Against a copy
        of it without the two ports they fail because the register block
        answers PERIOD, TIMER_RUNS, TIMER_OVERRUNS, GRANT_TIMEOUT and
        GRANT_ERRS with an error, START accepts the refused transparent

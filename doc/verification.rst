@@ -1048,6 +1048,91 @@ and takes into the expected STATUS.PASS. The dropped and stale behaviours
 break the functional side's rules, so ``grant_set`` turns that half of the
 grant checker off for their memories.
 
+Transparent control tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has no ABORT, no handshake and no timer, so these tests take those
+rules from the specification and check the rest against the model. An ABORT
+is placed by timing it from the first op of memory 0 (tf) with the model's
+issue cycles, and each run prints where it landed in that memory's stream.
+From the edge after the ABORT the op monitors are released: they count the
+restore ops instead of comparing them, and still check the reads in flight.
+The run must reach DONE and ABORTED within one restore pass of the deepest
+memory (depth x (G + 2) cycles, plus the current step and 100 cycles), every
+fault-free SRAM must hold its snapshot, and each memory's records must be
+the model's first ones. In full-log mode a memory's read records must cover
+every failing read issued up to 16 cycles before the ABORT and none issued
+after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``tran_abort_cm``, ``tran_abort_lr``
+     - ABORT swept over select 12 or 13: both signature elements, nine cycles
+       in a row over a word of element 2 (the write gap, between a write and
+       its verify read, the step boundary), elements under both polarities,
+       the read-only last element, and twice after PAUSE
+     - T2
+   * - ``tran_abort_delay``
+     - up(r D, w not D), a delay, up(r not D, w D) with its signature
+       element: ABORT in the delay, after PAUSE in the delay and in the last
+       element, with a read and a write of every word in the restore pass
+     - T7
+   * - ``tran_abort_full_cm``, ``tran_abort_full_lr``
+     - a bit stuck at 0 in every word of every transparent SRAM but one in
+       full-log mode: ABORT once the log is full, and after PAUSE, with the
+       log left full until DONE
+     - T2
+   * - ``tran_refused``
+     - each refused program form and mode combination: PROG_ERR, MODE_ERR or
+       both as the model and the specification give them, IRQ_STATUS.ERROR
+       and ``irq``, no request, macro take-over or op, content unchanged;
+       then the base program and INFIELD alone with March C- run
+     - T3, T5
+   * - ``tran_reset``
+     - system reset in mid-run of select 12 and 13, a STATUS read in the first
+       cycle after it, every register at its reset value, every request and
+       ``mem_test`` low, and a new run from fresh content
+     -
+   * - ``tran_trst``
+     - TRST in the retention delay of a transparent program: PASS with every
+       SRAM at its start content
+     -
+   * - ``tran_grants``
+     - late, missing, dropped and stale grants, a grant 10 cycles before and
+       after GRANT_TIMEOUT 60, and GRANT_TIMEOUT 0: results, ERROR.GRANT_ERR,
+       IRQ_STATUS.ERROR, STATUS.PASS, GRANT_ERRS (0 right after START), the
+       request's high time, no op at a memory that timed out, and the macro
+       taken in the cycle after the grant is sampled
+     - T6, T10
+   * - ``tran_grant_abort``
+     - ABORT while a memory waits for its grant: its request drops, and it
+       reports neither GRANT_TIMEOUT nor GRANT_LOST
+     - T10
+   * - ``tran_timer_runs``
+     - PERIOD 1: two runs back to back, an overrun with DONE set, a START in
+       the cycle of an expiry (an overrun, and the START runs) and a START one
+       cycle after one (refused)
+     - T1
+   * - ``tran_timer_errors``
+     - expiries after a failing run with DONE set, with records in the log
+       and with ERROR set are overruns, and the results stay readable
+     - T1
+   * - ``tran_mixed``
+     - group 0 (tf, tg, th) under both programs at budgets 65,535, 2 and 1:
+       each memory's issue span against the model and 15 + 4G per word, the
+       cycles against the model's bound; then latency-1 and latency-3 fails in
+       the same cycle
+     - T9
+   * - ``tran_efficiency``
+     - selects 12 and 13 on each transparent-capable SRAM of 1,024 words or
+       more, one at a time: cycles within 0.5% of ops and gaps plus 63
+     -
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 

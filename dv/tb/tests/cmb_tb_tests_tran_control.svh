@@ -588,6 +588,12 @@ task automatic tran_expect_refused(input logic [31:0] errors, input logic [NUM_M
     if (op_seen[m] != 0) fail($sformatf("%s: mem %0d issued %0d ops", what, m, op_seen[m]));
   end
   content_check(enables, '0, what);
+
+  // A START that ran anyway is stopped, so that the next case starts from idle
+  if (status[ST_BUSY] === 1'b1) begin
+    reg_write(REG_CTRL, CMD_ABORT);
+    wait_status(ST_DONE, 1'b1, 100000, status, 20);
+  end
   tran_clear();
 endtask
 
@@ -618,7 +624,7 @@ function automatic int tran_model_error(input int prog_sel, input bit transparen
 endfunction
 
 
-// One refused START against the model and the spec's error bits
+// One refused START against the model and the specification's error bits
 int tran_content_seed = 1;
 
 task automatic tran_refusal(input int prog_sel, input bit transparent, input bit infield,
@@ -639,8 +645,8 @@ task automatic tran_refusal(input int prog_sel, input bit transparent, input bit
   tb_repair_mode = 1'b0;
 endtask
 
-// Refused program forms (T3) and mode combinations (T5), the random start content of each
-// SRAM untouched afterwards; then the base program and INFIELD alone with March C- run
+// Refused program forms and mode combinations, the random start content of each SRAM
+// untouched afterwards; then the base program and INFIELD alone with March C- run
 task automatic test_tran_refused(input int seed);
   string what;
   logic [NUM_MEMS-1:0] capable;
@@ -654,7 +660,7 @@ task automatic test_tran_refused(input int seed);
     tran_refusal(0, 1'b1, 1'b1, 1'b0, capable, 32'h01, $sformatf("program form %0d, %s", form, what));
   end
 
-  // The same forms pass the check with TRANSPARENT clear, but for the signature flag rules
+  // The transparent rules apply only with TRANSPARENT set
   what = tran_refused_program(5);
   if (tran_model_error(0, 1'b0, 1'b0, 1'b0, capable) != 0) begin
     fail("model refuses a checkerboard element with TRANSPARENT clear");
@@ -721,6 +727,7 @@ task automatic test_tran_reset(input int seed);
     reg_write(REG_CTRL, CMD_START);
     target = tran_elem_start(prog_sel, 2 + round, int'(MEM_TYPES[type_of(0)].depth)) + 7 + seed % 5;
     for (int tries = 0; tries < 20000 && op_seen[0] < target; tries++) @(posedge clk);
+    if (op_seen[0] < target) fail($sformatf("mem 0 never reached op %0d", target));
     repeat (round + 1) @(posedge clk);
     if (mem_test == '0) fail("no memory in test mode at the reset");
 

@@ -478,6 +478,7 @@ task automatic test_tran_mixed(input int seed);
       host_setup(prog_sel, group0, budgets[b]);
       reg_write(REG_MODE, tran_mode(DIAG_FIRST_FAIL));
       tran_clear();
+      budget_peak = 0;
       reg_write(REG_CTRL, CMD_START);
       wait_done(4 * model_total_ops(group0) + 20000, word);
       check_results(group0, 1'b0, what);
