@@ -287,12 +287,9 @@ function automatic int tran_elem_start(input int prog_sel, input int elem, input
   return start;
 endfunction
 
-// Cycles from the first op to op index of a fault-free memory, by the model's gaps
+// Cycles from the first op to op index of a fault-free memory
 function automatic int tran_issue_offset(input int mem, input int index);
-  int offset;
-  offset = 0;
-  for (int i = 1; i <= index && i < op_expected[mem]; i++) offset += 1 + cmb_model_op_gap(mem, i);
-  return offset;
+  return int'(cmb_model_op_cycle(mem, index) - cmb_model_op_cycle(mem, 0));
 endfunction
 
 // ABORT swept over a transparent run of select 12 or 13, timed from the first op of mem 0
@@ -366,6 +363,7 @@ task automatic test_tran_abort_delay(input int seed);
                      (round == 1 ? "after PAUSE in the delay" : "in the last element"));
     tran_model_setup(0, seed * 5 + round);
     predict_and_arm(tran_mems(), 1'b0);
+    monitor_exact_gaps = round != 1;
     grant_set_all(GRANT_PROMPT);
     grant_arm();
     host_setup(0, tran_mems());
@@ -423,6 +421,7 @@ task automatic test_tran_abort_delay(input int seed);
     check_results(tran_mems(), 1'b1, what);
     reg_expect(REG_ERROR, 32'h0, '1, {what, ": ERROR"});
     content_check(tran_mems(), '0, what);
+    monitor_exact_gaps = 1'b0;
     tran_clear();
   end
 endtask
@@ -796,6 +795,7 @@ task automatic test_tran_trst(input int seed);
   program_add(end_elem());
   tran_model_setup(0, seed);
   predict_and_arm(tran_mems(), 1'b0);
+  monitor_exact_gaps = 1'b1;
   grant_set_all(GRANT_PROMPT);
   grant_arm();
   host_setup(0, tran_mems());
@@ -824,6 +824,7 @@ task automatic test_tran_trst(input int seed);
   check_results(tran_mems(), 1'b0, "TRST in a transparent delay");
   reg_expect(REG_ERROR, 32'h0, '1, "ERROR after TRST in the delay");
   content_check(tran_mems(), '0, "TRST in a transparent delay");
+  monitor_exact_gaps = 1'b0;
   tran_clear();
 endtask
 
