@@ -1120,8 +1120,9 @@ after it.
        cycle after one (refused)
      - T1
    * - ``tran_timer_errors``
-     - expiries after a failing run with DONE set, with records in the log
-       and with ERROR set are overruns, and the results stay readable
+     - an expiry ten cycles after the DONE of a failing run, one with records
+       left in the log and one with ERROR set are overruns, and the results
+       stay readable; a run once the host has cleared all three
      - T1
    * - ``tran_mixed``
      - group 0 (tf, tg, th) under both programs at budgets 65,535, 2 and 1:

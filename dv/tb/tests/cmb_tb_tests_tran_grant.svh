@@ -11,6 +11,8 @@ bit     tran_took [NUM_MEMS];
 logic [NUM_MEMS-1:0] tran_req_last = '0;
 logic [NUM_MEMS-1:0] tran_grant_last = '0;
 logic [NUM_MEMS-1:0] tran_test_last = '0;
+longint tran_irq_rise = -1;
+logic   tran_irq_last = 1'b0;
 
 initial begin
   for (int m = 0; m < NUM_MEMS; m++) begin
@@ -30,6 +32,8 @@ always @(posedge clk) begin
       tran_took[m]     = 1'b0;
     end
   end else if (check_en && tran_watch) begin
+    if (irq === 1'b1 && !tran_irq_last) tran_irq_rise = cycle;
+    tran_irq_last = irq === 1'b1;
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (mem_req[m] === 1'b1 && !tran_req_last[m]) tran_req_rise[m] = cycle;
       if (mem_req[m] !== 1'b1 && tran_req_last[m]) begin
@@ -280,12 +284,15 @@ endtask
 
 // Expiry number: a run must start (BUSY shortly after it, idle just before) or must not
 task automatic tran_expect_expiry(input int number, input int period, input bit starts,
-                                  input string what);
+                                  input string what, input bit idle_before = 1'b1);
   logic [31:0] status;
-  tran_wait_until(tran_expiry(number, period) - 40);
-  reg_read(REG_STATUS, status);
-  if (status[ST_BUSY] !== 1'b0 || mem_req !== '0 || mem_test !== '0) begin
-    fail($sformatf("%s: STATUS %h, requests %b before expiry %0d", what, status, mem_req, number));
+  if (idle_before) begin
+    tran_wait_until(tran_expiry(number, period) - 40);
+    reg_read(REG_STATUS, status);
+    if (status[ST_BUSY] !== 1'b0 || mem_req !== '0 || mem_test !== '0) begin
+      fail($sformatf("%s: STATUS %h, requests %b before expiry %0d", what, status, mem_req,
+                     number));
+    end
   end
   tran_wait_until(tran_expiry(number, period) + 30);
   reg_read(REG_STATUS, status);
@@ -369,8 +376,8 @@ task automatic test_tran_timer_runs(input int seed);
   reg_write(REG_PERIOD, 32'h0);
 endtask
 
-// After a failing run: expiries while DONE is set, while the log holds records and while
-// ERROR is set are overruns, and the results of the failing run stay readable
+// After a failing run: expiries while DONE is set (ten cycles after it), while the log holds
+// records and while ERROR is set are overruns, and the results of the failing run stay readable
 task automatic test_tran_timer_errors(input int seed);
   logic [NUM_MEMS-1:0] faulty;
   logic [NUM_MEMS-1:0] waiting;
@@ -378,10 +385,13 @@ task automatic test_tran_timer_errors(input int seed);
   logic [31:0]         result;
   logic [DATA_W-1:0]   col_fail;
   int                  addr;
+  longint              length;
+  longint              start;
+  int                  lead;
   power_up();
   grant_set_all(GRANT_PROMPT);
 
-  // Expiry 1: a run that fails in first-fail mode
+  // Expiry 1: a run that fails in first-fail mode, and its length up to DONE
   tran_model_setup(int'(PROG_TRANS_CM), seed);
   addr = seed % int'(MEM_TYPES[type_of(0)].depth);
   void'(cmb_model_add_fault(0, FAULT_STUCK_AT, addr, seed % 16, 0, 0, 1, 0));
@@ -393,10 +403,27 @@ task automatic test_tran_timer_errors(input int seed);
   tran_expect_expiry(1, 1, 1'b1, "failing timer run");
   wait_done(4 * model_total_ops(tran_mems()) + 20000, status);
   if (status[ST_FAIL] !== 1'b1) fail($sformatf("failing timer run: STATUS %h", status));
+  length = tran_irq_rise - tran_expiry(1, 1);
+  check_results(tran_mems(), 1'b0, "failing timer run");
   tran_timer_counts(1, 0, "failing timer run");
 
-  // Expiry 2 just after it, DONE still set: the fail stays visible
-  tran_expect_expiry(2, 1, 1'b0, "failing run, DONE set");
+  // Expiry 2 ten cycles after the DONE of the same failing run started by the host
+  diag_drain_now("records of the failing timer run");
+  predict_and_arm(tran_mems(), 1'b1);
+  tran_clear();
+  @(posedge clk);
+  start = cycle;
+  reg_write(REG_CTRL, CMD_RESUME);
+  lead = int'(tran_ctrl_cycle - start);
+  tran_wait_until(tran_expiry(2, 1) - length - 10 - lead);
+  reg_write(REG_CTRL, CMD_START);
+  tran_expect_expiry(2, 1, 1'b0, "failing run, DONE set", 1'b0);
+  $display("failing run started by the host: DONE at cycle %0d, expiry 2 at %0d", tran_irq_rise,
+           tran_expiry(2, 1));
+  if (tran_irq_rise >= tran_expiry(2, 1) || tran_irq_rise < tran_expiry(2, 1) - 40) begin
+    fail($sformatf("failing run started by the host: DONE at cycle %0d, expiry 2 at %0d", tran_irq_rise,
+                   tran_expiry(2, 1)));
+  end
   tran_timer_counts(1, 1, "failing run, DONE set");
   check_results(tran_mems(), 1'b0, "failing run after the overrun");
   read_result(0, result, col_fail);
