@@ -222,6 +222,7 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   tran_abort_taken      = 1'b0;
   tran_release_on_abort = enables;
   monitor_released      = '0;
+  budget_peak           = 0;
   reg_write(REG_CTRL, CMD_START);
 
   // Trigger

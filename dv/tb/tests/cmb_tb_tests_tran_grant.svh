@@ -91,6 +91,7 @@ task automatic tran_grant_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   tran_handshake_forget();
   for (int m = 0; m < NUM_MEMS; m++) grant_result_expected[m] = {lost[m], timeouts[m]};
   grant_arm();
+  budget_peak = 0;
   reg_write(REG_CTRL, CMD_START);
   // A short deadline can pass before this read
   if (grant_timeout >= 64) reg_expect(REG_GRANT_ERRS, 32'h0, '1, {what, ": GRANT_ERRS right after START"});
@@ -605,6 +606,7 @@ task automatic test_tran_efficiency(input int seed);
       host_setup(prog_list[p], enables);
       reg_write(REG_MODE, tran_mode(DIAG_FIRST_FAIL));
       tran_clear();
+      budget_peak = 0;
       reg_write(REG_CTRL, CMD_START);
       wait_done(4 * model_total_ops(enables) + 20000, word);
       check_results(enables, 1'b0, what);
