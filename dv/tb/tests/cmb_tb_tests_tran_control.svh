@@ -204,7 +204,6 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
                               input int trigger, input int delay, input bit pause_first,
                               input bit wait_full, input string what, output string place);
   logic [31:0] status;
-  logic [31:0] word;
   longint      bound;
   longint      elapsed;
   longint      waited;
