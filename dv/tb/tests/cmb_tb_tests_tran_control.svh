@@ -92,6 +92,12 @@ function automatic longint tran_restore_bound(input logic [NUM_MEMS-1:0] enables
   return most + 100;
 endfunction
 
+// One of two texts. A conditional of two literals is a padded vector in Verilator, which
+// prints its padding, so the tests choose their texts through this function.
+function automatic string tran_text(input bit choose_first, input string first, input string second);
+  return choose_first ? first : second;
+endfunction
+
 // IRQ_STATUS and every ERROR bit, MODE_ERR and GRANT_ERR included
 task automatic tran_clear();
   reg_write(REG_IRQ_STATUS, 32'h7);
@@ -330,7 +336,7 @@ task automatic test_tran_abort_sweep(input int prog_sel, input int seed);
     tran_model_setup(prog_sel, seed * 97 + i);
     tran_abort_run(prog_sel, tran_mems(), diag_mode_e'(i % 3), '0, 0, delays[i] - 3, pauses[i],
                    1'b0, $sformatf("select %0d, ABORT %0d%s", prog_sel, i,
-                                   pauses[i] ? " after PAUSE" : ""), place);
+                                   tran_text(pauses[i], " after PAUSE", "")), place);
     places.push_back(place);
   end
 
@@ -359,8 +365,8 @@ task automatic test_tran_abort_delay(input int seed);
 
   for (int round = 0; round < 3; round++) begin
     string what;
-    what = $sformatf("delay program, ABORT %s", round == 0 ? "in the delay" :
-                     (round == 1 ? "after PAUSE in the delay" : "in the last element"));
+    what = $sformatf("delay program, ABORT %s", tran_text(round == 0, "in the delay",
+                     tran_text(round == 1, "after PAUSE in the delay", "in the last element")));
     tran_model_setup(0, seed * 5 + round);
     predict_and_arm(tran_mems(), 1'b0);
     monitor_exact_gaps = round != 1;
@@ -453,7 +459,7 @@ task automatic test_tran_abort_full(input int prog_sel, input int seed);
     end
     tran_abort_run(prog_sel, tran_mems(), DIAG_FULL_LOG, faulty, 0, 30, round == 1, 1'b1,
                    $sformatf("select %0d, full log, every verify read failing%s", prog_sel,
-                             round == 1 ? ", PAUSE first" : ""), place);
+                             tran_text(round == 1, ", PAUSE first", "")), place);
   end
 endtask
 

@@ -533,7 +533,7 @@ task automatic test_tran_mixed(input int seed);
       bound  = cmb_model_schedule_bound(budgets[b]);
       $display("FIGURE transparent-schedule select %0d budget %0d: %0d cycles, bound %0d, ratio %0.3f, peak weight %0d: %s",
                prog_sel, budgets[b], cycles, bound, real'(cycles) / real'(bound), budget_peak,
-               real'(cycles) <= 1.15 * real'(bound) ? "met" : "MISSED");
+               tran_text(real'(cycles) <= 1.15 * real'(bound), "met", "MISSED"));
       if (real'(cycles) > 1.15 * real'(bound)) begin
         fail($sformatf("%s: %0d cycles, %0.3f of the bound %0d", what, cycles,
                        real'(cycles) / real'(bound), bound));
@@ -626,7 +626,7 @@ task automatic test_tran_efficiency(input int seed);
       $display("FIGURE transparent-efficiency select %0d mem %0d depth %0d G %0d: %0d cycles for %0d of ops and gaps, fill %0d (%0.3f%% over), limit %0d: %s",
                prog_list[p], m, MEM_TYPES[type_of(m)].depth, tran_gap(m), cycles, work,
                cycles - work, 100.0 * real'(cycles - work) / real'(work), allowed,
-               cycles <= allowed ? "met" : "MISSED");
+               tran_text(cycles <= allowed, "met", "MISSED"));
       if (cycles > allowed) fail($sformatf("%s: issue efficiency missed", what));
       tran_clear();
     end
