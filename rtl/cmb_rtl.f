@@ -16,9 +16,13 @@ lib/cmb_reset_sync.sv
 access/cmb_tap.sv
 access/cmb_jtag_bridge.sv
 access/cmb_apb_slave.sv
+access/cmb_regs_pkg.sv
+access/cmb_regs_decode.sv
 access/cmb_reg_arbiter.sv
 access/cmb_results_window.sv
 access/cmb_regs_snapshot.sv
+access/cmb_period_timer.sv
+access/cmb_regs_control.sv
 access/cmb_regs.sv
 prog/cmb_prog_rom.sv
 prog/cmb_prog_store.sv
@@ -35,6 +39,10 @@ collar/cmb_bg_gen.sv
 collar/cmb_compare.sv
 diag/cmb_fail_fifo.sv
 collar/cmb_collar_front.sv
+collar/cmb_expect_gen.sv
+collar/cmb_tran_path.sv
+collar/cmb_grant_ctl.sv
+collar/cmb_collar_repair.sv
 collar/cmb_collar.sv
 collar/cmb_misr.sv
 collar/cmb_rom_collar.sv
@@ -46,6 +54,8 @@ diag/cmb_rr_arbiter.sv
 diag/cmb_fail_collect.sv
 group/cmb_seq_pkg.sv
 group/cmb_seq_walker.sv
+group/cmb_seq_grant.sv
+group/cmb_seq_restore.sv
 group/cmb_seq_context.sv
 group/cmb_group_seq.sv
 group/cmb_group.sv
