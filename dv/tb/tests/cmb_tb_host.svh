@@ -452,8 +452,9 @@ class host_tasks;
                        result[RS_GRANT_LOST:RS_GRANT_TIMEOUT], grant_result_expected[m]));
       end
       if (grant_result_expected[m] != 2'b00) any_grant_error = 1'b1;
-      // Outside repair mode a tested memory has run exactly one pass
-      if (result[7:4] !== {3'b000, result[0]}) begin
+      // Outside repair mode a tested memory has run exactly one pass. PASSES counts launches,
+      // so a memory that timed out waiting for its grant shows 1 with TESTED clear.
+      if (result[7:4] !== {3'b000, result[0] | grant_result_expected[m][0]}) begin
         fail($sformatf("%s: mem %0d PASSES %0d, TESTED %b", what, m, result[7:4], result[0]));
       end
       if (model_fail) begin

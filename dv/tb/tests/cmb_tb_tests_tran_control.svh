@@ -225,7 +225,7 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   for (int m = 0; m < NUM_MEMS; m++) tran_fail_issue[m].delete();
   tran_abort_cycle      = -1;
   tran_abort_taken      = 1'b0;
-  tran_release_on_abort = enables;
+  tran_release_on_abort = enables & tran_srams();
   monitor_released      = '0;
   budget_peak           = 0;
   reg_write(REG_CTRL, CMD_START);
@@ -271,7 +271,8 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   reg_expect(REG_LOG_STATUS, 32'h0, 32'h3F, {what, ": LOG_STATUS.COUNT"});
   reg_expect(REG_ERROR, 32'h0, '1, {what, ": ERROR"});
   reg_expect(REG_GRANT_ERRS, 32'h0, '1, {what, ": GRANT_ERRS"});
-  content_check(enables & ~faulty, '0, what);
+  // A restored word with a stuck bit is the model's final word of a whole run
+  content_check(enables & ~faulty, enables & faulty, what);
   monitor_exact_gaps = 1'b0;
   tran_clear();
   reg_write(REG_CTRL, CMD_CONTINUE);
@@ -378,7 +379,7 @@ task automatic test_tran_abort_delay(input int seed);
     diag_forget();
     tran_abort_cycle      = -1;
     tran_abort_taken      = 1'b0;
-    tran_release_on_abort = tran_mems();
+    tran_release_on_abort = tran_srams();
     monitor_released      = '0;
     reg_write(REG_CTRL, CMD_START);
 
@@ -415,7 +416,10 @@ task automatic test_tran_abort_delay(input int seed);
             fail($sformatf("%s: mem %0d at op %0d at the ABORT, the delay starts at %0d", what, m,
                            tran_abort_seen[m], written));
           end
-          if (tran_srams()[m] && released_ops[m] != 2 * int'(MEM_TYPES[type_of(m)].depth)) begin
+          // PAUSE holds a context at the first op after the delay, so the restore of round 1
+          // may start from the next element's first step
+          if (round == 0 && tran_srams()[m] &&
+              released_ops[m] != 2 * int'(MEM_TYPES[type_of(m)].depth)) begin
             fail($sformatf("%s: mem %0d made %0d restore ops, expected a read and a write at each of %0d words",
                            what, m, released_ops[m], MEM_TYPES[type_of(m)].depth));
           end
@@ -736,6 +740,7 @@ task automatic test_tran_reset(input int seed);
     repeat (round + 1) @(posedge clk);
     if (mem_test == '0) fail("no memory in test mode at the reset");
 
+    @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     if (mem_test !== '0 || mem_req !== '0) begin

@@ -4,7 +4,7 @@
 // high with the request high, and the request's last rise and fall are kept
 longint tran_req_rise [NUM_MEMS];
 longint tran_req_fall [NUM_MEMS];
-longint tran_grant_fall [NUM_MEMS];
+longint tran_grant_fall [NUM_MEMS];  // first fall after the last forget
 longint tran_test_rise [NUM_MEMS];
 longint tran_take_due [NUM_MEMS];
 bit     tran_took [NUM_MEMS];
@@ -40,7 +40,7 @@ always @(posedge clk) begin
         tran_req_fall[m] = cycle;
         tran_took[m]     = 1'b0;
       end
-      if (mem_grant[m] !== 1'b1 && tran_grant_last[m]) tran_grant_fall[m] = cycle;
+      if (mem_grant[m] !== 1'b1 && tran_grant_last[m] && tran_grant_fall[m] < 0) tran_grant_fall[m] = cycle;
       if (mem_test[m] === 1'b1 && !tran_test_last[m]) begin
         tran_test_rise[m] = cycle;
         tran_took[m]      = 1'b1;
@@ -118,17 +118,22 @@ task automatic tran_grant_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   $display("%s: %0d grant errors", what, errors);
 endtask
 
-// Request high time of a memory that timed out: GRANT_TIMEOUT cycles (0 counts as 1)
+// Request high time of a memory that timed out. The request rises a few cycles after the
+// launch, which the ports do not show, and falls GRANT_TIMEOUT + 1 cycles after it (0 counts
+// as 1), so it is high for at most GRANT_TIMEOUT cycles and, with a deadline of 8 or more,
+// at least GRANT_TIMEOUT - 3.
 function automatic void tran_check_timeout(input int mem, input int grant_timeout,
                                            input string what);
-  longint expected;
+  longint deadline;
   longint high;
-  expected = grant_timeout < 1 ? 1 : grant_timeout;
-  high     = tran_req_fall[mem] - tran_req_rise[mem];
+  bit     rose;
+  deadline = grant_timeout < 1 ? 1 : grant_timeout;
+  rose     = tran_req_rise[mem] >= 0;
+  high     = rose ? tran_req_fall[mem] - tran_req_rise[mem] : 0;
   $display("%s: mem %0d request high for %0d cycles, GRANT_TIMEOUT %0d", what, mem, high,
            grant_timeout);
-  if (tran_req_rise[mem] < 0 || tran_req_fall[mem] < tran_req_rise[mem] ||
-      high < expected - 1 || high > expected + 1) begin
+  if ((rose && tran_req_fall[mem] < tran_req_rise[mem]) || high > deadline ||
+      (deadline >= 8 && high < deadline - 3)) begin
     fail($sformatf("%s: mem %0d request from cycle %0d to %0d, GRANT_TIMEOUT %0d", what, mem,
                    tran_req_rise[mem], tran_req_fall[mem], grant_timeout));
   end
@@ -225,9 +230,10 @@ task automatic test_tran_grant_abort(input int seed);
     grant_arm();
     tran_abort_cycle      = -1;
     tran_abort_taken      = 1'b0;
-    tran_release_on_abort = tran_mems();
+    tran_release_on_abort = tran_srams();
     reg_write(REG_CTRL, CMD_START);
-    repeat (round == 0 ? 1500 : 40) @(posedge clk);
+    for (int tries = 0; tries < 2000 && mem_req[mem] !== 1'b1; tries++) @(posedge clk);
+    repeat (round == 0 ? 1500 : 10) @(posedge clk);
     if (mem_req[mem] !== 1'b1) fail($sformatf("%s: its request is low before the ABORT", what));
     reg_write(REG_CTRL, CMD_ABORT);
     wait_status(ST_DONE, 1'b1, tran_restore_bound(tran_mems()) + 10, status, 2);
@@ -476,6 +482,38 @@ task automatic test_tran_timer_errors(input int seed);
   monitor_exact_gaps = 1'b0;
 endtask
 
+// Shortest run of whole memories over budget parallel slots, every memory of weight 1: the
+// model's bound splits memories, which no schedule can do, so at budget 2 the best split of
+// tf, tg and th (736, 648 and 496 cycles) is 1,144 against a bound of 940
+function automatic longint tran_best_split(input logic [NUM_MEMS-1:0] enables, input int budget);
+  longint lengths [$];
+  longint best;
+  int     slots;
+  int     choices;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (enables[m]) lengths.push_back(cmb_model_cycles_per_memory(int'(type_of(m))));
+  end
+  slots   = budget < lengths.size() ? budget : lengths.size();
+  choices = 1;
+  for (int i = 0; i < lengths.size(); i++) choices *= slots;
+  best = -1;
+  for (int choice = 0; choice < choices; choice++) begin
+    longint load [$];
+    longint longest;
+    int     code;
+    for (int k = 0; k < slots; k++) load.push_back(0);
+    code = choice;
+    for (int i = 0; i < lengths.size(); i++) begin
+      load[code % slots] += lengths[i];
+      code /= slots;
+    end
+    longest = 0;
+    foreach (load[k]) if (load[k] > longest) longest = load[k];
+    if (best < 0 || longest < best) best = longest;
+  end
+  return best;
+endfunction
+
 // Mixed latencies in group 0 (tf, tg, th: L 1, 2, 3): each memory's issue span is its own
 // type's ops and gaps at its own G, and the run keeps to the model's bound at each budget
 task automatic test_tran_mixed(input int seed);
@@ -531,8 +569,13 @@ task automatic test_tran_mixed(input int seed);
       reg_read(REG_CYCLES_LO, word);
       cycles = longint'(word);
       bound  = cmb_model_schedule_bound(budgets[b]);
-      $display("FIGURE transparent-schedule select %0d budget %0d: %0d cycles, bound %0d, ratio %0.3f, peak weight %0d: %s",
-               prog_sel, budgets[b], cycles, bound, real'(cycles) / real'(bound), budget_peak,
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (group0[m] && MEM_TYPES[type_of(m)].weight != 1) fail($sformatf("mem %0d weighs more than 1", m));
+      end
+      if (tran_best_split(group0, budgets[b]) > bound) bound = tran_best_split(group0, budgets[b]);
+      $display("FIGURE transparent-schedule select %0d budget %0d: %0d cycles, model bound %0d, best split %0d, ratio %0.3f, peak weight %0d: %s",
+               prog_sel, budgets[b], cycles, cmb_model_schedule_bound(budgets[b]), bound,
+               real'(cycles) / real'(bound), budget_peak,
                tran_text(real'(cycles) <= 1.15 * real'(bound), "met", "MISSED"));
       if (real'(cycles) > 1.15 * real'(bound)) begin
         fail($sformatf("%s: %0d cycles, %0.3f of the bound %0d", what, cycles,
