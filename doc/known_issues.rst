@@ -308,12 +308,18 @@ Transparent in-field test
        ``top_tran_mixed*`` and ``top_*_tran_efficiency*`` (the tests of
        ``cmb_tb_tests_tran_control.svh`` and ``cmb_tb_tests_tran_grant.svh``):
        every one fails
-     - The testbench does not elaborate, for the same reason. Against a copy
-       of it without the two ports they fail because the register block
-       answers PERIOD, TIMER_RUNS, TIMER_OVERRUNS, GRANT_TIMEOUT and
-       GRANT_ERRS with an error, START accepts the refused transparent
-       programs and mode combinations and runs them, and the collars run
-       selects 12 and 13 as destructive tests
+     - The group, collar and diagnosis checkers still hold the rules of an
+       ordinary run and fail every transparent run: write gaps are taken
+       for bubbles inside a pass, a signature pass may not hold an SRAM op,
+       and the read result is expected L + 2 cycles after the read. Beyond
+       the checkers, ``tran_abort_cm``, ``tran_abort_lr``, ``tran_grants``
+       and ``tran_grant_abort`` fail where a memory was launched and never
+       issued an op (an ABORT while it waits for its grant or before its
+       first op, or a ROM that timed out): RESULT_STATUS reads PASSES 1 with
+       TESTED 0, and a ROM's result window shows its signature seed where
+       the testbench expects 0. The specification calls TESTED "it was
+       launched" but clears it on a grant timeout, so these two cases need
+       its word first
 
 Fuse, chip build and sign-off
 -----------------------------
