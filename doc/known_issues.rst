@@ -311,7 +311,7 @@ Transparent in-field test
      - The group, collar and diagnosis checkers still hold the rules of an
        ordinary run and fail every transparent run: write gaps are taken
        for bubbles inside a pass, a signature pass may not hold an SRAM op,
-       and the read result is expected L + 2 cycles after the read. Beyond
+       and the collar checker times read results as in an ordinary run. Beyond
        the checkers, ``tran_abort_cm``, ``tran_abort_lr``, ``tran_grants``
        and ``tran_grant_abort`` fail where a memory was launched and never
        issued an op (an ABORT while it waits for its grant or before its
