@@ -297,23 +297,29 @@ Transparent in-field test
    * - ``top_tran_*`` (the tests of ``cmb_tb_tests_tran.svh`` on tb_tran):
        every one fails
      - ``cmb_top`` has no ``mem_req`` and ``mem_grant`` ports yet, so the
-       testbench, which wires them, does not elaborate; before the ports
-       came, the same tests ran against a copy of the testbench without them
-       and failed at the grant checker (``mem_test`` high with the request
-       low) and at the op monitors (the collars issue select 12 as a
-       destructive test, with no signature elements on the SRAMs, no write
-       gaps and background writes instead of c XOR x)
+       testbench, which wires them, does not elaborate. A copy of the
+       testbench without the two ports, run on the same RTL, fails at the
+       grant checker (``mem_test`` rises with the request low) and at the op
+       monitors: under select 12 the SRAMs skip the two signature elements
+       and start with element 2 (on tf, read 0, write 0, read 0, read 1 where
+       the model reads words 0, 1, 2 and 3), with no write gaps
    * - ``top_tran_abort_*``, ``top_tran_refused*``, ``top_tran_reset*``,
        ``top_tran_trst``, ``top_tran_grant*``, ``top_tran_timer_*``,
        ``top_tran_mixed*`` and ``top_*_tran_efficiency*`` (the tests of
        ``cmb_tb_tests_tran_control.svh`` and ``cmb_tb_tests_tran_grant.svh``):
        every one fails
-     - the testbench does not elaborate for the same reason; against a copy
-       of it without the two ports they fail because the register block
-       answers PERIOD, TIMER_RUNS, TIMER_OVERRUNS, GRANT_TIMEOUT and
-       GRANT_ERRS with an error, START accepts the refused transparent
-       programs and mode combinations and runs them, and the collars run
-       selects 12 and 13 as destructive tests
+     - The group, collar and diagnosis checkers still hold the rules of an
+       ordinary run and fail every transparent run: write gaps are taken
+       for bubbles inside a pass, a signature pass may not hold an SRAM op,
+       and the collar checker times read results as in an ordinary run. Beyond
+       the checkers, ``tran_abort_cm``, ``tran_abort_lr``, ``tran_grants``
+       and ``tran_grant_abort`` fail where a memory was launched and never
+       issued an op (an ABORT while it waits for its grant or before its
+       first op, or a ROM that timed out): RESULT_STATUS reads PASSES 1 with
+       TESTED 0, and a ROM's result window shows its signature seed where
+       the testbench expects 0. The specification calls TESTED "it was
+       launched" but clears it on a grant timeout, so these two cases need
+       its word first
 
 Fuse, chip build and sign-off
 -----------------------------

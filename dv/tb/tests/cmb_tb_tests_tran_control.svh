@@ -92,6 +92,12 @@ function automatic longint tran_restore_bound(input logic [NUM_MEMS-1:0] enables
   return most + 100;
 endfunction
 
+// One of two texts. A conditional of two literals is a padded vector in Verilator, which
+// prints its padding, so the tests choose their texts through this function.
+function automatic string tran_text(input bit choose_first, input string first, input string second);
+  return choose_first ? first : second;
+endfunction
+
 // IRQ_STATUS and every ERROR bit, MODE_ERR and GRANT_ERR included
 task automatic tran_clear();
   reg_write(REG_IRQ_STATUS, 32'h7);
@@ -204,7 +210,6 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
                               input int trigger, input int delay, input bit pause_first,
                               input bit wait_full, input string what, output string place);
   logic [31:0] status;
-  logic [31:0] word;
   longint      bound;
   longint      elapsed;
   longint      waited;
@@ -220,8 +225,9 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   for (int m = 0; m < NUM_MEMS; m++) tran_fail_issue[m].delete();
   tran_abort_cycle      = -1;
   tran_abort_taken      = 1'b0;
-  tran_release_on_abort = enables;
+  tran_release_on_abort = enables & tran_srams();
   monitor_released      = '0;
+  budget_peak           = 0;
   reg_write(REG_CTRL, CMD_START);
 
   // Trigger
@@ -265,7 +271,8 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   reg_expect(REG_LOG_STATUS, 32'h0, 32'h3F, {what, ": LOG_STATUS.COUNT"});
   reg_expect(REG_ERROR, 32'h0, '1, {what, ": ERROR"});
   reg_expect(REG_GRANT_ERRS, 32'h0, '1, {what, ": GRANT_ERRS"});
-  content_check(enables & ~faulty, '0, what);
+  // A restored word with a stuck bit is the model's final word of a whole run
+  content_check(enables & ~faulty, enables & faulty, what);
   monitor_exact_gaps = 1'b0;
   tran_clear();
   reg_write(REG_CTRL, CMD_CONTINUE);
@@ -287,12 +294,9 @@ function automatic int tran_elem_start(input int prog_sel, input int elem, input
   return start;
 endfunction
 
-// Cycles from the first op to op index of a fault-free memory, by the model's gaps
+// Cycles from the first op to op index of a fault-free memory
 function automatic int tran_issue_offset(input int mem, input int index);
-  int offset;
-  offset = 0;
-  for (int i = 1; i <= index && i < op_expected[mem]; i++) offset += 1 + cmb_model_op_gap(mem, i);
-  return offset;
+  return int'(cmb_model_op_cycle(mem, index) - cmb_model_op_cycle(mem, 0));
 endfunction
 
 // ABORT swept over a transparent run of select 12 or 13, timed from the first op of mem 0
@@ -333,7 +337,7 @@ task automatic test_tran_abort_sweep(input int prog_sel, input int seed);
     tran_model_setup(prog_sel, seed * 97 + i);
     tran_abort_run(prog_sel, tran_mems(), diag_mode_e'(i % 3), '0, 0, delays[i] - 3, pauses[i],
                    1'b0, $sformatf("select %0d, ABORT %0d%s", prog_sel, i,
-                                   pauses[i] ? " after PAUSE" : ""), place);
+                                   tran_text(pauses[i], " after PAUSE", "")), place);
     places.push_back(place);
   end
 
@@ -362,10 +366,11 @@ task automatic test_tran_abort_delay(input int seed);
 
   for (int round = 0; round < 3; round++) begin
     string what;
-    what = $sformatf("delay program, ABORT %s", round == 0 ? "in the delay" :
-                     (round == 1 ? "after PAUSE in the delay" : "in the last element"));
+    what = $sformatf("delay program, ABORT %s", tran_text(round == 0, "in the delay",
+                     tran_text(round == 1, "after PAUSE in the delay", "in the last element")));
     tran_model_setup(0, seed * 5 + round);
     predict_and_arm(tran_mems(), 1'b0);
+    monitor_exact_gaps = round != 1;
     grant_set_all(GRANT_PROMPT);
     grant_arm();
     host_setup(0, tran_mems());
@@ -374,7 +379,7 @@ task automatic test_tran_abort_delay(input int seed);
     diag_forget();
     tran_abort_cycle      = -1;
     tran_abort_taken      = 1'b0;
-    tran_release_on_abort = tran_mems();
+    tran_release_on_abort = tran_srams();
     monitor_released      = '0;
     reg_write(REG_CTRL, CMD_START);
 
@@ -411,7 +416,10 @@ task automatic test_tran_abort_delay(input int seed);
             fail($sformatf("%s: mem %0d at op %0d at the ABORT, the delay starts at %0d", what, m,
                            tran_abort_seen[m], written));
           end
-          if (tran_srams()[m] && released_ops[m] != 2 * int'(MEM_TYPES[type_of(m)].depth)) begin
+          // PAUSE holds a context at the first op after the delay, so the restore of round 1
+          // may start from the next element's first step
+          if (round == 0 && tran_srams()[m] &&
+              released_ops[m] != 2 * int'(MEM_TYPES[type_of(m)].depth)) begin
             fail($sformatf("%s: mem %0d made %0d restore ops, expected a read and a write at each of %0d words",
                            what, m, released_ops[m], MEM_TYPES[type_of(m)].depth));
           end
@@ -423,6 +431,7 @@ task automatic test_tran_abort_delay(input int seed);
     check_results(tran_mems(), 1'b1, what);
     reg_expect(REG_ERROR, 32'h0, '1, {what, ": ERROR"});
     content_check(tran_mems(), '0, what);
+    monitor_exact_gaps = 1'b0;
     tran_clear();
   end
 endtask
@@ -454,7 +463,7 @@ task automatic test_tran_abort_full(input int prog_sel, input int seed);
     end
     tran_abort_run(prog_sel, tran_mems(), DIAG_FULL_LOG, faulty, 0, 30, round == 1, 1'b1,
                    $sformatf("select %0d, full log, every verify read failing%s", prog_sel,
-                             round == 1 ? ", PAUSE first" : ""), place);
+                             tran_text(round == 1, ", PAUSE first", "")), place);
   end
 endtask
 
@@ -588,6 +597,12 @@ task automatic tran_expect_refused(input logic [31:0] errors, input logic [NUM_M
     if (op_seen[m] != 0) fail($sformatf("%s: mem %0d issued %0d ops", what, m, op_seen[m]));
   end
   content_check(enables, '0, what);
+
+  // A START that ran anyway is stopped, so that the next case starts from idle
+  if (status[ST_BUSY] === 1'b1) begin
+    reg_write(REG_CTRL, CMD_ABORT);
+    wait_status(ST_DONE, 1'b1, 100000, status, 20);
+  end
   tran_clear();
 endtask
 
@@ -618,7 +633,7 @@ function automatic int tran_model_error(input int prog_sel, input bit transparen
 endfunction
 
 
-// One refused START against the model and the spec's error bits
+// One refused START against the model and the specification's error bits
 int tran_content_seed = 1;
 
 task automatic tran_refusal(input int prog_sel, input bit transparent, input bit infield,
@@ -639,8 +654,8 @@ task automatic tran_refusal(input int prog_sel, input bit transparent, input bit
   tb_repair_mode = 1'b0;
 endtask
 
-// Refused program forms (T3) and mode combinations (T5), the random start content of each
-// SRAM untouched afterwards; then the base program and INFIELD alone with March C- run
+// Refused program forms and mode combinations, the random start content of each SRAM
+// untouched afterwards; then the base program and INFIELD alone with March C- run
 task automatic test_tran_refused(input int seed);
   string what;
   logic [NUM_MEMS-1:0] capable;
@@ -654,7 +669,7 @@ task automatic test_tran_refused(input int seed);
     tran_refusal(0, 1'b1, 1'b1, 1'b0, capable, 32'h01, $sformatf("program form %0d, %s", form, what));
   end
 
-  // The same forms pass the check with TRANSPARENT clear, but for the signature flag rules
+  // The transparent rules apply only with TRANSPARENT set
   what = tran_refused_program(5);
   if (tran_model_error(0, 1'b0, 1'b0, 1'b0, capable) != 0) begin
     fail("model refuses a checkerboard element with TRANSPARENT clear");
@@ -721,9 +736,11 @@ task automatic test_tran_reset(input int seed);
     reg_write(REG_CTRL, CMD_START);
     target = tran_elem_start(prog_sel, 2 + round, int'(MEM_TYPES[type_of(0)].depth)) + 7 + seed % 5;
     for (int tries = 0; tries < 20000 && op_seen[0] < target; tries++) @(posedge clk);
+    if (op_seen[0] < target) fail($sformatf("mem 0 never reached op %0d", target));
     repeat (round + 1) @(posedge clk);
     if (mem_test == '0) fail("no memory in test mode at the reset");
 
+    @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     if (mem_test !== '0 || mem_req !== '0) begin
@@ -789,6 +806,7 @@ task automatic test_tran_trst(input int seed);
   program_add(end_elem());
   tran_model_setup(0, seed);
   predict_and_arm(tran_mems(), 1'b0);
+  monitor_exact_gaps = 1'b1;
   grant_set_all(GRANT_PROMPT);
   grant_arm();
   host_setup(0, tran_mems());
@@ -817,6 +835,7 @@ task automatic test_tran_trst(input int seed);
   check_results(tran_mems(), 1'b0, "TRST in a transparent delay");
   reg_expect(REG_ERROR, 32'h0, '1, "ERROR after TRST in the delay");
   content_check(tran_mems(), '0, "TRST in a transparent delay");
+  monitor_exact_gaps = 1'b0;
   tran_clear();
 endtask
 

@@ -4,13 +4,15 @@
 // high with the request high, and the request's last rise and fall are kept
 longint tran_req_rise [NUM_MEMS];
 longint tran_req_fall [NUM_MEMS];
-longint tran_grant_fall [NUM_MEMS];
+longint tran_grant_fall [NUM_MEMS];  // first fall after the last forget
 longint tran_test_rise [NUM_MEMS];
 longint tran_take_due [NUM_MEMS];
 bit     tran_took [NUM_MEMS];
 logic [NUM_MEMS-1:0] tran_req_last = '0;
 logic [NUM_MEMS-1:0] tran_grant_last = '0;
 logic [NUM_MEMS-1:0] tran_test_last = '0;
+longint tran_irq_rise = -1;
+logic   tran_irq_last = 1'b0;
 
 initial begin
   for (int m = 0; m < NUM_MEMS; m++) begin
@@ -30,13 +32,15 @@ always @(posedge clk) begin
       tran_took[m]     = 1'b0;
     end
   end else if (check_en && tran_watch) begin
+    if (irq === 1'b1 && !tran_irq_last) tran_irq_rise = cycle;
+    tran_irq_last = irq === 1'b1;
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (mem_req[m] === 1'b1 && !tran_req_last[m]) tran_req_rise[m] = cycle;
       if (mem_req[m] !== 1'b1 && tran_req_last[m]) begin
         tran_req_fall[m] = cycle;
         tran_took[m]     = 1'b0;
       end
-      if (mem_grant[m] !== 1'b1 && tran_grant_last[m]) tran_grant_fall[m] = cycle;
+      if (mem_grant[m] !== 1'b1 && tran_grant_last[m] && tran_grant_fall[m] < 0) tran_grant_fall[m] = cycle;
       if (mem_test[m] === 1'b1 && !tran_test_last[m]) begin
         tran_test_rise[m] = cycle;
         tran_took[m]      = 1'b1;
@@ -87,6 +91,7 @@ task automatic tran_grant_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   tran_handshake_forget();
   for (int m = 0; m < NUM_MEMS; m++) grant_result_expected[m] = {lost[m], timeouts[m]};
   grant_arm();
+  budget_peak = 0;
   reg_write(REG_CTRL, CMD_START);
   // A short deadline can pass before this read
   if (grant_timeout >= 64) reg_expect(REG_GRANT_ERRS, 32'h0, '1, {what, ": GRANT_ERRS right after START"});
@@ -113,17 +118,22 @@ task automatic tran_grant_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   $display("%s: %0d grant errors", what, errors);
 endtask
 
-// Request high time of a memory that timed out: GRANT_TIMEOUT cycles (0 counts as 1)
+// Request high time of a memory that timed out. The request rises a few cycles after the
+// launch, which the ports do not show, and falls GRANT_TIMEOUT + 1 cycles after it (0 counts
+// as 1), so it is high for at most GRANT_TIMEOUT cycles and, with a deadline of 8 or more,
+// at least GRANT_TIMEOUT - 3.
 function automatic void tran_check_timeout(input int mem, input int grant_timeout,
                                            input string what);
-  longint expected;
+  longint deadline;
   longint high;
-  expected = grant_timeout < 1 ? 1 : grant_timeout;
-  high     = tran_req_fall[mem] - tran_req_rise[mem];
+  bit     rose;
+  deadline = grant_timeout < 1 ? 1 : grant_timeout;
+  rose     = tran_req_rise[mem] >= 0;
+  high     = rose ? tran_req_fall[mem] - tran_req_rise[mem] : 0;
   $display("%s: mem %0d request high for %0d cycles, GRANT_TIMEOUT %0d", what, mem, high,
            grant_timeout);
-  if (tran_req_rise[mem] < 0 || tran_req_fall[mem] < tran_req_rise[mem] ||
-      high < expected - 1 || high > expected + 1) begin
+  if ((rose && tran_req_fall[mem] < tran_req_rise[mem]) || high > deadline ||
+      (deadline >= 8 && high < deadline - 3)) begin
     fail($sformatf("%s: mem %0d request from cycle %0d to %0d, GRANT_TIMEOUT %0d", what, mem,
                    tran_req_rise[mem], tran_req_fall[mem], grant_timeout));
   end
@@ -220,9 +230,10 @@ task automatic test_tran_grant_abort(input int seed);
     grant_arm();
     tran_abort_cycle      = -1;
     tran_abort_taken      = 1'b0;
-    tran_release_on_abort = tran_mems();
+    tran_release_on_abort = tran_srams();
     reg_write(REG_CTRL, CMD_START);
-    repeat (round == 0 ? 1500 : 40) @(posedge clk);
+    for (int tries = 0; tries < 2000 && mem_req[mem] !== 1'b1; tries++) @(posedge clk);
+    repeat (round == 0 ? 1500 : 10) @(posedge clk);
     if (mem_req[mem] !== 1'b1) fail($sformatf("%s: its request is low before the ABORT", what));
     reg_write(REG_CTRL, CMD_ABORT);
     wait_status(ST_DONE, 1'b1, tran_restore_bound(tran_mems()) + 10, status, 2);
@@ -280,12 +291,15 @@ endtask
 
 // Expiry number: a run must start (BUSY shortly after it, idle just before) or must not
 task automatic tran_expect_expiry(input int number, input int period, input bit starts,
-                                  input string what);
+                                  input string what, input bit idle_before = 1'b1);
   logic [31:0] status;
-  tran_wait_until(tran_expiry(number, period) - 40);
-  reg_read(REG_STATUS, status);
-  if (status[ST_BUSY] !== 1'b0 || mem_req !== '0 || mem_test !== '0) begin
-    fail($sformatf("%s: STATUS %h, requests %b before expiry %0d", what, status, mem_req, number));
+  if (idle_before) begin
+    tran_wait_until(tran_expiry(number, period) - 40);
+    reg_read(REG_STATUS, status);
+    if (status[ST_BUSY] !== 1'b0 || mem_req !== '0 || mem_test !== '0) begin
+      fail($sformatf("%s: STATUS %h, requests %b before expiry %0d", what, status, mem_req,
+                     number));
+    end
   end
   tran_wait_until(tran_expiry(number, period) + 30);
   reg_read(REG_STATUS, status);
@@ -369,8 +383,8 @@ task automatic test_tran_timer_runs(input int seed);
   reg_write(REG_PERIOD, 32'h0);
 endtask
 
-// After a failing run: expiries while DONE is set, while the log holds records and while
-// ERROR is set are overruns, and the results of the failing run stay readable
+// After a failing run: expiries while DONE is set (ten cycles after it), while the log holds
+// records and while ERROR is set are overruns, and the results of the failing run stay readable
 task automatic test_tran_timer_errors(input int seed);
   logic [NUM_MEMS-1:0] faulty;
   logic [NUM_MEMS-1:0] waiting;
@@ -378,10 +392,13 @@ task automatic test_tran_timer_errors(input int seed);
   logic [31:0]         result;
   logic [DATA_W-1:0]   col_fail;
   int                  addr;
+  longint              length;
+  longint              start;
+  int                  lead;
   power_up();
   grant_set_all(GRANT_PROMPT);
 
-  // Expiry 1: a run that fails in first-fail mode
+  // Expiry 1: a run that fails in first-fail mode, and its length up to DONE
   tran_model_setup(int'(PROG_TRANS_CM), seed);
   addr = seed % int'(MEM_TYPES[type_of(0)].depth);
   void'(cmb_model_add_fault(0, FAULT_STUCK_AT, addr, seed % 16, 0, 0, 1, 0));
@@ -393,10 +410,27 @@ task automatic test_tran_timer_errors(input int seed);
   tran_expect_expiry(1, 1, 1'b1, "failing timer run");
   wait_done(4 * model_total_ops(tran_mems()) + 20000, status);
   if (status[ST_FAIL] !== 1'b1) fail($sformatf("failing timer run: STATUS %h", status));
+  length = tran_irq_rise - tran_expiry(1, 1);
+  check_results(tran_mems(), 1'b0, "failing timer run");
   tran_timer_counts(1, 0, "failing timer run");
 
-  // Expiry 2 just after it, DONE still set: the fail stays visible
-  tran_expect_expiry(2, 1, 1'b0, "failing run, DONE set");
+  // Expiry 2 ten cycles after the DONE of the same failing run started by the host
+  diag_drain_now("records of the failing timer run");
+  predict_and_arm(tran_mems(), 1'b1);
+  tran_clear();
+  @(posedge clk);
+  start = cycle;
+  reg_write(REG_CTRL, CMD_RESUME);
+  lead = int'(tran_ctrl_cycle - start);
+  tran_wait_until(tran_expiry(2, 1) - length - 10 - lead);
+  reg_write(REG_CTRL, CMD_START);
+  tran_expect_expiry(2, 1, 1'b0, "failing run, DONE set", 1'b0);
+  $display("failing run started by the host: DONE at cycle %0d, expiry 2 at %0d", tran_irq_rise,
+           tran_expiry(2, 1));
+  if (tran_irq_rise >= tran_expiry(2, 1) || tran_irq_rise < tran_expiry(2, 1) - 40) begin
+    fail($sformatf("failing run started by the host: DONE at cycle %0d, expiry 2 at %0d", tran_irq_rise,
+                   tran_expiry(2, 1)));
+  end
   tran_timer_counts(1, 1, "failing run, DONE set");
   check_results(tran_mems(), 1'b0, "failing run after the overrun");
   read_result(0, result, col_fail);
@@ -448,6 +482,38 @@ task automatic test_tran_timer_errors(input int seed);
   monitor_exact_gaps = 1'b0;
 endtask
 
+// Shortest run of whole memories over budget parallel slots, every memory of weight 1: the
+// model's bound splits memories, which no schedule can do, so at budget 2 the best split of
+// tf, tg and th (736, 648 and 496 cycles) is 1,144 against a bound of 940
+function automatic longint tran_best_split(input logic [NUM_MEMS-1:0] enables, input int budget);
+  longint lengths [$];
+  longint best;
+  int     slots;
+  int     choices;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (enables[m]) lengths.push_back(cmb_model_cycles_per_memory(int'(type_of(m))));
+  end
+  slots   = budget < lengths.size() ? budget : lengths.size();
+  choices = 1;
+  for (int i = 0; i < lengths.size(); i++) choices *= slots;
+  best = -1;
+  for (int choice = 0; choice < choices; choice++) begin
+    longint load [$];
+    longint longest;
+    int     code;
+    for (int k = 0; k < slots; k++) load.push_back(0);
+    code = choice;
+    for (int i = 0; i < lengths.size(); i++) begin
+      load[code % slots] += lengths[i];
+      code /= slots;
+    end
+    longest = 0;
+    foreach (load[k]) if (load[k] > longest) longest = load[k];
+    if (best < 0 || longest < best) best = longest;
+  end
+  return best;
+endfunction
+
 // Mixed latencies in group 0 (tf, tg, th: L 1, 2, 3): each memory's issue span is its own
 // type's ops and gaps at its own G, and the run keeps to the model's bound at each budget
 task automatic test_tran_mixed(input int seed);
@@ -478,6 +544,7 @@ task automatic test_tran_mixed(input int seed);
       host_setup(prog_sel, group0, budgets[b]);
       reg_write(REG_MODE, tran_mode(DIAG_FIRST_FAIL));
       tran_clear();
+      budget_peak = 0;
       reg_write(REG_CTRL, CMD_START);
       wait_done(4 * model_total_ops(group0) + 20000, word);
       check_results(group0, 1'b0, what);
@@ -502,9 +569,14 @@ task automatic test_tran_mixed(input int seed);
       reg_read(REG_CYCLES_LO, word);
       cycles = longint'(word);
       bound  = cmb_model_schedule_bound(budgets[b]);
-      $display("FIGURE transparent-schedule select %0d budget %0d: %0d cycles, bound %0d, ratio %0.3f, peak weight %0d: %s",
-               prog_sel, budgets[b], cycles, bound, real'(cycles) / real'(bound), budget_peak,
-               real'(cycles) <= 1.15 * real'(bound) ? "met" : "MISSED");
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (group0[m] && MEM_TYPES[type_of(m)].weight != 1) fail($sformatf("mem %0d weighs more than 1", m));
+      end
+      if (tran_best_split(group0, budgets[b]) > bound) bound = tran_best_split(group0, budgets[b]);
+      $display("FIGURE transparent-schedule select %0d budget %0d: %0d cycles, model bound %0d, best split %0d, ratio %0.3f, peak weight %0d: %s",
+               prog_sel, budgets[b], cycles, cmb_model_schedule_bound(budgets[b]), bound,
+               real'(cycles) / real'(bound), budget_peak,
+               tran_text(real'(cycles) <= 1.15 * real'(bound), "met", "MISSED"));
       if (real'(cycles) > 1.15 * real'(bound)) begin
         fail($sformatf("%s: %0d cycles, %0.3f of the bound %0d", what, cycles,
                        real'(cycles) / real'(bound), bound));
@@ -577,6 +649,7 @@ task automatic test_tran_efficiency(input int seed);
       host_setup(prog_list[p], enables);
       reg_write(REG_MODE, tran_mode(DIAG_FIRST_FAIL));
       tran_clear();
+      budget_peak = 0;
       reg_write(REG_CTRL, CMD_START);
       wait_done(4 * model_total_ops(enables) + 20000, word);
       check_results(enables, 1'b0, what);
@@ -596,7 +669,7 @@ task automatic test_tran_efficiency(input int seed);
       $display("FIGURE transparent-efficiency select %0d mem %0d depth %0d G %0d: %0d cycles for %0d of ops and gaps, fill %0d (%0.3f%% over), limit %0d: %s",
                prog_list[p], m, MEM_TYPES[type_of(m)].depth, tran_gap(m), cycles, work,
                cycles - work, 100.0 * real'(cycles - work) / real'(work), allowed,
-               cycles <= allowed ? "met" : "MISSED");
+               tran_text(cycles <= allowed, "met", "MISSED"));
       if (cycles > allowed) fail($sformatf("%s: issue efficiency missed", what));
       tran_clear();
     end
