@@ -416,9 +416,9 @@ task automatic test_tran_abort_delay(input int seed);
             fail($sformatf("%s: mem %0d at op %0d at the ABORT, the delay starts at %0d", what, m,
                            tran_abort_seen[m], written));
           end
-          // PAUSE holds a context at the first op after the delay, so the restore of round 1
-          // may start from the next element's first step
-          if (round == 0 && tran_srams()[m] &&
+          // Also after PAUSE in the delay: the ABORT stops the context before the next element's
+          // first op, so the restore alone runs
+          if (tran_srams()[m] &&
               released_ops[m] != 2 * int'(MEM_TYPES[type_of(m)].depth)) begin
             fail($sformatf("%s: mem %0d made %0d restore ops, expected a read and a write at each of %0d words",
                            what, m, released_ops[m], MEM_TYPES[type_of(m)].depth));
