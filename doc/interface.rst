@@ -1879,7 +1879,8 @@ the write it is paired with.
 Results
 ~~~~~~~
 
-Each memory keeps, from START on: TESTED (it was launched), FAIL (a read
+Each memory keeps, from START on: TESTED (it was launched and took its
+macro, see "Request and grant"), FAIL (a read
 failed in any of its passes), SESSION (the session number of its last batch),
 PASSES (the number of times it was launched, saturating at 15), the
 column-fail vector (bit i set when data bit i failed on any read), in
@@ -2805,6 +2806,11 @@ In INFIELD mode, at each launch of a memory:
    keeps the macro until its pass ends.
 #. The request falls in the first cycle in which ``mem_test`` is low after
    the memory's last op has completed.
+
+A memory that never takes its macro, because it timed out or an ABORT came
+while it waited, keeps TESTED clear, while PASSES and SESSION count its launch
+as for any memory, and a ROM's signature register holds the seed it was given
+at the launch.
 
 Each GRANT_TIMEOUT and each GRANT_LOST sets ERROR.GRANT_ERR, raises
 IRQ_STATUS.ERROR, clears STATUS.PASS for the run and counts in GRANT_ERRS,
