@@ -48,6 +48,13 @@ set_input_delay  -clock clk -min $port_min $func_in
 set_output_delay -clock clk -max $macro_max [get_ports func_rd_data]
 set_output_delay -clock clk -min $port_min [get_ports func_rd_data]
 
+# Request and grant with the functional logic, which launches the grant and
+# samples the request as it does its own bus
+set_input_delay  -clock clk -max $func_max [get_ports mem_grant]
+set_input_delay  -clock clk -min $port_min [get_ports mem_grant]
+set_output_delay -clock clk -max $func_max [get_ports mem_req]
+set_output_delay -clock clk -min $port_min [get_ports mem_req]
+
 # Macro side. Read data arrive after the macro's access time.
 set macro_out [get_ports {mem_test mem_rd_en mem_rd_addr mem_wr_en mem_wr_addr mem_wr_data mem_wr_mask
                           mem_rep_row_en mem_rep_row mem_rep_col_en mem_rep_col_io}]
