@@ -23,7 +23,7 @@ cover: smtbmc bitwuzla
 prove: abc pdr
 
 [script]
-read_slang -G TYPE=18 --top cmb_ra_pass_formal cmb_pkg.sv cmb_op_if.sv cmb_mem_if.sv cmb_fail_if.sv cmb_addr_gen.sv cmb_bg_gen.sv cmb_compare.sv cmb_fail_fifo.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_repair_reg.sv cmb_collar_front.sv cmb_expect_gen.sv cmb_misr.sv cmb_tran_path.sv cmb_grant_ctl.sv cmb_collar_repair.sv cmb_collar.sv cmb_ra_pass_formal.sv
+read_slang -G TYPE=21 --top cmb_ra_pass_formal cmb_pkg.sv cmb_op_if.sv cmb_mem_if.sv cmb_fail_if.sv cmb_addr_gen.sv cmb_bg_gen.sv cmb_compare.sv cmb_fail_fifo.sv cmb_ra_pick.sv cmb_ra_sub.sv cmb_ra.sv cmb_repair_reg.sv cmb_collar_front.sv cmb_expect_gen.sv cmb_misr.sv cmb_tran_path.sv cmb_grant_ctl.sv cmb_collar_repair.sv cmb_collar.sv cmb_ra_pass_formal.sv
 prep -top cmb_ra_pass_formal
 
 [files]
