@@ -428,6 +428,10 @@ class host_tasks;
 
       // Result window
       read_result(m, result, col_fail);
+      // A ROM launched but stopped before its first read holds the seed it took at the launch
+      if (aborted && rom && op_seen[m] == 0 && result[7:4] == 4'd1) begin
+        model_col_fail = sig_seed(type_of(m));
+      end
       // After ABORT a ROM whose last read had issued may or may not give its verdict
       if (aborted && rom && op_seen[m] == op_expected[m] && result[1] === 1'b1) begin
         model_fail = cmb_model_fail(m) != 0;
@@ -454,7 +458,10 @@ class host_tasks;
       if (grant_result_expected[m] != 2'b00) any_grant_error = 1'b1;
       // Outside repair mode a tested memory has run exactly one pass. PASSES counts launches,
       // so a memory that timed out waiting for its grant shows 1 with TESTED clear.
-      if (result[7:4] !== {3'b000, result[0] | grant_result_expected[m][0]}) begin
+      // After an ABORT a launched memory that never took its macro also shows 1 with TESTED
+      // clear, and one the ABORT kept from its launch shows 0.
+      if (aborted ? (result[7:4] > 4'd1 || result[7:4] < {3'b000, result[0]})
+                  : (result[7:4] !== {3'b000, result[0] | grant_result_expected[m][0]})) begin
         fail($sformatf("%s: mem %0d PASSES %0d, TESTED %b", what, m, result[7:4], result[0]));
       end
       if (model_fail) begin
