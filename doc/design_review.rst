@@ -316,3 +316,137 @@ also covers the one bit that its paired reads add to the stored fail entry.
        the write included); ``make synth BUILD=chip`` for the flop count
        (the fail queues hold 139,648 flops, 687 to 783 per collar, one bit
        per entry more than before)
+
+Transparent in-field test
+-------------------------
+
+The plan's sections on the transparent in-field test and ECC-aware testing
+were reviewed before design work by one reviewer who had no part in them, with
+the requirements, the plan and the released specification. Rows T1 to T10
+concern the transparent test. Where a row also names ECC classes or ECC_LOG,
+that part waits for ECC-aware testing, which is not built yet.
+
+.. list-table:: Findings on the transparent in-field test
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - PERIOD set, a run ends with FAIL and DONE 10 cycles before the next
+       expiry. If the timer started a run as START does, it would clear the
+       results and the log before the interrupt handler read them, and a
+       passing next run would hide the fail.
+     - serious
+     - The timer starts a run only while nothing runs, IRQ_STATUS.DONE and
+       ERROR are clear and the log is empty. Any other expiry, and one in the
+       cycle of a CTRL command, is an overrun.
+     - ``top_tran_timer_errors`` (an expiry 10 cycles after a failing run's
+       DONE, before and after the host clears DONE and ERROR, records left
+       in the log, a START in the expiry cycle), ``top_tran_timer_runs``
+       (runs back to back); ``access_regs_timer_overruns`` and
+       ``access_regs_timer_collide`` (each overrun condition, and commands
+       one cycle before, in and after the expiry)
+   * - T2
+     - Full-log mode, transparent March LR, a stuck bit: the verify read fails
+       at every word and the log fills. Finishing the element after ABORT
+       would mean thousands of failing reads against a full log and a
+       12-entry queue, and PAUSE then ABORT would deadlock, since ABORT is
+       itself a hold.
+     - serious
+     - ABORT finishes only the current word, then one restore pass reads
+       under the passed polarity below the stop step and the unreached one
+       from it on, and writes D. From the ABORT no hold applies, ABORT is
+       not a hold and nothing is logged. FAIL and the column fails still
+       set.
+     - ``top_tran_abort_full_cm`` and ``top_tran_abort_full_lr`` (ABORT under
+       a full log with every verify read failing, with and without PAUSE,
+       content restored and DONE); ``top_tran_abort_cm`` and
+       ``top_tran_abort_lr`` (ABORT swept over selects 12 and 13, after PAUSE
+       among them)
+   * - T3
+     - The program check's rules would pass a final element that runs on no
+       type and leaves a spad at not c with PASS, and an element whose first
+       read names D after an element that left not D, so the memory would
+       end inverted.
+     - serious
+     - Transparent programs are solid-background march tests without their
+       initializing write. The check carries one polarity bit, refuses a
+       first read that differs from it and requires the program to end at D.
+     - ``top_tran_refused`` (21 refused forms, nothing launched, content
+       unchanged), ``sched_one_transparent``, ``sched_mix_transparent`` and
+       ``sched_pair_transparent``; ``top_tran_cm_clean`` and
+       ``top_tran_lr_clean`` (every memory holds its start content after
+       selects 12 and 13)
+   * - T4
+     - A transparent signature record cannot use the ROM's element-63 marker,
+       because it must name its element, so it would read as an ordinary
+       fail at op 0.
+     - medium
+     - The record sets PAIRED as its marker, which no transparent read can
+       set because paired elements are refused in transparent mode.
+     - ``top_tran_cm_faults_first``, ``top_tran_cm_faults_full``,
+       ``top_tran_lr_faults_first`` and ``top_tran_lr_faults_full`` (every
+       record against the model's, signature records included);
+       ``collar_tran`` and ``collar_tran_th``. With ECC_LOG: not built yet
+   * - T5
+     - MODE = INFIELD only with transparent March C- selected: the SRAMs
+       would sit out the signature elements, read live data against 0 and
+       destroy the content with their writes.
+     - medium
+     - A built-in transparent program without TRANSPARENT is refused with a
+       mode error.
+     - ``top_tran_refused`` (each mode combination, nothing launched),
+       ``sched_one_transparent``
+   * - T6
+     - INFIELD with repair: the request would fall after pass 1 and rise for
+       the re-test while the functional side still held its grant. A grant
+       already high before the request would lose the first functional
+       access after it.
+     - medium
+     - Four-phase handshake: the request rises only after the grant is seen
+       low, the macro is taken on a rising grant, REPAIR_MODE with INFIELD
+       is refused, and a checker asserts the protocol.
+     - ``top_tran_grants`` (late, missing, dropped and stale grants) and
+       ``top_tran_grant_abort``, with the protocol checker
+       (``cmb_grant_checker``) on in every INFIELD test; ``collar_grant``;
+       ``top_tran_refused`` (REPAIR_MODE with INFIELD)
+   * - T7
+     - up(r D, w not D); delay; up(r not D, w D): an ABORT in the delay finds
+       no element in progress and would release the memory holding not c.
+     - medium
+     - After a completed element or in a delay, the restore pass reads every
+       word under the current polarity and writes D.
+     - ``top_tran_abort_delay`` (ABORT in the delay, after PAUSE in the
+       delay, and in the last element)
+   * - T8
+     - A transparent March C- with first reads only makes no exact compare,
+       so a stuck bit gives FAIL and signature records but no address and no
+       column fails.
+     - medium
+     - The built-in transparent March C- adds a verify read to each writing
+       element (2 + 13 ops and four gaps per word).
+     - ``top_tran_stuck_addresses`` (records with addresses and column fails
+       against the model). ECC classes: not built yet
+   * - T9
+     - A shorter memory joining a longer memory's batch with a larger G would
+       raise the batch's G and stretch its test by a fifth.
+     - medium
+     - A batch holds memories of one type, so it has one G, and the START
+       pass counts each type at its own G.
+     - ``top_tran_mixed`` (latencies 1, 2 and 3 in one group against the
+       model's per-type cycles, and at budgets 1 and 2),
+       ``sched_mix_transparent``
+   * - T10
+     - A functional side that never grants: every memory would report
+       GRANT_TIMEOUT with TESTED clear while STATUS still showed DONE and
+       PASS, and GRANT_LOST would show only after reading every result.
+     - medium
+     - Either event sets GRANT_ERR in ERROR with the interrupt, clears PASS
+       and counts in GRANT_ERRS.
+     - ``top_tran_grants`` (ERROR, PASS, GRANT_ERRS and the results),
+       ``top_tran_timer_errors``, ``access_regs_grant_errs`` and
+       ``access_regs_results_grant``
