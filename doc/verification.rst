@@ -1729,6 +1729,21 @@ reached it in any test of the coverage run.
        paired-element write alone because its neighbour lies past an edge,
        and compares a failing paired read; the address generator finds no
        neighbour at an edge
+   * - ``c_tran_sig_mismatch``, ``c_tran_restore_compare``,
+       ``c_tran_sig_record``
+     - a transparent-capable collar finds an element signature different
+       from its prediction, compares the signature of a restore pass, and
+       queues a transparent signature record
+   * - ``c_grant_stale_wait``, ``c_grant_timeout``, ``c_grant_lost``
+     - a collar launched in INFIELD mode waits with its request low while a
+       stale grant is high, times out, and sees its grant fall while it holds
+       the macro
+   * - ``c_restore_pass``, ``c_restore_split``
+     - a context loads the restore pass of a transparent ABORT, and one
+       restore pass switches from the passed to the unreached polarity at
+       the stop step
+   * - ``c_timer_run``, ``c_timer_overrun``
+     - a PERIOD expiry starts a run, and one is an overrun
    * - ``c_down_complement_buf``, ``c_down_complement_tb``
      - a descending pass with address complement on depth 1,536 (buf) and
        depth 40 (tb)

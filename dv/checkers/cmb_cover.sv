@@ -593,3 +593,109 @@ bind tb_top cmb_cover_faults u_cover_faults (
   .fault_kinds (session_fault_kinds),
   .word_classes(session_word_classes)
 );
+
+// Transparent test: element compares, restore compares and signature records of one collar
+module cmb_cover_tran (
+    input logic clk,
+    input logic rst_n,
+    input logic verdict_due,
+    input logic verdict_fail,
+    input logic verdict_restore,
+    input logic record_valid
+);
+
+  c_tran_sig_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_due && verdict_fail && !verdict_restore);
+  c_tran_restore_compare :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_due && verdict_restore);
+  c_tran_sig_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_valid);
+
+endmodule
+
+bind cmb_tran_path cmb_cover_tran u_cover (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .verdict_due    (verdict_due),
+  .verdict_fail   (verdict_fail),
+  .verdict_restore(verdict_restore),
+  .record_valid   (record_valid)
+);
+
+// Request and grant of one collar
+module cmb_cover_grant (
+    input logic clk,
+    input logic rst_n,
+    input logic test_en,
+    input logic infield,
+    input logic mem_grant,
+    input logic mem_req,
+    input logic test_mode,
+    input logic grant_timeout,
+    input logic grant_lost
+);
+
+  c_grant_stale_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) test_en && infield && mem_grant && !mem_req && !test_mode);
+  c_grant_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(grant_timeout));
+  c_grant_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(grant_lost));
+
+endmodule
+
+bind cmb_grant_ctl cmb_cover_grant u_cover (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .test_en      (test_en),
+  .infield      (infield),
+  .mem_grant    (mem_grant),
+  .mem_req      (mem_req),
+  .test_mode    (test_mode),
+  .grant_timeout(grant_timeout),
+  .grant_lost   (grant_lost)
+);
+
+// Restore pass of a transparent ABORT: loaded, and split at the stop step
+module cmb_cover_restore (
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic from_p0
+);
+
+  c_restore_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) load);
+  c_restore_split :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(from_p0));
+
+endmodule
+
+bind cmb_seq_restore cmb_cover_restore u_cover (
+  .clk    (clk),
+  .rst_n  (rst_n),
+  .load   (load),
+  .from_p0(from_p0)
+);
+
+// Period timer: an expiry that starts a run and one that is an overrun
+module cmb_cover_timer (
+    input logic clk,
+    input logic rst_n,
+    input logic expiry,
+    input logic idle
+);
+
+  c_timer_run :
+  cover property (@(posedge clk) disable iff (!rst_n) expiry && idle);
+  c_timer_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) expiry && !idle);
+
+endmodule
+
+bind cmb_period_timer cmb_cover_timer u_cover (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .expiry(expiry),
+  .idle  (idle)
+);
