@@ -410,7 +410,7 @@ class host_tasks;
       end
 
       // Testbench view of the reads against the model
-      if (rom && !aborted && seen_signature[m] != model_col_fail) begin
+      if (rom && !aborted && !grant_result_expected[m][0] && seen_signature[m] != model_col_fail) begin
         fail($sformatf("%s: ROM mem %0d signature of the reads at the pins %h, model %h", what, m,
                        seen_signature[m], model_col_fail));
       end
