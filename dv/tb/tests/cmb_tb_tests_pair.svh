@@ -180,6 +180,9 @@ endfunction
 
 // Faults of one kind in every two-port memory, one for each relation in the mask
 function automatic void pair_inject(input int kind, input bit [4:1] relations);
+  // The draw takes a seed of its own, so that register traffic earlier in the test, whose
+  // idle cycles are random, does not move the faults
+  void'($urandom(test_seed * 7919 + kind * 31 + int'(relations)));
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!is_two_port(type_of(m))) continue;
     for (int relation = 1; relation <= 4; relation++) begin
