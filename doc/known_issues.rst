@@ -294,32 +294,49 @@ Transparent in-field test
 
    * - item
      - reason
-   * - ``top_tran_*`` (the tests of ``cmb_tb_tests_tran.svh`` on tb_tran):
-       every one fails
-     - ``cmb_top`` has no ``mem_req`` and ``mem_grant`` ports yet, so the
-       testbench, which wires them, does not elaborate. A copy of the
-       testbench without the two ports, run on the same RTL, fails at the
-       grant checker (``mem_test`` rises with the request low) and at the op
-       monitors: under select 12 the SRAMs skip the two signature elements
-       and start with element 2 (on tf, read 0, write 0, read 0, read 1 where
-       the model reads words 0, 1, 2 and 3), with no write gaps
-   * - ``top_tran_abort_*``, ``top_tran_refused*``, ``top_tran_reset*``,
-       ``top_tran_trst``, ``top_tran_grant*``, ``top_tran_timer_*``,
-       ``top_tran_mixed*`` and ``top_*_tran_efficiency*`` (the tests of
-       ``cmb_tb_tests_tran_control.svh`` and ``cmb_tb_tests_tran_grant.svh``):
-       every one fails
-     - The group, collar and diagnosis checkers still hold the rules of an
-       ordinary run and fail every transparent run: write gaps are taken
-       for bubbles inside a pass, a signature pass may not hold an SRAM op,
-       and the collar checker times read results as in an ordinary run. Beyond
-       the checkers, ``tran_abort_cm``, ``tran_abort_lr``, ``tran_grants``
-       and ``tran_grant_abort`` fail where a memory was launched and never
-       issued an op (an ABORT while it waits for its grant or before its
-       first op, or a ROM that timed out): RESULT_STATUS reads PASSES 1 with
-       TESTED 0, and a ROM's result window shows its signature seed where
-       the testbench expects 0. The specification calls TESTED "it was
-       launched" but clears it on a grant timeout, so these two cases need
-       its word first
+   * - The transparent programs do not detect every fault that their
+       originals detect. Over three random start contents, select 12 loses
+       2,676 of the 18,800 faults that March C- detects on tf, 678 of 8,872
+       on tg and 1,500 of 8,328 on th, and select 13 loses 2,570, 600 and
+       1,450 of those that March LR detects. Every lost case is a state,
+       idempotent or disturb coupling; no stuck-at, transition, decoder or
+       read-disturb fault is lost, and no case is lost to signature
+       aliasing (``make model-test`` prints each lost case)
+     - a transparent march flips the two cells of a coupling together from
+       their content, so a pair whose content bits differ never shows the
+       equal-value states that a solid-background test writes, and the other
+       way round; the same runs catch 3,346 to 16,688 cases that the
+       originals miss. Select 12 also loses 50 to 106 inter-word disturb
+       couplings because its verify read reads the aggressor twice, which
+       flips the victim back. The fault list of this simulation is reduced
+       (partner words 1 to 3 addresses and half the depth away, intra-word
+       couplings in the first and last word only)
+   * - The ECC parts of review rows T4 and T8 (records with ECC_LOG set, ECC
+       classes of a transparent run)
+     - ECC-aware testing is not built yet
+   * - The reference model does not model a transparent ABORT and its
+       restore pass, the request and grant handshake or the period timer
+     - the tests check these against the specification's rules directly:
+       the content of every memory after the restore, DONE within the
+       restore's bound, the records up to the ABORT, the grant results,
+       GRANT_ERRS and the timer counts
+   * - A GRANT_TIMEOUT below 4 cycles times a memory out before any grant
+       can be taken
+     - the collar must sample the grant low, raise the request and sample
+       the grant high, and the deadline counts from the launch; the
+       register accepts such values as the specification allows
+   * - The datapath's flops on the chip build are counted from the RTL only
+       (about 65,000: 670 per spad, 357 per cache, 604 per buf and 375 per
+       fifo, and one more fail-queue entry of 63 bits in each of those 128
+       collars), against the plan's estimate of 53,000
+     - ``make synth BUILD=chip`` was not run on this tree
+   * - The context checker does not check the order of a restore pass
+     - the restore's reads and writes, its gap and the content after it are
+       checked by the context's own unit test and the top-level ABORT tests
+   * - Mutant rows M27 and M151 name the same fault on one line of
+       ``cmb_collar_front.sv``
+     - both rows moved there when the collars' shared front end was split
+       out; rows are not removed from the table
 
 Fuse, chip build and sign-off
 -----------------------------
