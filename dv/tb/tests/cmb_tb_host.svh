@@ -390,7 +390,7 @@ class host_tasks;
       else cmb_model_col_fail(m, model_col_fail);
       if (!launched) model_col_fail = '0;
       // A ROM that timed out waiting for its grant holds the seed it took at the launch
-      if (launched && rom && grant_result_expected[m][0]) model_col_fail = sig_seed(type_of(m));
+      if (rom && grant_result_expected[m][0]) model_col_fail = sig_seed(type_of(m));
       if (!aborted && launched != (op_expected[m] > 0)) begin
         fail($sformatf("%s: mem %0d launched %b, model predicts %0d ops", what, m, launched,
                        op_expected[m]));
