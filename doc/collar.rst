@@ -670,6 +670,14 @@ columns, one cycle without spares), so ``test_mode`` and the context's
 ``ctx_done`` follow any soft repair. Without repair mode the analysis result
 is not used, so it does not hold the test.
 
+A lead read of a transparent pass is not compared, so it leaves the pipe with
+its compress, one cycle before a compared read would leave stage 5. ``busy``
+stays high for that cycle too, so every read is covered for L + 3 cycles from
+the macro pins. At a pass end the end cycle covers it anyway. Under a hold
+(PAUSE, LOG_FULL or a queue threshold) ``test_en`` stays high and only this
+term keeps ``busy`` up, for example when a hold stops the context just after a
+lead read.
+
 Towards the log and the RA
 --------------------------
 

@@ -149,6 +149,7 @@ module cmb_collar
   logic                         grant_dropped;
 
   // Results
+  logic        [           1:0] lead_tail;
   logic                         busy;
   logic                         test_en_q;
   logic                         tested;
@@ -520,11 +521,22 @@ module cmb_collar
   // ---------------------------------------------------------------------------
   // Busy, mode and results
 
+  // A lead read leaves the pipe with its compress, a cycle before a compared read would, so we
+  // hold busy for that cycle as well. Only a hold shows the difference, because at a pass end the
+  // end cycle covers it, and the tail stays out of pipe_busy to leave the pass end where it was.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead_tail <= '0;
+    end else begin
+      lead_tail <= {lead_tail[0], tran_lead};
+    end
+  end
+
   // The analysis after a pass counts as busy in repair mode, so the context's done follows any
   // soft repair. Without repair mode its result is not used, and the test ends without waiting.
   assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid
                    | tran_busy;
-  assign busy = pipe_busy | pass_end | (analysing && op.repair_mode);
+  assign busy = pipe_busy | lead_tail[1] | pass_end | (analysing && op.repair_mode);
 
   // Test-mode register and handshake. The macro leaves test mode at the first edge in reset,
   // and an op already at its pins completes at that edge.
