@@ -126,6 +126,8 @@ module cmb_diag_hold_checker
     input logic     [ NUM_COLLARS-1:0]           member,
     input logic     [ NUM_COLLARS-1:0][CTX_W-1:0] select,
     input logic                                  log_hold,
+    input logic                                  transparent,
+    input logic                                  aborting,
     input op_word_t [NUM_CONTEXTS-1:0]           ctx_op
 );
 
@@ -146,12 +148,13 @@ module cmb_diag_hold_checker
   end
 
   for (genvar k = 0; k < NUM_CONTEXTS; k++) begin : g_ctx
+    // From a transparent ABORT on no hold applies, so the context finishes its word and restores
     a_threshold_hold :
-    assert property (own_threshold[k] |-> ##2 !ctx_op[k].valid)
+    assert property (own_threshold[k] |-> ##2 (!ctx_op[k].valid || (transparent && aborting)))
     else $error("context %0d issued two cycles after a threshold of its own collars", k);
 
     a_log_hold :
-    assert property (log_hold |-> ##2 !ctx_op[k].valid)
+    assert property (log_hold |-> ##2 (!ctx_op[k].valid || (transparent && aborting)))
     else $error("context %0d issued three cycles after the log hold", k);
   end
 
@@ -164,6 +167,8 @@ bind cmb_group cmb_diag_hold_checker u_diag_hold_checker (
     .member          (member),
     .select          (select),
     .log_hold        (log_hold),
+    .transparent     (transparent),
+    .aborting        (aborting),
     .ctx_op          (ctx_op)
 );
 
