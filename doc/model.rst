@@ -1121,6 +1121,9 @@ API
      - a macro write at a cycle
    * - ``void cmb_mem_read(int mem, int addr, output bit [255:0] data, input longint cycle)``
      - a macro read at a cycle, bits above B are 0
+   * - ``void cmb_mem_peek(int mem, int addr, output bit [255:0] data)``
+     - the cells of a word as they stand, with no access made, so no decoder
+       fault, disturb or decay acts
    * - ``void cmb_mem_write_bits(int mem, int addr, input bit [255:0] data, input bit [255:0] enables, input longint cycle)``
      - a macro write of the enabled bits only
    * - ``void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data, input bit [255:0] enables, input longint cycle)``

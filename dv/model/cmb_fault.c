@@ -487,6 +487,17 @@ void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long 
   cmb_fmem_read_bits(mem, address, data, &all, cycle);
 }
 
+/* The cells of a word as they stand. No decoder fault, disturb or decay acts,
+   so a decoder fault cannot hide what the word holds. */
+void cmb_fmem_peek(struct cmb_fmem *mem, int address, cmb_word *data)
+{
+  cmb_word_zero(data);
+  if (address < 0 || address >= mem->depth)
+    return;
+  refresh(mem);
+  *data = mem->cells[address];
+}
+
 /* ROM word w as the array holds it, with its stuck bits and stuck columns */
 static void rom_word(const struct cmb_fmem *mem, int w, cmb_word *data)
 {

@@ -197,6 +197,7 @@ int cmb_model_word_fault(int mem_type, int fault_class, int number, int addr, in
 void cmb_mem_clear(int mem);
 void cmb_mem_write(int mem, int addr, const svBitVecVal *data, const svBitVecVal *mask, long long cycle);
 void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle);
+void cmb_mem_peek(int mem, int addr, svBitVecVal *data);
 void cmb_mem_write_bits(int mem, int addr, const svBitVecVal *data, const svBitVecVal *enables, long long cycle);
 void cmb_mem_read_bits(int mem, int addr, svBitVecVal *data, const svBitVecVal *enables, long long cycle);
 void cmb_mem_pair(int mem, int rd_addr, int wr_addr, const svBitVecVal *data, const svBitVecVal *mask,
@@ -312,6 +313,7 @@ int cmb_model_signature_aliases(int mem);
  *                                              input bit [31:0] mask, longint cycle);
  *   import "DPI-C" function void cmb_mem_read(int mem, int addr, output bit [255:0] data,
  *                                             input longint cycle);
+ *   import "DPI-C" function void cmb_mem_peek(int mem, int addr, output bit [255:0] data);
  *   import "DPI-C" function void cmb_mem_write_bits(int mem, int addr, input bit [255:0] data,
  *                                                   input bit [255:0] enables, input longint cycle);
  *   import "DPI-C" function void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data,

@@ -270,6 +270,7 @@ int cmb_is_rom_fault(int kind);
 int cmb_is_pair_fault(int kind);
 void cmb_fmem_write(struct cmb_fmem *mem, int address, const cmb_word *data, uint32_t mask, long long cycle);
 void cmb_fmem_read(struct cmb_fmem *mem, int address, cmb_word *data, long long cycle);
+void cmb_fmem_peek(struct cmb_fmem *mem, int address, cmb_word *data);
 void cmb_fmem_write_bits(struct cmb_fmem *mem, int address, const cmb_word *data, const cmb_word *enables,
                          long long cycle);
 void cmb_fmem_read_bits(struct cmb_fmem *mem, int address, cmb_word *data, const cmb_word *enables,

@@ -1199,6 +1199,18 @@ void cmb_mem_read(int mem, int addr, svBitVecVal *data, long long cycle)
   cmb_word_to_sv(&word, data);
 }
 
+/* What the storage holds at a word, with no access made */
+void cmb_mem_peek(int mem, int addr, svBitVecVal *data)
+{
+  struct memory *memory = declared(mem);
+  cmb_word word;
+
+  cmb_word_zero(&word);
+  if (memory)
+    cmb_fmem_peek(&memory->storage, addr, &word);
+  cmb_word_to_sv(&word, data);
+}
+
 /* A cycle with both ports busy, given before its read and its write */
 void cmb_mem_pair(int mem, int rd_addr, int wr_addr, const svBitVecVal *data, const svBitVecVal *mask,
                   long long cycle)

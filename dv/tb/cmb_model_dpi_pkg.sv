@@ -166,6 +166,7 @@ package cmb_model_dpi_pkg;
                                              input bit [31:0] mask, input longint cycle);
   import "DPI-C" function void cmb_mem_read(int mem, int addr, output bit [255:0] data,
                                             input longint cycle);
+  import "DPI-C" function void cmb_mem_peek(int mem, int addr, output bit [255:0] data);
   import "DPI-C" function void cmb_mem_write_bits(int mem, int addr, input bit [255:0] data,
                                                   input bit [255:0] enables, input longint cycle);
   import "DPI-C" function void cmb_mem_read_bits(int mem, int addr, output bit [255:0] data,

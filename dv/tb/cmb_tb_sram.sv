@@ -184,6 +184,8 @@ module cmb_tb_sram
 
   // Every word read against the snapshot, or against the model's final content where
   // against_model is set (a faulty memory). Returns the number of words that differ.
+  // A faulty memory's cells are compared without a read, because the model's final
+  // content is its cells and a read can pass through a decoder fault or disturb a word.
   function automatic int content_check(input bit against_model, input string what);
     int differ;
     differ = 0;
@@ -191,10 +193,14 @@ module cmb_tb_sram
     for (int addr = 0; addr < int'(DEPTH); addr++) begin
       bit [DATA_W-1:0] word;
       bit [DATA_W-1:0] wanted;
-      cmb_mem_read(MEM, addr, word, cycle);
+      if (against_model) begin
+        cmb_mem_peek(MEM, addr, word);
+        void'(cmb_model_get_word(MEM, addr, wanted));
+      end else begin
+        cmb_mem_read(MEM, addr, word, cycle);
+        wanted = snapshot[addr];
+      end
       word &= WIDTH_MASK;
-      if (against_model) void'(cmb_model_get_word(MEM, addr, wanted));
-      else wanted = snapshot[addr];
       wanted &= WIDTH_MASK;
       if (word != wanted) begin
         differ++;
