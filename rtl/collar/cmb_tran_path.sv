@@ -84,6 +84,7 @@ module cmb_tran_path
   logic                          final_op;
 
   // Lead reads
+  target_e                       read_target;
   lead_tag_t                     tags            [LATENCY+1];
   logic      [        WIDTH-1:0] content;
   logic                          compress;
@@ -139,22 +140,23 @@ module cmb_tran_path
 
   assign write_data = content ^ {WIDTH{op_q.src == SRC_ND}};
 
+  // A lead read feeds E in a march pass and the prediction of its order in a signature pass
+  always_comb begin
+    if (!pass_signature) begin
+      read_target = TARGET_E;
+    end else if (pass_order == ORDER_DOWN) begin
+      read_target = TARGET_DOWN;
+    end else begin
+      read_target = TARGET_UP;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (read_issue) begin
       tags[0] <= '{
           lead: enable && op_q.lead,
           seed: op_q.first,
-          target:
-          !
-          pass_signature
-          ?
-          TARGET_E
-          : (
-          pass_order == ORDER_DOWN
-          ) ?
-          TARGET_DOWN
-          :
-          TARGET_UP,
+          target: read_target,
           invert: op_q.src == SRC_ND
       };
     end
