@@ -311,6 +311,13 @@ Transparent in-field test
        flips the victim back. The fault list of this simulation is reduced
        (partner words 1 to 3 addresses and half the depth away, intra-word
        couplings in the first and last word only)
+   * - ``top_tran_timer_errors_vl`` fails: in the Verilator run (seed 2,
+       random start state) STATUS shows no run 30 cycles after the first
+       expiry of the failing-run case, where the test expects one
+     - the four-state runs of the same test pass on seeds 1 and 2, so the
+       Verilator run's register traffic or start state is the difference;
+       whether the test's expected expiry cycle or the timer is off has not
+       been found yet
    * - The ECC parts of review rows T4 and T8 (records with ECC_LOG set, ECC
        classes of a transparent run)
      - ECC-aware testing is not built yet
