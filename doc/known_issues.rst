@@ -311,13 +311,18 @@ Transparent in-field test
        flips the victim back. The fault list of this simulation is reduced
        (partner words 1 to 3 addresses and half the depth away, intra-word
        couplings in the first and last word only)
-   * - ``top_tran_timer_errors_vl`` fails: in the Verilator run (seed 2,
-       random start state) STATUS shows no run 30 cycles after the first
-       expiry of the failing-run case, where the test expects one
-     - the four-state runs of the same test pass on seeds 1 and 2, so the
-       Verilator run's register traffic or start state is the difference;
-       whether the test's expected expiry cycle or the timer is off has not
-       been found yet
+   * - ``top_tran_timer_errors_vl``, ``top_tran_timer_errors_s1_vl`` and
+       ``top_tran_timer_runs_vl`` fail: in the Verilator runs the first
+       PERIOD expiry starts no run (STATUS shows no run 30 cycles after it,
+       where the test expects one). The cover points ``c_timer_run`` and
+       ``c_timer_overrun`` are therefore excluded from ``make coverage``
+       (dv/coverage/exclusions), since no passing Verilator run reaches them
+     - the four-state runs of both tests pass on seeds 1 and 2 and see every
+       expiry start its run or count as an overrun, so the timer's behaviour
+       differs between the two simulators from the first expiry on; the
+       cause, in the timer's start path or in the testbench's timing under
+       Verilator, has not been found. Until it is, the timer is verified in
+       the four-state simulator only
    * - The ECC parts of review rows T4 and T8 (records with ECC_LOG set, ECC
        classes of a transparent run)
      - ECC-aware testing is not built yet
