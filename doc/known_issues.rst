@@ -323,6 +323,15 @@ Transparent in-field test
        cause, in the timer's start path or in the testbench's timing under
        Verilator, has not been found. Until it is, the timer is verified in
        the four-state simulator only
+   * - CI time with the transparent tests: on eight cores, with other jobs
+       of the machine beside it, ``make test`` took 58 minutes of wall time
+       and 368 CPU minutes (the Verilator model builds 112 of them), where
+       release 1.1 needed 107 CPU minutes for the whole run; a two-core run
+       was not made, and at these figures it would exceed the 100 minutes
+       of the requirements
+     - the run shared the machine with this tree's other checks, which
+       inflates CPU time, so the idle figure is not known; the model builds,
+       which every test file enlarges, are the first place to cut
    * - The ECC parts of review rows T4 and T8 (records with ECC_LOG set, ECC
        classes of a transparent run)
      - ECC-aware testing is not built yet

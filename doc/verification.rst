@@ -2547,3 +2547,15 @@ is a few APB writes, came out slower.
    * - all of the above
      - 351
      - 278
+
+With the transparent in-field test (43 top-level tests on tb_tran, tb_deep
+and tb_mix, unit benches for the collar, the group and the registers, and 23
+more mutant rows), an eight-core run of ``.ci/run`` on a clean clone, with
+other jobs of the machine beside it, took 58 minutes (3,475 s) and 368 CPU
+minutes (285 user, 83 system) for ``make test``, of which the seven Verilator
+model builds took 112 CPU minutes, with ``make lint`` (2,407 s) and ``make
+formal`` beside it. Two scheduler proofs ran out of their wall-clock limits
+there with a tenth of their time on a CPU, so ``.ci/run`` now runs the proofs
+after the tests. ``make coverage`` then passed on that run's records. No
+two-core run was made (doc/known_issues.rst).
+
