@@ -795,7 +795,7 @@ busy" means refused while STATUS.BUSY is set.
      - PROG_SEL
      - RW, refused while busy
      - 2
-     - [3:0] program: 0 program RAM, 1 to 13 a ROM program (see Built-in
+     - [3:0] program: 0 program RAM, 1 to 14 a ROM program (see Built-in
        programs)
    * - 0x01C
      - IRQ_EN
@@ -1182,7 +1182,7 @@ one with loop end, which may be the same element, and its count comes from the
 loop-begin element. Loop marks are read on march elements only, and a delay
 element between the marks is part of the loop body. Outside a loop, index mode
 1 runs as iteration 0, and index mode 2 takes the element's own count mode and
-count. Inside a loop both take the loop's. A program select other than 0 to 13
+count. Inside a loop both take the loop's. A program select other than 0 to 14
 reads as elements of the reserved kind, so START is refused with PROG_ERR.
 
 Program check
@@ -1222,7 +1222,7 @@ refused element.
 Built-in programs
 ~~~~~~~~~~~~~~~~~
 
-The ROM holds thirteen programs. The bit-oriented tests (MATS+, March C- and
+The ROM holds fourteen programs. The bit-oriented tests (MATS+, March C- and
 March LR) run on the solid background D = 0. The word-oriented tests append
 an intra-word part to a bit-oriented one, as in Converting March Tests for
 Bit-Oriented Memories into Tests for Word-Oriented Memories (Sections 5 and
@@ -1282,12 +1282,16 @@ pattern (P). A final read checks the last level.
        ⇓(rD, w¬D); ⇓(r¬D, wD); then ⇕(rD)
    * - 12
      - transparent March C-
-     - ⇑(r), ⇓(r) as signature elements; ⇑(rD, w¬D, r¬D); ⇑(r¬D, wD, rD);
-       ⇓(rD, w¬D, r¬D); ⇓(r¬D, wD, rD); ⇕(rD)
+     - ⇑(r), ⇓(r) as signature elements; ⇑(rD, w¬D, r¬D); ⇑(r¬D, wD);
+       ⇓(rD, w¬D); ⇓(r¬D, wD, rD); ⇕(rD)
    * - 13
      - transparent March LR
      - ⇑(r), ⇓(r) as signature elements; ⇓(rD, w¬D); ⇑(r¬D, wD, rD, w¬D);
        ⇑(r¬D, wD); ⇑(rD, w¬D, r¬D, wD); ⇕(rD)
+   * - 14
+     - transparent March C-, uCFst
+     - select 12; then for each level j = 1 to ceil(log2 B) + 1 of set 4
+       ⇕(rP, w¬D, r¬D, wD, rD)
 
 Every element walks fast column with no complement, and every program ends
 with an END element. The table below gives each element's fields, and fields
@@ -1640,7 +1644,17 @@ through the intra-word classes. With L = ceil(log2 B):
      - 34
      - 34
      - 34
-   * - 12, 13
+   * - 12
+     - 13 (2 on a ROM), transparent mode only
+     - 13
+     - 13
+     - 13
+     - 13
+     - \-
+     - \-
+     - 13
+     - \-
+   * - 13
      - 15 (2 on a ROM), transparent mode only
      - 15
      - 15
@@ -1650,14 +1664,25 @@ through the intra-word classes. With L = ceil(log2 B):
      - \-
      - 15
      - \-
+   * - 14
+     - 18+5L, or 13 on sub-array (2 on a ROM), transparent mode only
+     - 58
+     - 48
+     - 53
+     - 13
+     - \-
+     - \-
+     - 33
+     - \-
 
 The columns B = 4, 8 and 16 are for an adjacent type of that width, such as
 the 16 x 4 test type. A type of another organization runs the figure of its
 organization in the general column. A ROM takes part only in select 10, at 2
 ops per word, and an SRAM type takes no part in it. On a two-port type select
 11 also issues up to 16 paired reads per word, in the cycles of its writes,
-which the table does not count. Selects 12 and 13 also leave four write gaps
-per word (see "Write gap"), which the table does not count either. They run only on transparent-capable
+which the table does not count. Selects 12 to 14 also leave write gaps (see
+"Write gap" and "Built-in transparent programs"), which the table does not
+count either. They run only on transparent-capable
 types (a dash marks the others), and of the adjacent test types only tg (B =
 8) is one. In transparent mode select 10 also runs its two signature elements
 on every transparent-capable SRAM, at 2 ops per word.
@@ -2561,12 +2586,12 @@ Modes
 
 MODE.TRANSPARENT runs the program transparently, as this chapter describes.
 MODE.INFIELD adds the request and grant handshake at launch. The two bits are
-independent, and the built-in transparent programs (selects 12 and 13) are
+independent, and the built-in transparent programs (selects 12 to 14) are
 meant for runs with both. An accepted START is refused with ERROR.MODE_ERR
 when any of these hold:
 
 - REPAIR_MODE is set together with TRANSPARENT or INFIELD;
-- PROG_SEL is 12 or 13 and TRANSPARENT is clear;
+- PROG_SEL is 12, 13 or 14 and TRANSPARENT is clear;
 - TRANSPARENT is set and an enabled memory is an SRAM whose type is not
   transparent-capable.
 
@@ -2636,58 +2661,112 @@ Every other type, rf included, is not transparent-capable. Types tf, tg
 Transparent programs
 ~~~~~~~~~~~~~~~~~~~~
 
-A transparent program is a solid-background march test without its
-initializing write. D stands for pattern zero, which is the content itself,
-and not D for the all-ones pattern. The program's signature elements come
-first and give the predictions (see "Predictions and element signatures").
+A transparent program is a march test without its initializing write. Every
+op works on the word's content c through a pattern x, the background that the
+op's source names at the word's position (see "Data"), so an element that
+would leave the background b in a memory leaves c XOR b in it instead. The
+program's signature elements come first and give the predictions (see
+"Predictions and element signatures"). The pattern that each word holds must
+be known at every step, and the program must end with every word back at c.
+
+The program check follows that pattern through the program. A pattern is
+written (set, level, inverse). Set 8 counts as set 4, because their patterns
+are the same, and the level is left out for sets 1 to 3, whose patterns do
+not depend on it. Every pattern that is all zero for any width is the zero
+pattern: set 0, level 0 of sets 4 to 9, and a fixed level beyond the range of
+sets 5, 6 and 9 (above 1, 3 and 3). Solid D is the zero pattern, not
+inverted. For an op of an element whose index for the pass is j (see "Data
+backgrounds"), D names (set, j, 0), not D (set, j, 1), P (set, max(j - 1, 0),
+0) and not P (set, max(j - 1, 0), 1).
+
+The check keeps one pattern for each organization (adjacent, interleaved and
+sub-array), since the intra-word class decides which types take part in an
+element. Class 0 lets all three take part, class 1 the adjacent and
+interleaved ones, class 2 the adjacent ones, and class invert takes the
+others instead. All three patterns start at solid D. A march element that is
+not a signature element is checked against the kept pattern of each
+organization that takes part in it: its first op must be a read of that
+pattern. Afterwards, if the element has a write op, those organizations keep
+the pattern of its last write op. Retention delays and signature elements
+change nothing.
+
+Inside a loop, an element in loop index mode with index o works at level
+o + i in iteration i, so its D names level o + i and its P level o + i - 1.
+The check compares such levels as written, with i left open, and adds three
+rules for the loop:
+
+- The first element of the body that an organization takes part in is
+  checked with i = 0 (a P level then being max(o - 1, 0)), so it must read
+  what the elements before the loop left.
+- At the loop end, for each organization that takes part in the body, the
+  first read of the first body element it takes part in must, in iteration
+  i + 1, read what the body's last write for that organization leaves in
+  iteration i. The body ⇕(rP, w¬D, r¬D, wD, rD) in loop mode leaves level
+  o + i and reads level o + (i + 1) - 1 next, so it passes. The body
+  ⇕(rD, w¬D, r¬D) leaves the inverse of level o + i and reads level
+  o + i + 1 next, so it is refused.
+- After the loop each organization keeps what the last iteration left. A
+  memory runs its own count n of iterations, so this must not depend on the
+  type. A loop-mode level then stands at o + n - 1 and is accepted only where
+  it lies beyond the set's range for every width, which makes it the zero
+  pattern: set 4 (or 8) under count mode 1 and set 7 under count mode 2, each
+  with o plus the loop count at least 2, and sets 5, 6 and 9 under count mode
+  0 with o plus the count minus 1 above their range. Under count mode 0 the
+  level o + n - 1 is a fixed level and is kept as such. Any other loop-mode
+  level after the loop refuses the program, and so does set 1, 2 or 3 or a
+  fixed level left by a loop with count mode 1 or 2, which a type that runs
+  no iteration would not hold.
+
 With TRANSPARENT set, the program check refuses a program with PROG_ERR,
 besides the rules of "Program check", when any of these hold for an element
 before the first END:
 
-- a march element with loop begin or loop end set;
-- a march element with an op (among its first ``op count``) whose source is
-  P or not P, or that has the byte-mask flag;
-- a march element with a background set other than solid, an index mode
-  other than fixed, or an index other than 0;
-- a march element with an intra-word class other than 0, or with class
-  invert set;
-- a march element with complement set or a pair field other than 0;
+- a march element with an op (among its first ``op count``) that has the
+  byte-mask flag;
+- a march element with complement set, a pair field other than 0, or index
+  mode 2 (the loop's last level);
 - a march element whose walk differs from the walk of the first march
   element of the program (signature elements included);
+- a signature element with a loop mark, a background set other than 0, or
+  an op whose source is not D;
 - a signature element after a march element that is not a signature
-  element, or a signature element with an op whose source is not D;
+  element;
 - a march element that is not a signature element and whose order has no
   signature element of the same order earlier in the program, where either
   counts as up;
 - a march element that is not a signature element and whose first op is not
-  a read whose source is the current polarity;
-- the END element found while the current polarity is not D.
+  a read of the kept pattern of every organization that takes part in it;
+- a loop end that breaks the loop rules above;
+- the END element found while the kept pattern of any organization is not
+  solid D.
 
-The check carries one polarity bit through the program. It starts at D, and
-after each march element that is not a signature element and has a write op
-it is the source of the element's last write op. Retention delays leave it as
-it is. So every SRAM type takes part in every march element, the polarity of
-every word is known at every step, and the content is back at c when the
-program ends. With TRANSPARENT clear none of these rules apply.
+So the pattern of every word is known at every step for every type, and the
+content is back at c when the program ends. A loop count of mode 1 or 2 is at
+least 1 on every type, since every width in the type table is 4 or more.
+With TRANSPARENT clear none of these rules apply.
 
 In transparent mode a signature element runs on the ROMs and on every
 transparent-capable SRAM of the batch, and a march element that is not a
-signature element runs on every SRAM (the take-part rule of "Element passes"
-with class 0 and no mask). ROMs compress their reads into their signature
-register as in any mode, and give a verdict only under select 10.
+signature element runs on the SRAMs by the take-part rule of "Element
+passes", its intra-word class included. ROMs compress their reads into their
+signature register as in any mode, and give a verdict only under select 10.
 
 Data
 ~~~~
 
-In transparent mode an op's source gives a pattern x: zero for D, all ones
-(B bits) for not D. At each word of a pass the first op issued (op 0, its
-first repeat where it has the hammer flag) is a read, called the first read.
-It captures c = read data XOR x into the collar's capture register and is not
-compared. Every later read at that word, hammer repeats of op 0 included,
-expects c XOR x for its own source and is compared exactly, with the fail
-vector, column-fail accumulation, compressed syndrome, records and the RA as
-in any test. A write drives c XOR x for its own source, with every byte
-enabled.
+In transparent mode an op's source gives a pattern x, the data that a run
+without TRANSPARENT would write for that source at that word (see "Data
+backgrounds"): D the pass's pattern j of the element's set, not D its
+inverse, P the pattern j - 1 (pattern 0 when j = 0) and not P its inverse, at
+the word's row and column select. On the solid background x is zero for D and
+all ones (B bits) for not D. At each word of a pass the first op issued (op 0,
+its first repeat where it has the hammer flag) is a read, called the first
+read. It captures c = read data XOR x into the collar's capture register and
+is not compared. Every later read at that word, hammer repeats of op 0
+included, expects c XOR x for its own source and is compared exactly, with
+the fail vector, column-fail accumulation, compressed syndrome, records and
+the RA as in any test. A write drives c XOR x for its own source, with every
+byte enabled.
 
 One capture entry is enough. A word's c is last used by the expected data of
 the word's last read, which is formed when that read returns, and the next
@@ -2751,22 +2830,36 @@ hold, and no failing read of a transparent run makes a record. FAIL, the
 column-fail vector and the signature compares still work, so a memory that
 fails at every word cannot stall the restore. For a failing read issued up to
 16 cycles before the ABORT is accepted, either outcome may be seen: a record
-or none. Each context of an SRAM batch then acts by where it stands:
+or none.
+
+Each memory holds, at every word, c XOR the pattern of the last write it made
+there. We call the pattern of the last write op of the last pass with a write
+that a memory completed its resting pattern (solid D before any such pass).
+Each context of an SRAM batch then acts by where it stands:
 
 - in a march element pass with a write op: it finishes the ops of the
   current step (every op and hammer repeat at that address, its gap
-  included), so that each word is either passed, under the polarity P1 that
-  the element leaves, or not reached, under the polarity P0 it started from.
-  Let p be the first step not reached. When P0 and P1 are both D it stops
-  there. Otherwise it runs one restore pass in the element's order (either
-  as up): at step s it reads under P1 for s < p and under P0 for s >= p,
-  waits G cycles and writes D, which puts c back;
+  included). Let p be the first step not reached. A memory that takes part in
+  the pass then holds, at steps below p, the pattern P1 of the element's last
+  write op in this pass (its level taken at the memory's own iteration), and
+  at steps from p on its resting pattern P0, which the element's first read
+  reads;
 - in a pass without a write op, between passes or in a retention delay: it
-  stops at the next op boundary, and when the current polarity is not D it
-  runs one restore pass in up order that reads every word under that
-  polarity and writes D;
-- before its batch's first op, or with the current polarity D: it stops at
-  once, as in any test.
+  stops at the next op boundary, and every word of a memory holds its resting
+  pattern;
+- before its batch's first op: it stops at once, as in any test.
+
+A memory that does not take part in the pass in which the ABORT came (its
+class excludes it, or the iteration is at or past its own count) holds its
+resting pattern at every word. A memory needs a restore when any of its words
+holds a pattern other than solid D. The context then runs one restore pass:
+in the element's order (either as up) when it stopped in a pass with a write,
+otherwise in up order. At step s a memory that needs the restore reads the
+word under the pattern it holds, waits G cycles and writes solid D, which
+puts c back. A memory that needs no restore takes no part in the restore
+pass, and when no memory of the batch needs one, the context stops at once.
+A batch holds memories of one type, so its memories agree on whether they
+take part in a pass, but each memory works out its own patterns.
 
 The restore read is a first read. The restore pass compresses it into E and
 compares E with the prediction of its order at the pass's end, so a mismatch
@@ -2775,8 +2868,14 @@ ended, BUSY clears and ABORTED and DONE set as for any ABORT. A memory
 waiting for its grant drops its request and reports neither GRANT_TIMEOUT
 nor GRANT_LOST.
 
+Take select 14 on tg (B = 8, four iterations of its loop) aborted at step 10
+of ⇕(rP, w¬D, r¬D, wD, rD) in iteration 2, where the pass's index is 3.
+Steps 0 to 9 hold c XOR pattern 3 of set 4 and steps 10 to 23 hold c XOR
+pattern 2 (what iteration 1 left), so the restore pass reads steps 0 to 9
+under pattern 3 and the others under pattern 2, and writes c everywhere.
+
 PAUSE and LOG_FULL outside an ABORT hold the memories in test under their
-current polarity, as in any test. A system reset during a transparent run
+current patterns, as in any test. A system reset during a transparent run
 leaves the content of the memories under test undefined, because the run
 stops at once and nothing restores them. TRST does not stop a run.
 
@@ -2838,37 +2937,101 @@ ERROR) after reading them.
 Built-in transparent programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Select 12 is transparent March C- with a verify read in each writing element,
-so that transparent runs also make exact compares. Select 13 is transparent
-March LR, March LR without its initializing write. Both begin with the two
-signature elements, walk fast column with no complement and end with an END
-element. Other fields are 0.
+Select 12 is transparent March C- with a verify read in two of its four
+writing elements, so that transparent runs also make exact compares. A
+verify read reads the aggressor of an inter-word coupling a second time in
+its element, which undoes a read disturb that toggles its victim, so only the
+first and the last writing element carry one. Select 13 is transparent March
+LR, March LR without its initializing write. Select 14 is the transparent
+form of the word-oriented March C- for uCFst (select 5): the elements of
+select 12 followed by one loop over the uCFst set. All three begin with the
+two signature elements, walk fast column with no complement and end with an
+END element. Other fields are 0.
 
-.. list-table:: Elements of selects 12 and 13
+.. list-table:: Elements of selects 12 to 14
    :header-rows: 1
 
    * - select
      - element
      - order
      - ops
-   * - 12, 13
+   * - 12 to 14
      - 0, 1
      - up, down
      - (rD), (rD), signature
-   * - 12
+   * - 12, 14
      - 2 to 6
      - up, up, down, down, either
-     - (rD, w¬D, r¬D), (r¬D, wD, rD), (rD, w¬D, r¬D), (r¬D, wD, rD), (rD)
+     - (rD, w¬D, r¬D), (r¬D, wD), (rD, w¬D), (r¬D, wD, rD), (rD)
    * - 13
      - 2 to 6
      - down, up, up, up, either
      - (rD, w¬D), (r¬D, wD, rD, w¬D), (r¬D, wD), (rD, w¬D, r¬D, wD), (rD)
+   * - 14
+     - 7
+     - either
+     - (rP, w¬D, r¬D, wD, rD), set 4, index mode loop, index 1, class 1,
+       loop begin and end, count mode 1, count 1
 
-Both cost 15 ops per word on an SRAM (2 in the signature elements and 13 in
-the others), and four gaps of G per word, and 2 ops per word on a ROM. Their
-cycles per word on a transparent-capable type are 15 + 4G: 23 on fifo, tf,
-27 on spad, buf, tg and 31 on cache, th. The issue-efficiency target is
-measured against that sum.
+The loop of select 14 runs ceil(log2 B) + 1 iterations on a memory of width
+B. Iteration i works at level i + 1: it reads the pattern that iteration
+i - 1 left (the solid pattern in iteration 0), writes the inverse of pattern
+i + 1 and then the pattern itself, each followed by a read. The last level,
+ceil(log2 B) + 1, lies beyond the set's range and is the solid pattern, so
+the memory ends at c. Sub-array types sit the loop out, as they sit out the
+intra-word part of select 5.
+
+Selects 12 and 14 cost 13 ops per word in elements 0 to 6 (2 in the signature
+elements), select 13 costs 15, and each of them leaves four gaps of G per
+word there. The loop of select 14 adds 5 ops and one gap per word and
+iteration. A ROM takes 2 ops per word under each of them. Cycles per word on
+the transparent-capable types:
+
+.. list-table:: Ops, gaps and cycles per word
+   :header-rows: 1
+
+   * - type
+     - B, G
+     - select 12
+     - select 13
+     - select 14
+   * - spad
+     - 144, 3
+     - 13 + 4 x 3 = 25
+     - 15 + 4 x 3 = 27
+     - 58 + 13 x 3 = 97
+   * - cache
+     - 64, 4
+     - 13 + 4 x 4 = 29
+     - 15 + 4 x 4 = 31
+     - 48 + 11 x 4 = 92
+   * - buf
+     - 128, 3
+     - 25
+     - 27
+     - 53 + 12 x 3 = 89
+   * - fifo
+     - 72, 2
+     - 13 + 4 x 2 = 21
+     - 15 + 4 x 2 = 23
+     - 21 (sub-array)
+   * - tf
+     - 16, 2
+     - 21
+     - 23
+     - 38 + 9 x 2 = 56
+   * - tg
+     - 8, 3
+     - 25
+     - 27
+     - 33 + 8 x 3 = 57
+   * - th
+     - 12, 4
+     - 29
+     - 31
+     - 29 (sub-array)
+
+The issue-efficiency target is measured against these sums.
 
 Internal formats
 ----------------
