@@ -50,6 +50,8 @@
 `include "tests/cmb_tb_tests_tran.svh"
 `include "tests/cmb_tb_tests_tran_control.svh"
 `include "tests/cmb_tb_tests_tran_grant.svh"
+`include "tests/cmb_tb_tests_tran_word.svh"
+`include "tests/cmb_tb_tests_tran_restore.svh"
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))
