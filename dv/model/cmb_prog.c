@@ -152,18 +152,22 @@ static const struct rom_elem rom_signature[] = {
   PAIRED(DOWN, D, ND, pair, D),          \
   PAIRED(DOWN, ND, D, pair, ND)
 
-/* Transparent March C- with a verify read in each writing element, and
-   transparent March LR, both behind the two signature elements */
-static const struct rom_elem rom_tran_march_cm[] = {
-  SOLID(UP, 1, OP_R(CMB_SRC_D)),
-  SOLID(DOWN, 1, OP_R(CMB_SRC_D)),
-  SOLID(UP, 3, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)),
-  SOLID(UP, 3, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)),
-  SOLID(DOWN, 3, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)),
-  SOLID(DOWN, 3, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)),
-  SOLID(EITHER, 1, OP_R(CMB_SRC_D)),
-  END_ELEM,
-};
+/* Transparent March C- and March LR behind the two signature elements. A
+   verify read reads an inter-word aggressor twice in its element, which
+   undoes a toggling read disturb. With verify reads in the first and the
+   last writing element a victim that the walk reaches before its aggressor
+   sees an even number of toggles between any two of its reads, so the
+   verify reads go in the two up elements instead. */
+#define TRAN_MARCH_CM                                                   \
+  SOLID(UP, 1, OP_R(CMB_SRC_D)),                                        \
+  SOLID(DOWN, 1, OP_R(CMB_SRC_D)),                                      \
+  SOLID(UP, 3, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND)),    \
+  SOLID(UP, 3, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)),     \
+  SOLID(DOWN, 2, OP_R(CMB_SRC_D), OP_W(CMB_SRC_ND)),                    \
+  SOLID(DOWN, 2, OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D)),                    \
+  SOLID(EITHER, 1, OP_R(CMB_SRC_D))
+
+static const struct rom_elem rom_tran_march_cm[] = {TRAN_MARCH_CM, END_ELEM};
 
 static const struct rom_elem rom_tran_march_lr[] = {
   SOLID(UP, 1, OP_R(CMB_SRC_D)),
