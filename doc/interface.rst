@@ -1282,8 +1282,8 @@ pattern (P). A final read checks the last level.
        ⇓(rD, w¬D); ⇓(r¬D, wD); then ⇕(rD)
    * - 12
      - transparent March C-
-     - ⇑(r), ⇓(r) as signature elements; ⇑(rD, w¬D, r¬D); ⇑(r¬D, wD);
-       ⇓(rD, w¬D); ⇓(r¬D, wD, rD); ⇕(rD)
+     - ⇑(r), ⇓(r) as signature elements; ⇑(rD, w¬D, r¬D); ⇑(r¬D, wD, rD);
+       ⇓(rD, w¬D); ⇓(r¬D, wD); ⇕(rD)
    * - 13
      - transparent March LR
      - ⇑(r), ⇓(r) as signature elements; ⇓(rD, w¬D); ⇑(r¬D, wD, rD, w¬D);
@@ -2940,9 +2940,15 @@ Built-in transparent programs
 Select 12 is transparent March C- with a verify read in two of its four
 writing elements, so that transparent runs also make exact compares. A
 verify read reads the aggressor of an inter-word coupling a second time in
-its element, which undoes a read disturb that toggles its victim, so only the
-first and the last writing element carry one. Select 13 is transparent March
-LR, March LR without its initializing write. Select 14 is the transparent
+its element, which undoes a read disturb that toggles its victim. Take a
+victim that the walk reaches before its aggressor. The victim is read again
+after the aggressor's reads in the first writing element, after those in the
+second and third together, and after those in the fourth, and the fault is
+seen when any of these three counts is odd. With verify reads in the two up
+elements the counts are two, three and one. Verify reads in the first and
+the last writing element would make them two, two and two.
+
+Select 13 is transparent March LR, March LR without its initializing write. Select 14 is the transparent
 form of the word-oriented March C- for uCFst (select 5): the elements of
 select 12 followed by one loop over the uCFst set. All three begin with the
 two signature elements, walk fast column with no complement and end with an
@@ -2962,7 +2968,7 @@ END element. Other fields are 0.
    * - 12, 14
      - 2 to 6
      - up, up, down, down, either
-     - (rD, w¬D, r¬D), (r¬D, wD), (rD, w¬D), (r¬D, wD, rD), (rD)
+     - (rD, w¬D, r¬D), (r¬D, wD, rD), (rD, w¬D), (r¬D, wD), (rD)
    * - 13
      - 2 to 6
      - down, up, up, up, either
