@@ -86,7 +86,8 @@ enum cmb_prog_select {
   CMB_PROG_ROM_SIG    = 10,
   CMB_PROG_TWO_PORT   = 11,
   CMB_PROG_TRAN_MARCH_CM = 12,
-  CMB_PROG_TRAN_MARCH_LR = 13
+  CMB_PROG_TRAN_MARCH_LR = 13,
+  CMB_PROG_TRAN_CM_UCFST = 14
 };
 
 /* Model set-up */
@@ -95,6 +96,7 @@ void cmb_model_add_memory(int mem, int mem_type);
 void cmb_model_set_program_word(int elem, int word, int value);
 void cmb_model_select_program(int sel);
 int cmb_model_check_program(void);
+int cmb_model_refused_element(void);
 
 /* Fault list */
 int cmb_model_add_fault(int mem, int kind, int addr, int bit, int aggr_addr, int aggr_bit, int value,
@@ -119,7 +121,8 @@ long long cmb_model_schedule_bound(int budget);
 /* Transparent in-field test: MODE.TRANSPARENT and MODE.INFIELD, the START
    errors (ERROR bits PROG_ERR, BUDGET_ERR and MODE_ERR), the start and final
    content, the op word's lead bit, write gap and issue cycle, the cycles of
-   one memory and the element signature compares */
+   one memory, the element signature compares and the pattern that a word
+   holds after a number of the memory's ops */
 void cmb_model_set_transparent(int enable);
 void cmb_model_set_infield(int enable);
 int cmb_model_start_error(void);
@@ -131,6 +134,7 @@ long long cmb_model_op_cycle(int mem, int index);
 long long cmb_model_cycles_per_memory(int mem_type);
 int cmb_model_signature_fails(int mem);
 int cmb_model_signature_aliases(int mem);
+int cmb_model_held_pattern(int mem, int ops, int addr, svBitVecVal *pattern);
 
 /* ROM content (one hexadecimal word per line in address order), golden
    signatures and the predicted signature, verdict and launch */
@@ -255,11 +259,12 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function int cmb_model_op_lead(int mem, int index);
  *   import "DPI-C" function int cmb_model_op_gap(int mem, int index);
  *   import "DPI-C" function longint cmb_model_op_cycle(int mem, int index);
-long long cmb_model_op_cycle(int mem, int index);
  *   import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
  *   import "DPI-C" function int cmb_model_signature_fails(int mem);
  *   import "DPI-C" function int cmb_model_signature_aliases(int mem);
-int cmb_model_signature_aliases(int mem);
+ *   import "DPI-C" function int cmb_model_refused_element();
+ *   import "DPI-C" function int cmb_model_held_pattern(int mem, int ops, int addr,
+ *                                                      output bit [255:0] pattern);
  *   import "DPI-C" function int cmb_model_load_rom(int mem, string path);
  *   import "DPI-C" function int cmb_model_set_rom_word(int mem, int addr, input bit [255:0] data);
  *   import "DPI-C" function void cmb_model_get_rom_word(int mem, int addr, output bit [255:0] data);

@@ -736,7 +736,7 @@ static int mode_error(void)
 
   if (repair_mode && (transparent || infield))
     return 1;
-  if ((select == CMB_PROG_TRAN_MARCH_CM || select == CMB_PROG_TRAN_MARCH_LR) && !transparent)
+  if (select >= CMB_PROG_TRAN_MARCH_CM && select <= CMB_PROG_TRAN_CM_UCFST && !transparent)
     return 1;
   if (!transparent)
     return 0;
@@ -1004,6 +1004,52 @@ long long cmb_model_op_cycle(int mem, int index)
   slot = (int)(issue % pass->per_address);
   return pass->cycle_start + step * (pass->per_address + pass->gap) + slot +
          (pass->first_write >= 0 && slot >= pass->first_write ? pass->gap : 0);
+}
+
+/* The pattern x that a word holds, as c xor x, once the memory's first ops
+   have been issued: that of the last write issued there, solid D before any */
+int cmb_model_held_pattern(int mem, int ops, int addr, svBitVecVal *pattern)
+{
+  struct memory *memory = declared(mem);
+  const struct cmb_type *type;
+  struct cmb_stream *stream;
+  cmb_word held;
+  int p;
+
+  cmb_word_zero(&held);
+  cmb_word_to_sv(&held, pattern);
+  if (!memory || cmb_is_rom(memory->type) || addr < 0 || addr >= cmb_types[memory->type].depth || ops < 0 ||
+      mode_error())
+    return -1;
+  type = &cmb_types[memory->type];
+  stream = cmb_stream_of(memory->type);
+  for (p = 0; p < stream->npass; p++) {
+    const struct cmb_pass *pass = &stream->pass[p];
+    long long offset;
+    int step;
+
+    if (pass->is_delay || !pass->writes)
+      continue;
+    if (pass->list_start >= ops)
+      break;
+    for (step = 0; step < type->depth; step++) {
+      struct cmb_op op;
+
+      cmb_stream_op(memory->type, pass, (long long)step * pass->per_address, &op);
+      if (op.address == addr)
+        break;
+    }
+    for (offset = (long long)step * pass->per_address;
+         offset < (long long)(step + 1) * pass->per_address && pass->list_start + offset < ops; offset++) {
+      struct cmb_op op;
+
+      cmb_stream_op(memory->type, pass, offset, &op);
+      if (op.write)
+        held = op.data;
+    }
+  }
+  cmb_word_to_sv(&held, pattern);
+  return 0;
 }
 
 /* Idle cycles that the context leaves before the op */

@@ -169,6 +169,15 @@ static const struct rom_elem rom_signature[] = {
 
 static const struct rom_elem rom_tran_march_cm[] = {TRAN_MARCH_CM, END_ELEM};
 
+/* Transparent uCFst loop: each iteration reads what the last one left */
+static const struct rom_elem rom_tran_cm_ucfst[] = {
+  TRAN_MARCH_CM,
+  {CMB_KIND_MARCH, CMB_ORDER_EITHER, 5,
+   {OP_R(CMB_SRC_P), OP_W(CMB_SRC_ND), OP_R(CMB_SRC_ND), OP_W(CMB_SRC_D), OP_R(CMB_SRC_D)},
+   4, CMB_BGM_LOOP, 1, 1, 0, 1, 1, CMB_LOOP_LOG2B, 1, 0, 0},
+  END_ELEM,
+};
+
 static const struct rom_elem rom_tran_march_lr[] = {
   SOLID(UP, 1, OP_R(CMB_SRC_D)),
   SOLID(DOWN, 1, OP_R(CMB_SRC_D)),
@@ -212,6 +221,7 @@ static const struct {
   ROM(rom_two_port, 0),
   ROM(rom_tran_march_cm, 2),
   ROM(rom_tran_march_lr, 2),
+  ROM(rom_tran_cm_ucfst, 2),
 };
 
 #define ROM_PROGRAMS ((int)(sizeof(rom) / sizeof(rom[0])))
@@ -333,40 +343,199 @@ void cmb_prog_element(int index, struct cmb_elem *elem)
   cmb_prog_decode(words, elem);
 }
 
-/* The rules of a transparent program on one march element, with the
-   polarity carried from the elements before it */
-static int transparent_refuses(const struct cmb_elem *elem, const struct cmb_elem *first_march, int marches,
-                               int orders_seen, int *polarity)
-{
-  int k, order = elem->order == CMB_ORDER_DOWN;
+/* A pattern of the transparent check. The zero pattern has set 0, sets 1
+   to 3 have no level, and a looped level stands at level + i in iteration i. */
+struct pattern {
+  int set;
+  int looped;
+  int level;
+  int inverse;
+};
 
-  if (elem->loop_begin || elem->loop_end)
+static void normalize(struct pattern *p)
+{
+  if (p->set == 8)
+    p->set = 4;
+  if (p->set <= 3 || (!p->looped && p->level <= 0) || (!p->looped && p->set == 5 && p->level > 1) ||
+      (!p->looped && (p->set == 6 || p->set == 9) && p->level > 3)) {
+    if (p->set >= 4)
+      p->set = 0;
+    p->looped = 0;
+    p->level = 0;
+  }
+}
+
+/* P names the level below D; outside the loop's open i it stops at 0 */
+static struct pattern op_pattern(const struct cmb_elem *elem, int k, int in_loop)
+{
+  struct pattern p;
+  int src = elem->ops[k].src;
+
+  p.set = elem->bg_set;
+  p.looped = in_loop && elem->bg_mode == CMB_BGM_LOOP;
+  p.level = elem->bg_index;
+  p.inverse = src & 1;
+  if (src >= CMB_SRC_P) {
+    p.level--;
+    if (!p.looped && p.level < 0)
+      p.level = 0;
+  }
+  normalize(&p);
+  return p;
+}
+
+static struct pattern at_iteration(struct pattern p, int iteration)
+{
+  if (p.looped) {
+    p.looped = 0;
+    p.level = p.level + iteration < 0 ? 0 : p.level + iteration;
+    normalize(&p);
+  }
+  return p;
+}
+
+static struct pattern next_iteration(struct pattern p)
+{
+  p.level += p.looped;
+  return p;
+}
+
+static int same_pattern(const struct pattern *a, const struct pattern *b)
+{
+  return a->set == b->set && a->looped == b->looped && a->level == b->level && a->inverse == b->inverse;
+}
+
+/* What a loop leaves on every type: a looped level must lie beyond its set's
+   range for any width, and a loop of a width-dependent count may not leave a
+   pattern that the count does not move. Returns 0 when refused. */
+static int after_loop(const struct cmb_elem *head, struct pattern *p)
+{
+  if (head->loop_mode == CMB_LOOP_FIXED) {
+    *p = at_iteration(*p, head->loop_count - 1);
     return 1;
-  for (k = 0; k < elem->op_count; k++)
-    if (elem->ops[k].src >= CMB_SRC_P || elem->ops[k].mask)
+  }
+  if (!p->looped)
+    return p->set == 0;
+  if (p->level + head->loop_count < 2)
+    return 0;
+  if ((head->loop_mode == CMB_LOOP_LOG2B && p->set == 4) || (head->loop_mode == CMB_LOOP_B && p->set == 7)) {
+    p->set = 0;
+    p->looped = 0;
+    p->level = 0;
+    return 1;
+  }
+  return 0;
+}
+
+static int org_takes_part(const struct cmb_elem *elem, int org)
+{
+  int excluded = (elem->intra == 1 && org == CMB_ORG_SUBARRAY) || (elem->intra == 2 && org != CMB_ORG_ADJACENT);
+
+  return excluded == elem->invert;
+}
+
+#define ORGS 3
+
+/* Kept pattern per organization, and the loop body's first reads and writes */
+struct tran_state {
+  struct pattern kept[ORGS];
+  struct pattern body_first[ORGS];
+  int body_seen[ORGS];
+  int body_wrote[ORGS];
+  struct cmb_elem head;
+  struct cmb_elem first_march;
+  int have_first;
+  int marches;
+  int orders_seen;
+};
+
+static void tran_begin(struct tran_state *state) { memset(state, 0, sizeof(*state)); }
+
+static int tran_solid(const struct tran_state *state)
+{
+  int org;
+
+  for (org = 0; org < ORGS; org++)
+    if (state->kept[org].set != 0 || state->kept[org].inverse)
+      return 0;
+  return 1;
+}
+
+/* The rules of a transparent program on one march element. Returns 1 when
+   the element is refused. */
+static int tran_refuses(struct tran_state *state, const struct cmb_elem *elem, int in_loop)
+{
+  int k, org, last_write = -1, order = elem->order == CMB_ORDER_DOWN;
+
+  for (k = 0; k < elem->op_count; k++) {
+    if (elem->ops[k].mask)
       return 1;
-  if (elem->bg_set != 0 || elem->bg_mode != CMB_BGM_FIXED || elem->bg_index != 0)
+    if (elem->ops[k].write)
+      last_write = k;
+  }
+  if (elem->complement || elem->pair != CMB_PAIR_OFF || elem->bg_mode == CMB_BGM_LAST)
     return 1;
-  if (elem->intra != 0 || elem->invert || elem->complement || elem->pair != CMB_PAIR_OFF)
+  if (state->have_first && elem->walk != state->first_march.walk)
     return 1;
-  if (first_march && elem->walk != first_march->walk)
-    return 1;
+  if (!state->have_first) {
+    state->first_march = *elem;
+    state->have_first = 1;
+  }
 
   if (elem->signature) {
-    if (marches)
+    if (state->marches || elem->loop_begin || elem->loop_end || elem->bg_set != 0)
       return 1;
     for (k = 0; k < elem->op_count; k++)
       if (elem->ops[k].src != CMB_SRC_D)
         return 1;
+    state->orders_seen |= 1 << order;
     return 0;
   }
-  if (!(orders_seen >> order & 1))
+  state->marches++;
+  if (!(state->orders_seen >> order & 1))
     return 1;
-  if (elem->ops[0].write || elem->ops[0].src != *polarity)
-    return 1;
-  for (k = 0; k < elem->op_count; k++)
-    if (elem->ops[k].write)
-      *polarity = elem->ops[k].src;
+
+  if (elem->loop_begin) {
+    state->head = *elem;
+    memset(state->body_seen, 0, sizeof(state->body_seen));
+    memset(state->body_wrote, 0, sizeof(state->body_wrote));
+  }
+  for (org = 0; org < ORGS; org++) {
+    struct pattern read;
+
+    if (!org_takes_part(elem, org))
+      continue;
+    if (elem->ops[0].write)
+      return 1;
+    read = op_pattern(elem, 0, in_loop);
+    if (in_loop && !state->body_seen[org]) {
+      struct pattern first = at_iteration(read, 0);
+
+      if (!same_pattern(&first, &state->kept[org]))
+        return 1;
+      state->body_seen[org] = 1;
+      state->body_first[org] = read;
+    } else if (!same_pattern(&read, &state->kept[org])) {
+      return 1;
+    }
+    if (last_write >= 0) {
+      state->kept[org] = op_pattern(elem, last_write, in_loop);
+      state->body_wrote[org] |= in_loop;
+    }
+  }
+
+  if (in_loop && elem->loop_end)
+    for (org = 0; org < ORGS; org++) {
+      struct pattern next;
+
+      if (!state->body_seen[org])
+        continue;
+      next = next_iteration(state->body_first[org]);
+      if (!same_pattern(&next, &state->kept[org]))
+        return 1;
+      if (state->body_wrote[org] && !after_loop(&state->head, &state->kept[org]))
+        return 1;
+    }
   return 0;
 }
 
@@ -375,17 +544,19 @@ static int transparent_refuses(const struct cmb_elem *elem, const struct cmb_ele
    march elements only; a delay takes kind, shift and count. */
 int cmb_prog_refused_at(void)
 {
-  struct cmb_elem elem, first_march;
+  struct cmb_elem elem;
+  struct tran_state state;
   int length = cmb_prog_length();
-  int in_loop = 0, have_first = 0, marches = 0, orders_seen = 0, polarity = CMB_SRC_D;
+  int in_loop = 0;
   int e, k;
 
+  tran_begin(&state);
   for (e = 0; e < length; e++) {
     cmb_prog_element(e, &elem);
     if (elem.kind == CMB_KIND_RSVD)
       return e;
     if (elem.kind == CMB_KIND_END)
-      return in_loop || (transparent && polarity != CMB_SRC_D) ? e : -1;
+      return in_loop || (transparent && !tran_solid(&state)) ? e : -1;
     if (elem.kind != CMB_KIND_MARCH)
       continue;
 
@@ -419,23 +590,12 @@ int cmb_prog_refused_at(void)
         return e;
       in_loop = 1;
     }
+    if (transparent && tran_refuses(&state, &elem, in_loop))
+      return e;
     if (elem.loop_end) {
       if (!in_loop)
         return e;
       in_loop = 0;
-    }
-
-    if (transparent) {
-      if (transparent_refuses(&elem, have_first ? &first_march : NULL, marches, orders_seen, &polarity))
-        return e;
-      if (elem.signature)
-        orders_seen |= 1 << (elem.order == CMB_ORDER_DOWN);
-      else
-        marches++;
-    }
-    if (!have_first) {
-      first_march = elem;
-      have_first = 1;
     }
   }
   return length;
@@ -444,6 +604,8 @@ int cmb_prog_refused_at(void)
 int cmb_prog_check(void) { return cmb_prog_refused_at() >= 0; }
 
 int cmb_model_check_program(void) { return cmb_prog_check(); }
+
+int cmb_model_refused_element(void) { return cmb_prog_refused_at(); }
 
 int cmb_loop_iterations(const struct cmb_type *type, int mode, int count)
 {

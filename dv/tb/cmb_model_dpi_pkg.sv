@@ -82,6 +82,7 @@ package cmb_model_dpi_pkg;
   // Transparent in-field test
   localparam int PROG_TRAN_MARCH_CM = 12;
   localparam int PROG_TRAN_MARCH_LR = 13;
+  localparam int PROG_TRAN_CM_UCFST = 14;
   localparam int START_PROG_ERR     = 32'h01;
   localparam int START_BUDGET_ERR   = 32'h02;
   localparam int START_MODE_ERR     = 32'h40;
@@ -96,6 +97,9 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function longint cmb_model_cycles_per_memory(int mem_type);
   import "DPI-C" function int cmb_model_signature_fails(int mem);
   import "DPI-C" function int cmb_model_signature_aliases(int mem);
+  import "DPI-C" function int cmb_model_refused_element();
+  import "DPI-C" function int cmb_model_held_pattern(int mem, int ops, int addr,
+                                                     output bit [255:0] pattern);
 
   // ROM content, golden and predicted signatures, verdict and launch
   import "DPI-C" function int cmb_model_load_rom(int mem, string path);

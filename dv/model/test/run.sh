@@ -14,6 +14,9 @@ done
 cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/model_test" "$here/model_test.c" "$here"/../*.c
 "$out/model_test"
 
+cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/tran_test" "$here/tran_test.c" "$here"/../*.c
+"$out/tran_test"
+
 cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/fault_sim" "$here/fault_sim.c" "$here"/../*.c
 "$out/fault_sim"
 
