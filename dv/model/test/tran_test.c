@@ -589,12 +589,134 @@ static void test_transparent_run(void)
   cmb_model_set_transparent(0);
 }
 
+/* Pattern j of set 4 on a word of the width: bit k is bit j - 1 of k */
+static uint32_t level_pattern(int width, int j)
+{
+  uint32_t x = 0;
+  int k;
+
+  if (j < 1 || j > cmb_clog2(width))
+    return 0;
+  for (k = 0; k < width; k++)
+    if (k >> (j - 1) & 1)
+      x |= 1u << k;
+  return x;
+}
+
+static uint32_t held_pattern(int mem, int ops, int addr)
+{
+  svBitVecVal data[8];
+
+  if (cmb_model_held_pattern(mem, ops, addr, data) < 0)
+    return 0xdeadu;
+  return data[0];
+}
+
+static void test_word_transparent_run(void)
+{
+  static const int types[3] = {TF, TG, TH};
+  static const int per_word[3] = {38, 33, 13};
+  static const int cycles[3] = {56, 57, 29};
+  uint32_t content[32], ones = 0xff;
+  cmb_word data;
+  uint32_t mask;
+  int t, i, op, bad, write, addr, word = -1;
+  char what[96];
+
+  /* Fault-free select 14 from random content on each organization */
+  for (t = 0; t < 3; t++) {
+    const struct cmb_type *type = &cmb_types[types[t]];
+
+    cmb_model_reset();
+    cmb_model_add_memory(0, types[t]);
+    random_content(0, 21 + (uint64_t)t);
+    for (i = 0; i < type->depth; i++)
+      content[i] = model_word(0, i);
+    cmb_model_set_transparent(1);
+    cmb_model_select_program(CMB_PROG_TRAN_CM_UCFST);
+    cmb_model_predict();
+    snprintf(what, sizeof(what), "select 14 on %s passes", type->name);
+    expect_ll(what, cmb_model_fail(0), 0);
+    for (bad = 0, i = 0; i < type->depth; i++)
+      bad += model_word(0, i) != content[i];
+    snprintf(what, sizeof(what), "select 14 on %s ends at the start content", type->name);
+    expect_ll(what, bad, 0);
+    snprintf(what, sizeof(what), "select 14 ops on %s", type->name);
+    expect_ll(what, cmb_model_op_count(0), per_word[t] * type->depth);
+    snprintf(what, sizeof(what), "select 14 last op cycle on %s", type->name);
+    expect_ll(what, cmb_model_op_cycle(0, per_word[t] * type->depth - 1), cycles[t] * type->depth - 1);
+  }
+
+  /* The loop on tg, op by op */
+  cmb_model_reset();
+  cmb_model_add_memory(0, TG);
+  random_content(0, 22);
+  for (i = 0; i < 24; i++)
+    content[i] = model_word(0, i);
+  cmb_model_set_transparent(1);
+  cmb_model_select_program(CMB_PROG_TRAN_CM_UCFST);
+  cmb_model_predict();
+  for (bad = 0, op = 13 * 24; op < 33 * 24; op++) {
+    int iteration = (op - 13 * 24) / 120, step = (op - 13 * 24) % 120 / 5, slot = (op - 13 * 24) % 5;
+    int want_write = slot == 1 || slot == 3;
+    uint32_t x;
+    int address;
+
+    get_op(0, step, &write, &address, &data, &mask);
+    if (slot == 0)
+      x = level_pattern(8, iteration);
+    else if (slot <= 2)
+      x = ~level_pattern(8, iteration + 1) & ones;
+    else
+      x = level_pattern(8, iteration + 1);
+    get_op(0, op, &write, &addr, &data, &mask);
+    if (write != want_write || addr != address || data.w[0] != (content[address] ^ x) ||
+        cmb_model_op_lead(0, op) != (slot == 0) || cmb_model_op_gap(0, op) != (slot == 1 ? 3 : 0))
+      bad++;
+  }
+  expect_ll("select 14 loop on tg: data, lead bit and gap", bad, 0);
+  expect_ll("tg loop's first lead read cycle", cmb_model_op_cycle(0, 13 * 24), 25 * 24);
+  expect_ll("tg loop's first write cycle", cmb_model_op_cycle(0, 13 * 24 + 1), 25 * 24 + 4);
+
+  /* The specification's ABORT example: step 10 of iteration 2 */
+  for (bad = 0, i = 0; i < 24; i++) {
+    get_op(0, i, &write, &addr, &data, &mask);
+    bad += held_pattern(0, 13 * 24 + 2 * 120 + 10 * 5, addr) != level_pattern(8, i < 10 ? 3 : 2);
+    bad += held_pattern(0, 13 * 24 + 2 * 120 + 10 * 5 + 2, addr) != (i < 10 ? level_pattern(8, 3)
+                                                                      : i == 10 ? (~level_pattern(8, 3) & ones)
+                                                                                : level_pattern(8, 2));
+    bad += held_pattern(0, 33 * 24, addr) != 0;
+    bad += held_pattern(0, 48 + 5, addr) != (i < 2 ? ones : 0);
+  }
+  expect_ll("held patterns around the ABORT example", bad, 0);
+  expect_ll("held pattern at an address past the depth", cmb_model_held_pattern(0, 0, 24, (svBitVecVal *)&data), -1);
+
+  /* A uCFst between two bits of opposite content, which select 12 misses */
+  for (i = 0; i < 24 && word < 0; i++)
+    if ((content[i] >> 2 & 1) != (content[i] >> 5 & 1))
+      word = i;
+  for (t = 0; t < 2; t++) {
+    cmb_model_reset();
+    cmb_model_add_memory(0, TG);
+    random_content(0, 22);
+    cmb_model_add_fault(0, CMB_FAULT_STATE_CPL, word, 5, word, 2, (int)(content[word] >> 5 & 1),
+                        (int)(content[word] >> 2 & 1));
+    cmb_model_set_transparent(1);
+    cmb_model_select_program(t ? CMB_PROG_TRAN_CM_UCFST : CMB_PROG_TRAN_MARCH_CM);
+    cmb_model_predict();
+    expect_ll(t ? "select 14 catches a uCFst against the content" : "select 12 misses a uCFst against the content",
+              cmb_model_fail(0), t);
+  }
+  cmb_model_set_transparent(0);
+}
+
 int main(void)
 {
   test_transparent_check();
   test_transparent_types();
   test_transparent_mode();
   test_transparent_run();
+  test_word_transparent_run();
   cmb_model_reset();
   return check_summary();
 }
