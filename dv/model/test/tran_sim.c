@@ -19,16 +19,28 @@ static void model_error(const char *what)
   printf("MODEL ERROR %s\n", what);
 }
 
-/* Each transparent program with the original it is derived from */
-static const struct {
+/* Each transparent program against its original on one fault list. On the
+   full list every program must match its original on every fault but the
+   couplings within a word, and on the uCFst list select 14 must match select
+   5 wherever select 5 runs its loop. */
+enum { ALL_FAULTS = 0, UCFST_FAULTS = 1 };
+enum { SOLID_RULE = 0, WORD_RULE = 1, NO_RULE = 2 };
+
+static const struct study {
   int select;
   const char *name;
   int original;
   const char *original_name;
-} pairs[] = {
-  {CMB_PROG_TRAN_MARCH_CM, "select 12", CMB_PROG_MARCH_CM, "March C-"},
-  {CMB_PROG_TRAN_MARCH_LR, "select 13", CMB_PROG_MARCH_LR, "March LR"},
+  int list;
+  int rule;
+} studies[] = {
+  {CMB_PROG_TRAN_MARCH_CM, "select 12", CMB_PROG_MARCH_CM, "March C-", ALL_FAULTS, SOLID_RULE},
+  {CMB_PROG_TRAN_MARCH_LR, "select 13", CMB_PROG_MARCH_LR, "March LR", ALL_FAULTS, SOLID_RULE},
+  {CMB_PROG_TRAN_CM_UCFST, "select 14", CMB_PROG_CM_UCFST, "select 5", ALL_FAULTS, SOLID_RULE},
+  {CMB_PROG_TRAN_CM_UCFST, "select 14", CMB_PROG_CM_UCFST, "select 5", UCFST_FAULTS, WORD_RULE},
 };
+
+#define STUDIES ((int)(sizeof(studies) / sizeof(studies[0])))
 
 static const int sim_types[] = {TF, TG, TH};
 
@@ -121,6 +133,28 @@ static void enumerate(const struct cmb_type *type, struct fault_list *list)
     }
 }
 
+/* Every uCFst fault of the class list in every word */
+static void enumerate_ucfst(const struct cmb_type *type, struct fault_list *list)
+{
+  int a, n;
+
+  for (a = 0; a < type->depth; a++)
+    for (n = 0; n < cmb_word_fault_count(type, CMB_WC_UCFST); n++) {
+      struct cmb_fault fault;
+
+      if (cmb_word_fault(type, CMB_WC_UCFST, n, a, &fault) < 0)
+        model_error("a uCFst number has no fault");
+      add(list, fault.kind, fault.addr, fault.bit, fault.aggr_addr, fault.aggr_bit, fault.value, fault.param);
+    }
+}
+
+static int intra_word(const struct cmb_fault *fault)
+{
+  return (fault->kind == CMB_FAULT_STATE_CPL || fault->kind == CMB_FAULT_IDEM_CPL ||
+          fault->kind == CMB_FAULT_DISTURB_CPL) &&
+         fault->addr == fault->aggr_addr;
+}
+
 static const char *kind_name(int kind)
 {
   static const char *const names[] = {"stuck-at", "transition", "no cell", "two cells", "wrong cell",
@@ -156,10 +190,10 @@ static void describe(const struct cmb_fault *fault, char *text, size_t size)
 enum { MISSED = 0, BY_COMPARE = 1, BY_SIGNATURE = 2 };
 
 struct outcome {
-  uint8_t original[2];
-  uint8_t transparent[2][SEEDS];
-  uint8_t aliased[2][SEEDS];
-  uint8_t changed[2][SEEDS];
+  uint8_t original;
+  uint8_t transparent[SEEDS];
+  uint8_t aliased[SEEDS];
+  uint8_t changed[SEEDS];
 };
 
 static void start_content(const struct cmb_type *type, int seed, cmb_word *content)
@@ -180,7 +214,7 @@ static void start_content(const struct cmb_type *type, int seed, cmb_word *conte
  * background; the transparent run starts from the seed's content.
  */
 static void run_batch(int type_number, int select, int transparent, const cmb_word *content,
-                      const struct cmb_fault *faults, int count, struct outcome *outcomes, int program, int seed)
+                      const struct cmb_fault *faults, int count, struct outcome *outcomes, int seed)
 {
   const struct cmb_type *type = &cmb_types[type_number];
   svBitVecVal data[CMB_DATA_WORDS];
@@ -227,99 +261,115 @@ static void run_batch(int type_number, int select, int transparent, const cmb_wo
     int how = !cmb_model_fail(m) ? MISSED : cmb_model_fail_read_count(m) > 0 ? BY_COMPARE : BY_SIGNATURE;
 
     if (!transparent) {
-      outcome->original[program] = (uint8_t)how;
+      outcome->original = (uint8_t)how;
       continue;
     }
-    outcome->transparent[program][seed] = (uint8_t)how;
-    outcome->aliased[program][seed] = cmb_model_signature_aliases(m) > 0;
+    outcome->transparent[seed] = (uint8_t)how;
+    outcome->aliased[seed] = cmb_model_signature_aliases(m) > 0;
     for (a = 0; a < type->depth; a++) {
       cmb_word word;
 
       cmb_model_get_word(m, a, data);
       cmb_word_from_sv(&word, data);
       if (memcmp(&word, &content[a], sizeof(word)) != 0) {
-        outcome->changed[program][seed] = 1;
+        outcome->changed[seed] = 1;
         break;
       }
     }
   }
 }
 
+/* One study on one type. Returns the cases that break the study's rule. */
+static long long run_study(int type_number, const struct study *study, const struct fault_list *list)
+{
+  const struct cmb_type *type = &cmb_types[type_number];
+  struct outcome *outcomes = (struct outcome *)calloc((size_t)list->count, sizeof(*outcomes));
+  cmb_word *content = (cmb_word *)malloc((size_t)type->depth * sizeof(cmb_word));
+  long long targeted = 0, lost = 0, lost_faults = 0, by_compare = 0, by_signature = 0, aliased = 0, extra = 0;
+  long long silent_change = 0, intra_lost = 0, intra_targeted = 0, broken = 0;
+  int rule = study->rule, seed, first, f;
+  char text[128];
+
+  /* The sub-array types sit the loop out in both programs */
+  if (rule == WORD_RULE && type->org == CMB_ORG_SUBARRAY)
+    rule = NO_RULE;
+
+  for (first = 0; first < list->count; first += BATCH) {
+    int count = list->count - first < BATCH ? list->count - first : BATCH;
+
+    run_batch(type_number, study->original, 0, content, &list->item[first], count, &outcomes[first], 0);
+  }
+  for (seed = 0; seed < SEEDS; seed++) {
+    start_content(type, seed + 1, content);
+    for (first = 0; first < list->count; first += BATCH) {
+      int count = list->count - first < BATCH ? list->count - first : BATCH;
+
+      run_batch(type_number, study->select, 1, content, &list->item[first], count, &outcomes[first], seed);
+    }
+  }
+
+  for (f = 0; f < list->count; f++) {
+    const struct outcome *outcome = &outcomes[f];
+    int intra = intra_word(&list->item[f]);
+    int must = rule == WORD_RULE || (rule == SOLID_RULE && !intra);
+    char seeds[32] = "";
+    int aliasing = 0;
+
+    for (seed = 0; seed < SEEDS; seed++) {
+      int how = outcome->transparent[seed];
+
+      if (!how && outcome->changed[seed])
+        silent_change++;
+      if (!outcome->original) {
+        extra += how != MISSED;
+        continue;
+      }
+      targeted++;
+      intra_targeted += intra;
+      by_compare += how == BY_COMPARE;
+      by_signature += how == BY_SIGNATURE;
+      if (how)
+        continue;
+      lost++;
+      intra_lost += intra;
+      broken += must;
+      aliased += outcome->aliased[seed];
+      aliasing |= outcome->aliased[seed];
+      snprintf(seeds + strlen(seeds), sizeof(seeds) - strlen(seeds), " %d", seed + 1);
+    }
+    if (!seeds[0])
+      continue;
+    lost_faults++;
+    describe(&list->item[f], text, sizeof(text));
+    printf("LOST %s %s seeds%s: %s%s%s\n", type->name, study->name, seeds, text,
+           aliasing ? " (signature aliasing)" : "", must ? " (breaks the rule)" : "");
+  }
+  printf("%-3s %s vs %s, %s: %d faults, %lld detected by %s; over %d seeds %lld cases, %lld detected by "
+         "compare, %lld by signature only, %lld lost (%lld faults, %lld cases intra-word, %lld of %lld "
+         "intra-word cases, %lld cases to aliasing); %lld cases caught by %s alone, %lld undetected cases "
+         "with changed content; rule %s, %lld cases break it\n",
+         type->name, study->name, study->original_name, study->list == UCFST_FAULTS ? "uCFst list" : "full list",
+         list->count, targeted / SEEDS, study->original_name, SEEDS, targeted, by_compare, by_signature, lost,
+         lost_faults, intra_lost, intra_lost, intra_targeted, aliased, extra, study->name, silent_change,
+         rule == SOLID_RULE ? "solid" : rule == WORD_RULE ? "uCFst" : "none", broken);
+  free(outcomes);
+  free(content);
+  return broken;
+}
+
 static void simulate(int type_number)
 {
   const struct cmb_type *type = &cmb_types[type_number];
-  struct fault_list list = {0, 0, NULL};
-  struct outcome *outcomes;
-  cmb_word *content = (cmb_word *)malloc((size_t)type->depth * sizeof(cmb_word));
-  int program, seed, first, f;
-  char text[128];
+  struct fault_list lists[2] = {{0, 0, NULL}, {0, 0, NULL}};
+  int s;
 
-  enumerate(type, &list);
-  outcomes = (struct outcome *)calloc((size_t)list.count, sizeof(*outcomes));
-  for (program = 0; program < 2; program++) {
-    for (first = 0; first < list.count; first += BATCH) {
-      int count = list.count - first < BATCH ? list.count - first : BATCH;
-
-      run_batch(type_number, pairs[program].original, 0, content, &list.item[first], count, &outcomes[first], program,
-                0);
-    }
-    for (seed = 0; seed < SEEDS; seed++) {
-      start_content(type, seed + 1, content);
-      for (first = 0; first < list.count; first += BATCH) {
-        int count = list.count - first < BATCH ? list.count - first : BATCH;
-
-        run_batch(type_number, pairs[program].select, 1, content, &list.item[first], count, &outcomes[first],
-                  program, seed);
-      }
-    }
-  }
-
-  for (program = 0; program < 2; program++) {
-    long long targeted = 0, lost = 0, lost_faults = 0, by_compare = 0, by_signature = 0, aliased = 0, extra = 0;
-    long long silent_change = 0;
-
-    for (f = 0; f < list.count; f++) {
-      const struct outcome *outcome = &outcomes[f];
-
-      char seeds[32] = "";
-      int aliasing = 0;
-
-      for (seed = 0; seed < SEEDS; seed++) {
-        int how = outcome->transparent[program][seed];
-
-        if (!how && outcome->changed[program][seed])
-          silent_change++;
-        if (!outcome->original[program]) {
-          extra += how != MISSED;
-          continue;
-        }
-        targeted++;
-        by_compare += how == BY_COMPARE;
-        by_signature += how == BY_SIGNATURE;
-        if (how)
-          continue;
-        lost++;
-        aliased += outcome->aliased[program][seed];
-        aliasing |= outcome->aliased[program][seed];
-        snprintf(seeds + strlen(seeds), sizeof(seeds) - strlen(seeds), " %d", seed + 1);
-      }
-      if (!seeds[0])
-        continue;
-      lost_faults++;
-      describe(&list.item[f], text, sizeof(text));
-      printf("LOST %s %s seeds%s: %s%s\n", type->name, pairs[program].name, seeds, text,
-             aliasing ? " (signature aliasing)" : "");
-    }
-    printf("%-3s %s vs %s: %d faults, %lld detected by %s; over %d seeds %lld cases, %lld detected by compare, "
-           "%lld by signature only, %lld lost (%lld faults, %lld cases to aliasing); %lld cases caught by %s alone, "
-           "%lld undetected cases with changed content\n",
-           type->name, pairs[program].name, pairs[program].original_name, list.count, targeted / SEEDS,
-           pairs[program].original_name, SEEDS, targeted, by_compare, by_signature, lost, lost_faults, aliased, extra,
-           pairs[program].name, silent_change);
-  }
-  free(outcomes);
-  free(list.item);
-  free(content);
+  enumerate(type, &lists[ALL_FAULTS]);
+  enumerate_ucfst(type, &lists[UCFST_FAULTS]);
+  for (s = 0; s < STUDIES; s++)
+    if (run_study(type_number, &studies[s], &lists[studies[s].list]) > 0)
+      model_error("a transparent program loses a case that its rule requires");
+  free(lists[0].item);
+  free(lists[1].item);
 }
 
 /* Every type, or the types named on the command line */
