@@ -294,23 +294,35 @@ Transparent in-field test
 
    * - item
      - reason
-   * - The transparent programs do not detect every fault that their
-       originals detect. Over three random start contents, select 12 loses
-       2,676 of the 18,800 faults that March C- detects on tf, 678 of 8,872
-       on tg and 1,500 of 8,328 on th, and select 13 loses 2,570, 600 and
-       1,450 of those that March LR detects. Every lost case is a state,
-       idempotent or disturb coupling; no stuck-at, transition, decoder or
-       read-disturb fault is lost, and no case is lost to signature
-       aliasing (``make model-test`` prints each lost case)
+   * - The solid-data transparent programs do not detect every intra-word
+       coupling that their originals detect. Over three random start
+       contents (``make model-test``), select 12 and select 13 each lose
+       4,880 of the 56,400 cases that their originals detect on tf, 1,186 of
+       26,616 on tg and 2,662 of 24,984 on th, all of them state, idempotent
+       or disturb couplings within one word. Select 14 loses 196 idempotent
+       couplings within a word on tf and 63 on tg against select 5. No
+       stuck-at, transition, decoder, read-disturb or inter-word coupling
+       case is lost, and none to signature aliasing
      - a transparent march flips the two cells of a coupling together from
        their content, so a pair whose content bits differ never shows the
-       equal-value states that a solid-background test writes, and the other
-       way round; the same runs catch 3,346 to 16,688 cases that the
-       originals miss. Select 12 also loses 50 to 106 inter-word disturb
-       couplings because its verify read reads the aggressor twice, which
-       flips the victim back. The fault list of this simulation is reduced
-       (partner words 1 to 3 addresses and half the depth away, intra-word
-       couplings in the first and last word only)
+       equal-value states that a solid-background test writes; the runs
+       print every lost case. The fault list is reduced (partner words 1 to
+       3 addresses and half the depth away, intra-word couplings in the
+       first and last word only)
+   * - Select 14 is not held to select 5's uCFst coverage on sub-array
+       types. On th it loses 9,532 of the 12,672 uCFst cases that select 5
+       detects over three contents (``make model-test``). The chip's
+       sub-array type fifo runs select 14 the same way and was not simulated
+     - sub-array types sit out the loop of both programs, so select 14 runs
+       as select 12 there and its uCFst coverage depends on the content; the
+       rule of the fault simulation covers adjacent and interleaved types
+       only, and th's figure is printed without failing the run
+   * - A transparent program cannot use the checkerboard or stripe sets (1
+       to 3), although the program check has no rule against them
+     - their patterns do not depend on the level, so P names the pattern
+       itself and the first element on such a set can never read the solid
+       pattern that the elements before it left; the check refuses every
+       such program at that element
    * - ``top_tran_timer_errors_vl``, ``top_tran_timer_errors_s1_vl`` and
        ``top_tran_timer_runs_vl`` fail: in the Verilator runs the first
        PERIOD expiry starts no run (STATUS shows no run 30 cycles after it,

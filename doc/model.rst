@@ -31,7 +31,7 @@ Structure
        for the fault simulator, data-word helpers and the signature register
        step
    * - ``cmb_prog.c``
-     - program RAM, the thirteen built-in programs, element decode and the
+     - program RAM, the fourteen built-in programs, element decode and the
        START program check with its transparent rules
    * - ``cmb_walk.c``
      - the address walk, the scramble and each type's pass list
@@ -767,20 +767,62 @@ Transparent in-field test
 prediction, and ``cmb_model_set_infield`` sets MODE.INFIELD. The model has no
 request and grant handshake, so INFIELD only takes part in the mode rules.
 With TRANSPARENT set the program check adds the rules of the specification's
-"Transparent programs", with its polarity bit, and ``cmb_model_start_error``
-gives the ERROR bits that START would set: PROG_ERR (bit 0), BUDGET_ERR
-(bit 1) and MODE_ERR (bit 6), together where several apply. For a refused
-program the budget counts the types of the march elements ahead of the first
-refused element. A START refused for its program or its mode runs nothing,
-so every memory predicts no ops, no fail and no session. A budget error
-leaves the predictions as they were before this chapter existed: the sessions
-are 0, but each memory still runs.
+"Transparent programs" (see "Transparent check" below), and
+``cmb_model_start_error`` gives the ERROR bits that START would set:
+PROG_ERR (bit 0), BUDGET_ERR (bit 1) and MODE_ERR (bit 6), together where
+several apply. Selects 12 to 14 with TRANSPARENT clear give MODE_ERR. For a
+refused program the budget counts the types of the march elements ahead of
+the first refused element, which ``cmb_model_refused_element`` returns. A
+START refused for its program or its mode runs nothing, so every memory
+predicts no ops, no fail and no session. A budget error leaves the
+predictions as they were before this chapter existed: the sessions are 0,
+but each memory still runs.
 
 In transparent mode a signature element runs on the ROMs and on the
 transparent-capable SRAMs (spad, cache, buf, fifo, tf, tg and th), and every
-other march element on every SRAM. The type table carries the flag and the
-signature taps of each transparent-capable type, and the write gap G is the
-type's read latency plus one.
+other march element on the SRAMs by the take-part rule, its intra-word class
+included. The type table carries the flag and the signature taps of each
+transparent-capable type, and the write gap G is the type's read latency plus
+one.
+
+Transparent check
+~~~~~~~~~~~~~~~~~
+
+The check follows one pattern for each organization (adjacent, interleaved
+and sub-array) through the program. A pattern is a set, a level and an
+inverse flag, and the level is either fixed or counted from the loop's open
+iteration i (level o + i for an element in loop index mode with index o
+inside the loop). Patterns are normalized before they are compared: set 8
+becomes set 4, sets 1 to 3 drop their level, and every pattern that is zero
+for any width (set 0, a fixed level 0 of sets 4 to 9, a fixed level beyond
+the range of sets 5, 6 and 9) becomes set 0, keeping its inverse flag. Solid
+D is set 0 without the flag. Two patterns are equal when all four fields
+are, so a loop level never equals a fixed one.
+
+Each march element that is not a signature element is checked for each
+organization that takes part in it: its op 0 must be a read whose pattern
+equals the organization's kept pattern, and the organization then keeps the
+pattern of the element's last write op. In a loop the first body element of
+an organization is compared at i = 0 (a P level o - 1 then reads as
+max(o - 1, 0)), and its op 0 is remembered. At the loop end that read, one
+iteration on (a loop level raised by 1), must equal the kept pattern. An
+organization that wrote in the body then takes what the last iteration left:
+
+- under count mode 0 a loop level o becomes the fixed level o + count - 1 (at
+  least 0) and is normalized;
+- under count mode 1 a loop level of set 4, and under count mode 2 one of
+  set 7, becomes solid when o + count is 2 or more;
+- every other loop level refuses the program at the loop end, and so does any
+  pattern other than set 0 left under count mode 1 or 2.
+
+END is refused unless all three kept patterns are solid D. Sets 1 to 3 can
+never be entered, since their P is the pattern itself and no first read can
+then read solid D. For example, select 14's loop element reads P at level 0
+(solid) in iteration 0, leaves set 4 at level 1 + i, reads level
+1 + (i + 1) - 1 next, and after ``ceil(log2 B) + 1`` iterations leaves
+level ``ceil(log2 B) + 1``, which lies beyond the set's range on every width,
+so the adjacent and interleaved organizations end at solid D. The sub-array
+organization sits the loop out and keeps solid D from element 6.
 
 Content
 ~~~~~~~
@@ -801,26 +843,28 @@ fault can make the final content differ from what a read returns.
 Run
 ~~~
 
-The model runs a transparent program as the collar does. At each step of a
-pass the first op (op 0, its first repeat under hammer) is the first read. It
-captures c = data xor x, where x is 0 for D and all ones for not D, and is
-compressed into UP or DOWN in a signature element (by the element's order,
-either counting as up) or into E in any other element. It is not compared.
-Every later op at that step uses c xor x for its own source: a write drives
-it with every byte enabled, and a read expects it and is compared exactly,
-with the fail vector, the column-fail vector, the records and the RA as in
-any run. After the last step of a march element that is not a signature
-element, E is compared with the prediction of its order. A mismatch sets
-FAIL (not the column-fail vector), counts in ``cmb_model_signature_fails``
-and makes one signature record with the element index, iteration 0, op index
-0, PAIRED 1 and the low 32 bits of D = E xor prediction (D[12:0] in word 0
-bits 30:18, D[31:13] in word 2 bits 18:0). The record follows the element's
-read records, and its op number is the element's last op. In first-fail mode
-the log shows the first failing read of the run and every signature record.
-``cmb_model_fail_read_count`` counts the exact compares only.
-``cmb_model_signature_aliases`` counts the compares that matched although the
-element's first reads differed from those of the signature element that
-made the prediction, which is aliasing.
+The model runs a transparent program as the collar does. An op's pattern x
+is the background that its source names at the word's row and column select:
+D the pass's pattern of the element's set, not D its inverse, P the pattern
+one level down (level 0 at level 0) and not P its inverse. At each step of a
+pass the first op (op 0, its first repeat under hammer) is the first read.
+It captures c = data xor x and is compressed into UP or DOWN in a signature
+element (by the element's order, either counting as up) or into E in any
+other element. It is not compared. Every later op at that step uses c xor x
+for its own source: a write drives it with every byte enabled, and a read
+expects it and is compared exactly, with the fail vector, the column-fail
+vector, the records and the RA as in any run. After the last step of a march
+element that is not a signature element, E is compared with the prediction
+of its order. A mismatch sets FAIL (not the column-fail vector), counts in
+``cmb_model_signature_fails`` and makes one signature record with the
+element index, iteration 0, op index 0, PAIRED 1 and the low 32 bits of
+D = E xor prediction (D[12:0] in word 0 bits 30:18, D[31:13] in word 2 bits
+18:0). The record follows the element's read records, and its op number is
+the element's last op. In first-fail mode the log shows the first failing
+read of the run and every signature record. ``cmb_model_fail_read_count``
+counts the exact compares only. ``cmb_model_signature_aliases`` counts the
+compares that matched although the element's first reads differed from
+those of the signature element that made the prediction, which is aliasing.
 
 The op stream at the pins follows the run: ``cmb_model_get_op`` gives c xor x
 as the data of every SRAM op, with the c that the step's first read captured,
@@ -836,21 +880,36 @@ with retention delays in between (a paired read has its write's cycle). For
 example, tf (G = 2) under select 12 starts element 2 at op 64, a lead read of
 address 0 with data c0 in cycle 64. Op 65 writes not c0 in cycle 67, op 66
 reads not c0 in 68 and op 67 is the lead read of address 1 in 69. The last
-op, 479, issues in cycle 735, so the memory's 480 ops take 736 = 23 x 32
+op, 415, issues in cycle 671, so the memory's 416 ops take 672 = 21 x 32
 cycles.
 
-``cmb_model_ops_per_memory`` still counts ops, 15 per word under selects 12
-and 13 on a transparent-capable type and 2 on a ROM.
-``cmb_model_cycles_per_memory`` adds the write gaps and the retention delays,
-as the START pass and the batch ends count them, and
-``cmb_model_schedule_bound`` counts the ops and the gaps. Under selects 12
-and 13 a word costs 15 + 4G cycles, which is 23 on fifo and tf, 27 on spad,
-buf and tg and 31 on cache and th. An ordinary run has no gap.
+Under select 14 on tg (B = 8, G = 3) the loop starts at op 312 in cycle
+600. In iteration i the step at address a reads c xor pattern i of set 4
+(pattern 0 being zero), writes and reads c xor the inverse of pattern i + 1,
+then writes and reads c xor pattern i + 1, and pattern 4 is zero again. The
+memory's 792 ops take 1,368 = 57 x 24 cycles.
+
+``cmb_model_ops_per_memory`` still counts ops per memory, which on a
+transparent-capable type are 13 per word under select 12, 15 under select 13
+and 18 + 5 ceil(log2 B) under select 14 (13 on a sub-array type), and 2 per
+word on a ROM. ``cmb_model_cycles_per_memory`` adds the write gaps and the
+retention delays, as the START pass and the batch ends count them, and
+``cmb_model_schedule_bound`` counts the ops and the gaps. The self-test
+checks both against the specification's table of cycles per word for every
+transparent-capable type (select 14: 97 on spad, 92 on cache, 89 on buf, 21
+on fifo, 56 on tf, 57 on tg and 29 on th). An ordinary run has no gap.
 
 The model does not model ABORT, so neither the restore pass nor its compare
 is predicted, and tests check the restored content against the start
-content directly. The request and grant handshake and the period timer are
-not modelled either.
+content directly. ``cmb_model_held_pattern`` gives what a restore needs: the
+pattern x that a word holds (as c xor x) once a number of the memory's ops
+have been issued, which is the pattern of the last write issued at that word
+and 0 before any. Taken at the end of the step where the context stops, it
+is the P1 of the specification below the stop step and the memory's resting
+pattern from there on. For the specification's example (select 14 on tg,
+ABORT at step 10 of iteration 2) it gives pattern 3 of set 4 at steps 0 to 9
+and pattern 2 at steps 10 to 23. The request and grant handshake and the
+period timer are not modelled.
 
 .. list-table:: Transparent calls
    :header-rows: 1
@@ -862,6 +921,10 @@ not modelled either.
    * - ``int cmb_model_start_error()``
      - the ERROR bits of START: 0x01 PROG_ERR, 0x02 BUDGET_ERR, 0x40
        MODE_ERR
+   * - ``int cmb_model_refused_element()``
+     - the index of the element that the program check refuses (END's own
+       index when it is refused at END, the program's length when it has no
+       END), or -1 for an accepted program
    * - ``int cmb_model_set_word(int mem, int addr, input bit [255:0] data)``
      - one word of the start content, also loaded into the storage (a ROM's
        content word on a ROM); 0, or -1
@@ -878,15 +941,24 @@ not modelled either.
    * - ``int cmb_model_signature_fails(int mem)``, ``int cmb_model_signature_aliases(int mem)``
      - element compares that failed, and compares that matched over a
        different first-read stream; -1 for a memory not declared
+   * - ``int cmb_model_held_pattern(int mem, int ops, int addr, output bit [255:0] pattern)``
+     - the pattern that the word holds once the memory's first ``ops`` ops
+       have been issued; 0, or -1 for an undeclared memory, a ROM or an
+       address past the depth
 
 Transparent fault simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/model/test/tran_sim.c`` runs select 12 against March C- (select 2) and
-select 13 against March LR (select 3) on tf, tg and th. The originals run
-non-transparently from the all-zero start, so their first write gives the
-background, and the transparent programs run from three random start
-contents. The fault list holds, one fault at a time:
+``dv/model/test/tran_sim.c`` runs each transparent program against the
+program it is derived from, on tf (interleaved), tg (adjacent) and th
+(sub-array): select 12 against March C- (select 2), select 13 against March
+LR (select 3) and select 14 against the word-oriented March C- for uCFst
+(select 5). The originals run non-transparently from the all-zero start, so
+their first write gives the background, and the transparent programs run
+from three random start contents. A case is one fault under one start
+content, and it is lost when the original detects the fault and the
+transparent program does not. The full fault list holds, one fault at a
+time:
 
 - stuck-at and transition faults of every cell, both values, and read
   disturbs of every cell with the three sensitizing states, plain and
@@ -900,85 +972,154 @@ contents. The fault list holds, one fault at a time:
   depth away in both directions, at one bit pair per word pair that moves
   with the two addresses.
 
-Retention faults are left out because these programs have no delay. A case
-is one fault under one start content. A case is lost when the original
-detects the fault and the transparent program does not, and every lost fault
-is printed on a ``LOST`` line with its seeds, marked where the lost compare
-was aliasing. The run fails only on a model error: a listed fault refused, a
-START refused, or a fault-free memory that fails or does not end at its
-start content. The counts below are from ``make model-test``, which takes
-about 36 seconds of CPU for this part, run as three processes.
+The uCFst list holds every fault of the uCFst class (see "Intra-word fault
+simulator") in every word, which includes the rCFst faults. Retention faults
+are left out because these programs have no delay. Each program is held to
+its rule, and the run fails when a case breaks it:
+
+.. list-table:: Rules of the transparent fault simulation
+   :header-rows: 1
+
+   * - program
+     - list
+     - rule
+   * - 12, 13, 14
+     - full
+     - no lost case except couplings within one word, which are counted
+   * - 14
+     - uCFst
+     - no lost case on adjacent and interleaved types (tf, tg); counted only
+       on th, which sits out the loop of both programs
+
+Every lost fault is printed on a ``LOST`` line with its seeds, marked where a
+compare was aliased and where the case breaks the rule. A model error fails
+the run too: a listed fault refused, a START refused, or a fault-free memory
+that fails or does not end at its start content. The figures below are from
+``make model-test``, which takes about 47 seconds of CPU for this part, run
+as three processes.
 
 .. list-table:: Transparent fault simulation (cases over three start contents)
    :header-rows: 1
 
    * - type
-     - program
+     - program, list
      - faults
      - detected by the original
      - detected by compare
      - by signature only
      - lost
    * - tf
-     - select 12
+     - 12, full
      - 27,536
      - 18,800 (56,400 cases)
      - 27,328
-     - 23,874
-     - 5,198 (2,676 faults)
+     - 24,192
+     - 4,880 (2,570 faults)
    * - tf
-     - select 13
+     - 13, full
      - 27,536
      - 18,800 (56,400 cases)
      - 25,072
      - 26,448
      - 4,880 (2,570 faults)
+   * - tf
+     - 14, full
+     - 27,536
+     - 21,604 (64,812 cases)
+     - 40,424
+     - 24,192
+     - 196 (164 faults)
+   * - tf
+     - 14, uCFst
+     - 30,720
+     - 30,720 (92,160 cases)
+     - 92,160
+     - 0
+     - 0
    * - tg
-     - select 12
+     - 12, full
      - 11,128
      - 8,872 (26,616 cases)
      - 9,230
-     - 15,966
-     - 1,420 (678 faults)
+     - 16,200
+     - 1,186 (600 faults)
    * - tg
-     - select 13
+     - 13, full
      - 11,128
      - 8,872 (26,616 cases)
      - 8,732
      - 16,698
      - 1,186 (600 faults)
+   * - tg
+     - 14, full
+     - 11,128
+     - 9,518 (28,554 cases)
+     - 12,291
+     - 16,200
+     - 63 (54 faults)
+   * - tg
+     - 14, uCFst
+     - 5,376
+     - 5,376 (16,128 cases)
+     - 16,128
+     - 0
+     - 0
    * - th
-     - select 12
+     - 12, full
      - 12,864
      - 8,328 (24,984 cases)
      - 12,962
-     - 9,210
-     - 2,812 (1,500 faults)
+     - 9,360
+     - 2,662 (1,450 faults)
    * - th
-     - select 13
+     - 13, full
      - 12,864
      - 8,328 (24,984 cases)
      - 11,708
      - 10,614
      - 2,662 (1,450 faults)
+   * - th
+     - 14, full
+     - 12,864
+     - 8,328 (24,984 cases)
+     - 12,962
+     - 9,360
+     - 2,662 (1,450 faults)
+   * - th
+     - 14, uCFst
+     - 8,448
+     - 4,224 (12,672 cases)
+     - 3,140
+     - 0
+     - 9,532 (4,170 faults)
 
-No case is lost to aliasing, and no stuck-at, transition, decoder or read
-disturb fault is lost. Every lost case is a coupling, for two reasons:
+No case is lost to aliasing, and no stuck-at, transition, decoder, read
+disturb or inter-word coupling fault is lost, so no rule is broken. Every
+lost case is a coupling within one word. The march flips both cells of such
+a coupling together, so the two cells keep the relation that the content
+gives them. The solid originals see equal cells, and a content with unequal
+cells sensitizes other couplings instead, so the transparent programs also
+catch cases that the originals miss (18,128 on tf under select 12). The set
+4 loop of select 14 gives every pair of bits both relations whatever the
+content, so it loses no uCFst on tf and tg, and only 196 idempotent
+couplings on tf and 63 on tg of the full list, which select 5 does not
+target. On th both programs skip the loop, so select 14 runs as select 12
+there and loses uCFst cases against select 5 with the content.
 
-- Within one word the march flips both cells of a coupling together, so the
-  two cells keep the relation that the content gives them. The originals see
-  equal cells (solid background), and a content with unequal cells sensitizes
-  other couplings instead, so the transparent programs also catch cases that
-  the originals miss (16,688 on tf under select 12).
-- Select 12 reads each word twice in its writing elements, so a disturb
-  coupling that flips its victim on every read of the aggressor word flips it
-  back before the victim is read. For example, a read of word 2 of tf that
-  flips bit 14 of word 1 is caught by March C- and lost by select 12 under
-  every content.
+Select 12 reads the aggressor word of an inter-word coupling a second time
+in each element with a verify read. A disturb coupling that flips its victim
+on every read of the aggressor is then flipped back before the victim is
+read, when the verify reads sit in elements that leave every count of
+aggressor reads between two victim reads even. With the verify reads in the
+first and the last writing element, select 12 loses 106 such cases on tf, 78
+on tg and 50 on th. The verify reads therefore sit in the two up elements,
+which lose none.
 
 The summary lines also count the cases that only the transparent program
-catches and the undetected cases that leave the content changed (3,198 on tf
-under select 12).
+catches and the undetected cases that leave the content changed (1,440 on tf
+under select 12, and 6,336 on th under select 14 on the uCFst list, where a
+fault that the start content already sensitizes corrupts the word before the
+first read).
 
 API
 ---
@@ -1283,27 +1424,45 @@ counts, with no repeated, illegal or non-restricted entry.
   delays-only program, a signature program and March C-, the budget and the
   scheduling bound, one register step of ra and rb by hand, the verdict,
   record, go/no-go, first-fail and repair results of a stuck bit, a given
-  golden, and each ROM fault kind at the macro storage;
-- transparent runs: one refusal for each transparent rule of the program
-  check, each accepted with TRANSPARENT clear, the polarity through a write
-  of D after one of not D, a delay and END, selects 12 and 13 accepted, each
-  mode error and the errors reported together (a budget counted only ahead of
-  the refused element), the rows of tf, tg and th and the transparent-capable
-  flags and taps, 15 ops and 15 + 4G cycles per word on every
-  transparent-capable type, the select 12 stream of a fault-free tf from
-  random content op by op (data c xor x, mask, lead bit and gap), its issue
-  cycles around element 2 and at the end and its final content, a stuck-at
-  cell at its own content value, whose four failing verify reads and two
-  signature records come in order, with D worked from the register step, and
-  the first-fail log, and a stuck-at cell against the content, which leaves
-  the bit changed.
+  golden, and each ROM fault kind at the macro storage.
+
+A second self-test, ``tran_test.c``, checks the transparent runs the same
+way:
+
+- the program check: every refusal of "Transparent programs" at the element
+  where it must come, each accepted with TRANSPARENT clear, and accepted
+  forms that name one pattern in two ways (not P on the solid set, any index
+  of set 0, set 5 beyond its range, set 8 read as set 4);
+- the kept pattern per organization under classes 1 and 2 and class invert,
+  END with one organization left at not D, and the loop rules: select 14's
+  loop alone and on every organization, a set 4 loop that ends inside the
+  range, a first body read that does not match, a body that leaves the
+  inverse, set 7 under count modes 2 and 1, set 6 loops of count 3 and 4, a
+  fixed level kept by a fixed count and refused under count mode 1, and a
+  two-element body;
+- selects 12 to 14 accepted, March C- and select 5 refused at element 0,
+  each mode error and the errors reported together (a budget counted only
+  ahead of the refused element);
+- the rows of tf, tg and th, the flags and taps, and the ops and cycles per
+  word of selects 12 to 14 on every transparent-capable type against the
+  specification's table;
+- the select 12 stream of a fault-free tf from random content op by op (data
+  c xor x, mask, lead bit and gap), its issue cycles around element 2 and at
+  the end and its final content, a stuck-at cell at its own content value,
+  whose two failing verify reads and two signature records come in order,
+  with D worked from the register step, and the first-fail log, and a
+  stuck-at cell against the content, which leaves the bit changed;
+- select 14 on tf, tg and th from random content (no fail, content kept, op
+  count and last cycle), its loop on tg op by op, the held patterns of the
+  specification's ABORT example, and a uCFst between two bits of unequal
+  content that select 12 misses and select 14 catches.
 
 ``run.sh`` then builds and runs the intra-word fault simulator (below), which
 prints a coverage line per program and type and ``TEST PASSED`` when nothing
 targeted is missed, the inter-port fault simulator (see "Two-port
 memories"), the ROM fault simulator and golden check (above) and the
 transparent fault simulator (see "Transparent in-field test"), whose three
-types run side by side. ``make model-test`` runs all five in about 90
+types run side by side. ``make model-test`` runs all six in about 85
 seconds of CPU.
 
 Intra-word fault simulator
