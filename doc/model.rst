@@ -1462,7 +1462,7 @@ prints a coverage line per program and type and ``TEST PASSED`` when nothing
 targeted is missed, the inter-port fault simulator (see "Two-port
 memories"), the ROM fault simulator and golden check (above) and the
 transparent fault simulator (see "Transparent in-field test"), whose three
-types run side by side. ``make model-test`` runs all six in about 85
+types run side by side. ``make model-test`` runs all six in about 80
 seconds of CPU.
 
 Intra-word fault simulator
