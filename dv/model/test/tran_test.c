@@ -415,6 +415,10 @@ static void test_transparent_mode(void)
   expect_ll("select 12 without TRANSPARENT", cmb_model_start_error(), 0x40);
   cmb_model_select_program(CMB_PROG_TRAN_MARCH_LR);
   expect_ll("select 13 without TRANSPARENT", cmb_model_start_error(), 0x40);
+  cmb_model_select_program(CMB_PROG_TRAN_CM_UCFST);
+  expect_ll("select 14 without TRANSPARENT passes the program check", cmb_model_refused_element(), -1);
+  expect_ll("select 14 without TRANSPARENT", cmb_model_start_error(), 0x40);
+  cmb_model_select_program(CMB_PROG_TRAN_MARCH_LR);
   cmb_model_set_transparent(1);
   expect_ll("transparent with td enabled", cmb_model_start_error(), 0x40);
   cmb_model_predict();
