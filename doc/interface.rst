@@ -2677,7 +2677,10 @@ pattern: set 0, level 0 of sets 4 to 9, and a fixed level beyond the range of
 sets 5, 6 and 9 (above 1, 3 and 3). Solid D is the zero pattern, not
 inverted. For an op of an element whose index for the pass is j (see "Data
 backgrounds"), D names (set, j, 0), not D (set, j, 1), P (set, max(j - 1, 0),
-0) and not P (set, max(j - 1, 0), 1).
+0) and not P (set, max(j - 1, 0), 1). Sets 1 to 3 cannot be used in a
+transparent program: every source on them names the set's pattern or its
+inverse, so no element on such a set can open with a read of what the
+elements before it left.
 
 The check keeps one pattern for each organization (adjacent, interleaved and
 sub-array), since the intra-word class decides which types take part in an
@@ -2713,9 +2716,10 @@ rules for the loop:
   with o plus the loop count at least 2, and sets 5, 6 and 9 under count mode
   0 with o plus the count minus 1 above their range. Under count mode 0 the
   level o + n - 1 is a fixed level and is kept as such. Any other loop-mode
-  level after the loop refuses the program, and so does set 1, 2 or 3 or a
-  fixed level left by a loop with count mode 1 or 2, which a type that runs
-  no iteration would not hold.
+  level after the loop refuses the program, and so does any pattern other
+  than the zero pattern that a loop with count mode 1 or 2 leaves through a
+  fixed level. An organization that takes part in the body without writing
+  keeps its pattern.
 
 With TRANSPARENT set, the program check refuses a program with PROG_ERR,
 besides the rules of "Program check", when any of these hold for an element
