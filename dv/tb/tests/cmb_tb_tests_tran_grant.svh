@@ -272,6 +272,17 @@ task automatic tran_wait_until(input longint target);
   while (cycle < target) @(posedge clk);
 endtask
 
+// The monitors record at the rising edge at which reg_write and reg_read return, and the two
+// simulators run the monitor and the test in either order within that edge. The tests therefore
+// read a record at the falling edge after it, and a write's record must be of that edge.
+task automatic tran_landed(input logic [REG_ADDR_W-1:0] addr, output longint landed);
+  @(negedge clk);
+  landed = addr == REG_PERIOD ? tran_period_cycle : tran_ctrl_cycle;
+  if (landed != cycle - 1) begin
+    fail($sformatf("write %03h returned at cycle %0d, recorded at %0d", addr, cycle - 1, landed));
+  end
+endtask
+
 task automatic tran_timer_counts(input int runs, input int overruns, input string what);
   reg_expect(REG_TIMER_RUNS, 32'(runs), '1, {what, ": TIMER_RUNS"});
   reg_expect(REG_TIMER_OVERRUNS, 32'(overruns), '1, {what, ": TIMER_OVERRUNS"});
@@ -319,6 +330,7 @@ task automatic test_tran_timer_runs(input int seed);
   logic [31:0] result;
   logic [DATA_W-1:0] col_fail;
   longint      start;
+  longint      landed;
   int          lead;
   power_up();
   grant_set_all(GRANT_PROMPT);
@@ -327,7 +339,7 @@ task automatic test_tran_timer_runs(input int seed);
   tran_clear();
   tran_timer_counts(0, 0, "before PERIOD");
   reg_write(REG_PERIOD, 32'h1);
-  tran_period_start = tran_period_cycle;
+  tran_landed(REG_PERIOD, tran_period_start);
   reg_expect(REG_PERIOD, 32'h1, '1, "PERIOD");
 
   // Expiries 1 and 2 start runs
@@ -359,11 +371,13 @@ task automatic test_tran_timer_runs(input int seed);
   @(posedge clk);
   start = cycle;
   reg_write(REG_CTRL, CMD_RESUME);
-  lead = int'(tran_ctrl_cycle - start);
+  tran_landed(REG_CTRL, landed);
+  lead = int'(landed - start);
   tran_wait_until(tran_expiry(4, 1) - lead);
   reg_write(REG_CTRL, CMD_START);
-  if (tran_ctrl_cycle != tran_expiry(4, 1)) begin
-    fail($sformatf("START landed at cycle %0d, expiry 4 at %0d", tran_ctrl_cycle, tran_expiry(4, 1)));
+  tran_landed(REG_CTRL, landed);
+  if (landed != tran_expiry(4, 1)) begin
+    fail($sformatf("START landed at cycle %0d, expiry 4 at %0d", landed, tran_expiry(4, 1)));
   end
   wait_done(4 * model_total_ops(tran_mems()) + 20000, status);
   check_results(tran_mems(), 1'b0, "START in the cycle of expiry 4");
@@ -394,6 +408,7 @@ task automatic test_tran_timer_errors(input int seed);
   int                  addr;
   longint              length;
   longint              start;
+  longint              landed;
   int                  lead;
   power_up();
   grant_set_all(GRANT_PROMPT);
@@ -405,11 +420,13 @@ task automatic test_tran_timer_errors(input int seed);
   faulty = NUM_MEMS'(1);
   tran_timer_prepare(int'(PROG_TRANS_CM), tran_mems(), faulty, DIAG_FIRST_FAIL);
   reg_write(REG_PERIOD, 32'h1);
-  tran_period_start = tran_period_cycle;
+  tran_landed(REG_PERIOD, tran_period_start);
   tran_clear();
   tran_expect_expiry(1, 1, 1'b1, "failing timer run");
   wait_done(4 * model_total_ops(tran_mems()) + 20000, status);
   if (status[ST_FAIL] !== 1'b1) fail($sformatf("failing timer run: STATUS %h", status));
+  // IRQ record of the DONE, read at the falling edge as in tran_landed
+  @(negedge clk);
   length = tran_irq_rise - tran_expiry(1, 1);
   check_results(tran_mems(), 1'b0, "failing timer run");
   tran_timer_counts(1, 0, "failing timer run");
@@ -421,7 +438,8 @@ task automatic test_tran_timer_errors(input int seed);
   @(posedge clk);
   start = cycle;
   reg_write(REG_CTRL, CMD_RESUME);
-  lead = int'(tran_ctrl_cycle - start);
+  tran_landed(REG_CTRL, landed);
+  lead = int'(landed - start);
   tran_wait_until(tran_expiry(2, 1) - length - 10 - lead);
   reg_write(REG_CTRL, CMD_START);
   tran_expect_expiry(2, 1, 1'b0, "failing run, DONE set", 1'b0);
