@@ -311,18 +311,6 @@ Transparent in-field test
        flips the victim back. The fault list of this simulation is reduced
        (partner words 1 to 3 addresses and half the depth away, intra-word
        couplings in the first and last word only)
-   * - ``top_tran_timer_errors_vl``, ``top_tran_timer_errors_s1_vl`` and
-       ``top_tran_timer_runs_vl`` fail: in the Verilator runs the first
-       PERIOD expiry starts no run (STATUS shows no run 30 cycles after it,
-       where the test expects one). The cover points ``c_timer_run`` and
-       ``c_timer_overrun`` are therefore excluded from ``make coverage``
-       (dv/coverage/exclusions), since no passing Verilator run reaches them
-     - the four-state runs of both tests pass on seeds 1 and 2 and see every
-       expiry start its run or count as an overrun, so the timer's behaviour
-       differs between the two simulators from the first expiry on; the
-       cause, in the timer's start path or in the testbench's timing under
-       Verilator, has not been found. Until it is, the timer is verified in
-       the four-state simulator only
    * - CI time with the transparent tests: on eight cores, with other jobs
        of the machine beside it, ``make test`` took 58 minutes of wall time
        and 368 CPU minutes (the Verilator model builds 112 of them), where
