@@ -95,6 +95,12 @@ At the end the test checks:
 - GROUP_FAIL, CYCLES not shorter than the longest op span, IRQ_STATUS.DONE
   and the ``irq`` pin, and every memory back in functional mode.
 
+Some monitors record the cycle of an event at the pins, such as a PERIOD or
+CTRL write or the rise of ``irq``, at the same rising edge at which the
+host's access returns to the test. The language leaves the order of the two
+open. Verilator resumes the test first and the four-state simulator runs the
+monitor first, so a test reads such a record at the following falling edge.
+
 Macro model
 ~~~~~~~~~~~
 
