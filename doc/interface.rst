@@ -2927,7 +2927,9 @@ Period timer
 
 PERIOD sets the timer in units of 65,536 cycles, and 0 stops it. A PERIOD
 write restarts the count, and the timer expires every PERIOD x 65,536 cycles
-after the cycle of the write. An expiry starts a run exactly as an accepted
+after the cycle of the write, which is the cycle in which the register block
+takes it (over APB, two cycles before the rising edge at which ``pready`` is
+sampled high). An expiry starts a run exactly as an accepted
 START write, with its checks and errors, when all of these hold in its cycle:
 BUSY clear, FUSE_BUSY clear, IRQ_STATUS.DONE clear, STATUS.ERROR clear, the
 log empty (LOG_STATUS.COUNT 0), and no CTRL command taking effect in the same
