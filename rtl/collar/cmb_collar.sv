@@ -135,6 +135,9 @@ module cmb_collar
 
   // Transparent datapath
   logic                         tran_on;
+  bg_set_e                      tran_set;
+  logic        [BG_INDEX_W-1:0] tran_index;
+  src_e                         tran_src;
   logic        [     WIDTH-1:0] tran_write;
   logic                         tran_lead;
   logic        [     WIDTH-1:0] tran_expect;
@@ -143,6 +146,7 @@ module cmb_collar
   logic                         tran_mute;
   logic                         tran_record;
   fail_entry_t                  tran_entry;
+  logic                         restore_need;
 
   // Handshake
   logic                         take_part;
@@ -182,6 +186,7 @@ module cmb_collar
       .rst_n        (rst_n),
       .test_en      (op.test_en && take_part),
       .transparent  (op.transparent),
+      .restore_take (restore_need),
       .desc_valid   (op.desc_valid),
       .desc         (op.desc),
       .op           (op.op),
@@ -311,9 +316,9 @@ module cmb_collar
       read_expect[0] <= '{
           row: op_q.write ? pair_row : walk_row,
           col: op_q.write ? pair_col : walk_col,
-          set: cur_set,
-          index: cur_index,
-          src: op_q.write ? cur_pair_src : op_q.src,
+          set: op_q.write ? cur_set : tran_set,
+          index: op_q.write ? cur_index : tran_index,
+          src: op_q.write ? cur_pair_src : tran_src,
           mask: op_q.mask && !op_q.write,
           pattern: cur_pattern
       };
@@ -416,14 +421,22 @@ module cmb_collar
         .pend_order    (pend_desc.order),
         .pend_restore  (pend_desc.restore),
         .cur_elem      (cur_elem),
+        .cur_set       (cur_set),
+        .cur_index     (cur_index),
         .issue         (issue),
         .read_issue    (read_issue),
         .op_q          (op_q),
         .read_valid    (read_valid),
         .rd_data       (mem.rd_data[WIDTH-1:0]),
+        .write_pattern (write_pattern),
+        .read_pattern  (expect_data),
+        .read_set      (tran_set),
+        .read_index    (tran_index),
+        .read_src      (tran_src),
         .write_data    (tran_write),
         .lead_return   (tran_lead),
         .expect_data   (tran_expect),
+        .restore_need  (restore_need),
         .busy          (tran_busy),
         .fail          (tran_fail),
         .mute          (tran_mute),
@@ -434,7 +447,8 @@ module cmb_collar
     assign tran_on = op.transparent;
   end else begin : g_no_tran
     assign {tran_on, tran_write, tran_lead, tran_expect, tran_busy, tran_fail, tran_mute,
-            tran_record, tran_entry} = '0;
+            tran_record, tran_entry, restore_need} = '0;
+    assign {tran_set, tran_index, tran_src} = {cur_set, cur_index, op_q.src};
   end
 
   // ---------------------------------------------------------------------------
@@ -586,6 +600,7 @@ module cmb_collar
   assign op.busy                = busy;
   assign op.fail                = (fail_sticky || tran_fail) && !repaired;
   assign op.retest              = retest;
+  assign op.restore_need        = restore_need;
   assign op.result.tested       = tested;
   assign op.result.fail         = fail_sticky || tran_fail;
   assign op.result.session      = session;

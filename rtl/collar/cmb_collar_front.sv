@@ -12,6 +12,7 @@ module cmb_collar_front
     input  logic                      rst_n,
     input  logic                      test_en,
     input  logic                      transparent,
+    input  logic                      restore_take,
     input  logic                      desc_valid,
     input  desc_t                     desc,
     input  op_word_t                  op,
@@ -66,6 +67,11 @@ module cmb_collar_front
     );
     if (pend_desc.in_loop && pend_desc.iteration >= pend_own_count) begin
       pend_take = 1'b0;
+    end
+    // The restore pass carries the descriptor of the pass it follows, but runs only on the
+    // collars whose words need it
+    if (pend_desc.restore) begin
+      pend_take = restore_take;
     end
 
     // A loop index past the field saturates, which still gives the all-zero pattern

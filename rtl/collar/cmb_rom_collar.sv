@@ -119,6 +119,7 @@ module cmb_rom_collar
       .rst_n        (rst_n),
       .test_en      (op.test_en && take_part),
       .transparent  (1'b0),
+      .restore_take (1'b0),
       .desc_valid   (op.desc_valid),
       .desc         (op.desc),
       .op           (op.op),
@@ -383,6 +384,7 @@ module cmb_rom_collar
   assign op.busy                = busy;
   assign op.fail                = fail_sticky;
   assign op.retest              = 1'b0;
+  assign op.restore_need        = 1'b0;
   assign op.result.tested       = tested;
   assign op.result.fail         = fail_sticky;
   assign op.result.session      = session;

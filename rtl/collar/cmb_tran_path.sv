@@ -2,7 +2,9 @@
 // captures the content c, and the later ops at that word work on c XOR their pattern: a write
 // drives it and a read expects it. The c of every lead read is compressed into the prediction
 // register of its order in a signature pass, or into the element signature E in a march pass,
-// and E is compared with its prediction once the pass's last step has been issued.
+// and E is compared with its prediction once the pass's last step has been issued. We also
+// follow the pattern that our words are left under, so that after an ABORT the restore pass
+// reads each word under its own pattern and we can tell whether we need that pass at all.
 module cmb_tran_path
   import cmb_pkg::*;
 #(
@@ -21,6 +23,8 @@ module cmb_tran_path
     input  order_e                                  pend_order,
     input  logic                                    pend_restore,
     input  logic        [           ELEM_IDX_W-1:0] cur_elem,
+    input  bg_set_e                                 cur_set,
+    input  logic        [           BG_INDEX_W-1:0] cur_index,
     // Issue stage and read pipe of the collar
     input  logic                                    issue,
     input  logic                                    read_issue,
@@ -30,9 +34,17 @@ module cmb_tran_path
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [MEM_TYPES[TYPE].latency:0] read_valid,
     input  logic        [MEM_TYPES[TYPE].width-1:0] rd_data,
+    // Patterns of the op at the issue stage and of the read at the capture stage
+    input  logic        [MEM_TYPES[TYPE].width-1:0] write_pattern,
+    input  logic        [MEM_TYPES[TYPE].width-1:0] read_pattern,
+    output bg_set_e                                 read_set,
+    output logic        [           BG_INDEX_W-1:0] read_index,
+    output src_e                                    read_src,
     output logic        [MEM_TYPES[TYPE].width-1:0] write_data,
     output logic                                    lead_return,
     output logic        [MEM_TYPES[TYPE].width-1:0] expect_data,
+    // Restore after an ABORT
+    output logic                                    restore_need,
     // Verdicts and records
     output logic                                    busy,
     output logic                                    fail,
@@ -53,6 +65,7 @@ module cmb_tran_path
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(DEPTH - 1);
   localparam int unsigned RECORD_DIFF_W = 32;
   localparam int unsigned DIFF_W = (WIDTH < RECORD_DIFF_W) ? WIDTH : RECORD_DIFF_W;
+  localparam int unsigned LEVELS = clog2_of(WIDTH);
 
   // Cycles from the final op at the issue stage to the compare. The compare reads E in the only
   // cycle in which the pass's last lead read is in and the next pass's first one is not yet.
@@ -72,8 +85,36 @@ module cmb_tran_path
     logic    lead;
     logic    seed;
     target_e target;
-    logic    invert;
   } lead_tag_t;
+
+  typedef struct packed {
+    bg_set_e               set;
+    logic [BG_INDEX_W-1:0] index;
+    src_e                  src;
+  } pattern_t;
+
+  localparam pattern_t SOLID_D = '{set: BG_SOLID, index: '0, src: SRC_D};
+
+  // Whether a pattern is zero at every word of this type
+  function automatic logic is_solid(input pattern_t pattern);
+    logic [BG_INDEX_W-1:0] level;
+    if (pattern.src == SRC_ND || pattern.src == SRC_NP) begin
+      return 1'b0;
+    end
+    level = pattern.index;
+    if (pattern.src == SRC_P && level != '0) begin
+      level = level - BG_INDEX_W'(1);
+    end
+    case (pattern.set)
+      BG_SOLID:              return 1'b1;
+      BG_ROW_STRIPE:         return MT.rows == 1;
+      BG_UCFST, BG_UCFDST:   return level == '0 || level > BG_INDEX_W'(LEVELS);
+      BG_RCFST:              return level == '0 || level > BG_INDEX_W'(1);
+      BG_CRCFST, BG_CRCFDST: return level == '0 || level > BG_INDEX_W'(3);
+      BG_CCFST:              return level == '0 || level > BG_INDEX_W'(WIDTH);
+      default:               return 1'b0;
+    endcase
+  endfunction
 
   // Current pass
   logic                          pass_signature;
@@ -108,6 +149,14 @@ module cmb_tran_path
   logic      [RECORD_DIFF_W-1:0] record_diff;
   logic                          mute_q;
 
+  // Patterns left in the words
+  logic                          write_now;
+  src_e                          write_src;
+  logic                          written;
+  src_e                          last_src;
+  pattern_t                      resting;
+  pattern_t                      latest;
+
   // ---------------------------------------------------------------------------
   // Pass and step count
 
@@ -136,9 +185,56 @@ module cmb_tran_path
   end
 
   // ---------------------------------------------------------------------------
+  // Patterns of the words
+  //
+  // The resting pattern is that of the last write of the last pass with a write that we
+  // completed. In a pass we take part in, the words of the steps already issued hold the
+  // pattern of the pass's last write instead, until the pass completes.
+
+  assign write_now = enable && issue && op_q.write && !pass_restore;
+  assign write_src = write_now ? op_q.src : last_src;
+  assign latest    = '{set: cur_set, index: cur_index, src: last_src};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || launch) begin
+      written  <= 1'b0;
+      last_src <= SRC_D;
+      resting  <= SOLID_D;
+    end else if (final_op && pass_restore) begin
+      written <= 1'b0;
+      resting <= SOLID_D;
+    end else if (final_op && (written || write_now)) begin
+      written <= 1'b0;
+      resting <= '{set: cur_set, index: cur_index, src: write_src};
+    end else if (write_now) begin
+      written  <= 1'b1;
+      last_src <= op_q.src;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restore_need <= 1'b0;
+    end else begin
+      restore_need <= !is_solid(resting) || (written && !is_solid(latest));
+    end
+  end
+
+  // A restore read takes the pattern its word holds, and a restore write puts c back
+  always_comb begin
+    if (!pass_restore) begin
+      {read_set, read_index, read_src} = {cur_set, cur_index, op_q.src};
+    end else if (written && op_q.written) begin
+      {read_set, read_index, read_src} = latest;
+    end else begin
+      {read_set, read_index, read_src} = resting;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Write data and lead tags
 
-  assign write_data = content ^ {WIDTH{op_q.src == SRC_ND}};
+  assign write_data = content ^ (pass_restore ? '0 : write_pattern);
 
   // A lead read feeds E in a march pass and the prediction of its order in a signature pass
   always_comb begin
@@ -153,12 +249,7 @@ module cmb_tran_path
 
   always_ff @(posedge clk) begin
     if (read_issue) begin
-      tags[0] <= '{
-          lead: enable && op_q.lead,
-          seed: op_q.first,
-          target: read_target,
-          invert: op_q.src == SRC_ND
-      };
+      tags[0] <= '{lead: enable && op_q.lead, seed: op_q.first, target: read_target};
     end
     for (int unsigned k = 1; k <= LATENCY; k++) begin
       if (read_valid[k-1]) begin
@@ -171,11 +262,11 @@ module cmb_tran_path
   // Capture and expected data
 
   assign lead_return = read_valid[LATENCY] && tags[LATENCY].lead;
-  assign expect_data = content ^ {WIDTH{tags[LATENCY].invert}};
+  assign expect_data = content ^ read_pattern;
 
   always_ff @(posedge clk) begin
     if (lead_return) begin
-      content <= rd_data ^ {WIDTH{tags[LATENCY].invert}};
+      content <= rd_data ^ read_pattern;
     end
   end
 

@@ -83,6 +83,7 @@ module cmb_group
   logic [GRANT_TIMEOUT_W-1:0] grant_timeout;
 
   logic [NC-1:0] collar_busy;
+  logic [NC-1:0] collar_restore;
   logic [NC-1:0] collar_fail;
   logic [NC-1:0] collar_retest;
   logic [NC-1:0] collar_grant_wait;
@@ -167,6 +168,7 @@ module cmb_group
       .infield         (infield),
       .grant_timeout   (grant_timeout),
       .collar_busy     (collar_busy),
+      .collar_restore  (collar_restore),
       .collar_test     (mem_test),
       .collar_wait     (collar_grant_wait),
       .prog            (prog),
@@ -240,6 +242,7 @@ module cmb_group
     assign op_bus[c].grant_expire = member[c] && ctx_grant_expire[select[c]];
 
     assign collar_busy[c] = op_bus[c].busy;
+    assign collar_restore[c] = op_bus[c].restore_need;
     assign collar_fail[c] = op_bus[c].fail;
     assign collar_retest[c] = op_bus[c].retest;
     assign collar_result[c] = op_bus[c].result;

@@ -24,6 +24,7 @@ module cmb_group_seq
     input logic [GRANT_TIMEOUT_W-1:0] grant_timeout,
 
     input logic [NUM_COLLARS-1:0] collar_busy,
+    input logic [NUM_COLLARS-1:0] collar_restore,
     input logic [NUM_COLLARS-1:0] collar_test,
     input logic [NUM_COLLARS-1:0] collar_wait,
 
@@ -50,6 +51,7 @@ module cmb_group_seq
   logic abort_q;
   logic restore_q;
   logic [NUM_COLLARS-1:0] collar_busy_q;
+  logic [NUM_COLLARS-1:0] collar_restore_q;
   logic [NUM_COLLARS-1:0] collar_test_q;
   logic [NUM_COLLARS-1:0] collar_wait_q;
 
@@ -83,6 +85,7 @@ module cmb_group_seq
       abort_q <= 1'b0;
       restore_q <= 1'b0;
       collar_busy_q <= '0;
+      collar_restore_q <= '0;
       collar_test_q <= '0;
       collar_wait_q <= '0;
     end else begin
@@ -93,6 +96,7 @@ module cmb_group_seq
       abort_q <= abort_req && !transparent;
       restore_q <= abort_req && transparent;
       collar_busy_q <= collar_busy;
+      collar_restore_q <= collar_restore;
       collar_test_q <= collar_test;
       collar_wait_q <= collar_wait;
     end
@@ -111,34 +115,35 @@ module cmb_group_seq
     cmb_seq_context #(
         .GROUP(GROUP)
     ) u_context (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .test_start   (test_start),
-        .start        (starting[k]),
-        .start_collars(launch_collars_q),
-        .hold         (hold_q[k]),
-        .abort_req    (abort_q),
-        .restore_req  (restore_q),
-        .transparent  (transparent),
-        .infield      (infield),
-        .grant_timeout(grant_timeout),
-        .collar_busy  (collar_busy_q),
-        .collar_test  (collar_test_q),
-        .collar_wait  (collar_wait_q),
-        .fetch_req    (fetch_req[k]),
-        .fetch_index  (fetch_index[k]),
-        .fetch_take   (fetch_take[k]),
-        .elem_valid   (prog.rsp_valid && (prog.rsp_tag == CTX_W'(k))),
-        .elem         (prog.rsp_elem),
-        .op           (ctx_op[k]),
-        .desc_valid   (ctx_desc_valid[k]),
-        .desc         (ctx_desc[k]),
-        .test_active  (ctx_test[k]),
-        .grant_expire (ctx_grant_expire[k]),
-        .busy         (ctx_running[k]),
-        .done         (ctx_done[k]),
-        .held         (ctx_held[k]),
-        .stopped      (ctx_stopped[k])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .test_start    (test_start),
+        .start         (starting[k]),
+        .start_collars (launch_collars_q),
+        .hold          (hold_q[k]),
+        .abort_req     (abort_q),
+        .restore_req   (restore_q),
+        .transparent   (transparent),
+        .infield       (infield),
+        .grant_timeout (grant_timeout),
+        .collar_busy   (collar_busy_q),
+        .collar_restore(collar_restore_q),
+        .collar_test   (collar_test_q),
+        .collar_wait   (collar_wait_q),
+        .fetch_req     (fetch_req[k]),
+        .fetch_index   (fetch_index[k]),
+        .fetch_take    (fetch_take[k]),
+        .elem_valid    (prog.rsp_valid && (prog.rsp_tag == CTX_W'(k))),
+        .elem          (prog.rsp_elem),
+        .op            (ctx_op[k]),
+        .desc_valid    (ctx_desc_valid[k]),
+        .desc          (ctx_desc[k]),
+        .test_active   (ctx_test[k]),
+        .grant_expire  (ctx_grant_expire[k]),
+        .busy          (ctx_running[k]),
+        .done          (ctx_done[k]),
+        .held          (ctx_held[k]),
+        .stopped       (ctx_stopped[k])
     );
   end
 

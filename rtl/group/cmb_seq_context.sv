@@ -25,6 +25,7 @@ module cmb_seq_context
     input logic [GRANT_TIMEOUT_W-1:0] grant_timeout,
 
     input logic [NUM_COLLARS-1:0] collar_busy,
+    input logic [NUM_COLLARS-1:0] collar_restore,
     input logic [NUM_COLLARS-1:0] collar_test,
     input logic [NUM_COLLARS-1:0] collar_wait,
 
@@ -84,8 +85,7 @@ module cmb_seq_context
   logic restore_clear;
   logic restore_load;
   pass_t restore_plan;
-  logic from_p0;
-  src_e p0_src;
+  logic restore_written;
   logic restore_halt;
   logic restore_active;
 
@@ -192,31 +192,31 @@ module cmb_seq_context
 
   // Transparent ABORT and restore
   cmb_seq_restore u_restore (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .launch        (launch_now),
-      .idle          (state == CTX_IDLE),
-      .running       (state == CTX_RUN),
-      .abort         (restore_req),
-      .issue         (issue),
-      .step_end      (step_end),
-      .pass_end      (pass_end),
-      .pass_started  (pass_started),
-      .at_lead       (at_lead),
-      .step          (step),
-      .depth_last    (depth_last),
-      .head_march    (head_march),
-      .head_write    (slot[0].has_write),
-      .head_write_src(slot[0].last_write_src),
-      .head_desc     (slot[0].desc),
-      .finishing     (finishing),
-      .issue_ok      (restore_ok),
-      .clear         (restore_clear),
-      .load          (restore_load),
-      .plan          (restore_plan),
-      .from_p0       (from_p0),
-      .p0_src        (p0_src),
-      .halt          (restore_halt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .launch      (launch_now),
+      .idle        (state == CTX_IDLE),
+      .running     (state == CTX_RUN),
+      .abort       (restore_req),
+      .issue       (issue),
+      .step_end    (step_end),
+      .pass_end    (pass_end),
+      .pass_started(pass_started),
+      .at_lead     (at_lead),
+      .step        (step),
+      .depth_last  (depth_last),
+      .head_march  (head_march),
+      .head_write  (slot[0].has_write),
+      .head_desc   (slot[0].desc),
+      .settled     (quiet == SETTLE_W'(SETTLE)),
+      .batch_need  (|(collar_restore & batch)),
+      .finishing   (finishing),
+      .issue_ok    (restore_ok),
+      .clear       (restore_clear),
+      .load        (restore_load),
+      .plan        (restore_plan),
+      .written     (restore_written),
+      .halt        (restore_halt)
   );
 
   assign restore_active = finishing || restore_load || restore_halt || (restore_req && busy);
@@ -479,9 +479,10 @@ module cmb_seq_context
         op.lead <= at_lead;
         op.last <= last_repeat && last_op;
         op.write <= head_op.write;
-        op.src <= (from_p0 && at_lead) ? p0_src : head_op.src;
+        op.src <= head_op.src;
         op.mask <= head_op.mask;
         op.op_index <= op_index;
+        op.written <= restore_written && at_lead;
       end
       desc_valid <= desc_send;
       if (desc_send) begin

@@ -21,7 +21,6 @@ package cmb_seq_pkg;
     logic [TICK_W-1:0]     tick_last;
     logic                  has_write;
     logic [OP_INDEX_W-1:0] first_write;
-    src_e                  last_write_src;
   } pass_t;
 
 endpackage

@@ -1,7 +1,8 @@
 // ABORT of a transparent run in one context. The context finishes the step it is in when that
-// step belongs to a pass with a write, or stops at the next op boundary otherwise. Unless every
-// word already holds its content, one restore pass then reads each word under the polarity it
-// is left at and writes D. We track the polarity of the batch's words through the run for this.
+// step belongs to a pass with a write, or stops at the next op boundary otherwise. Once the last
+// op has reached the collars, we ask them whether any word is left under a pattern other than
+// solid D. If one is, one restore pass reads each word and writes D. The collars know their own
+// patterns, and we only mark the reads of the steps that the aborted pass has written.
 module cmb_seq_restore
   import cmb_pkg::*;
   import cmb_seq_pkg::*;
@@ -23,16 +24,16 @@ module cmb_seq_restore
     input logic  [ADDR_W-1:0] depth_last,
     input logic               head_march,
     input logic               head_write,
-    input src_e               head_write_src,
     input desc_t              head_desc,
+    input logic               settled,
+    input logic               batch_need,
 
     output logic  finishing,
     output logic  issue_ok,
     output logic  clear,
     output logic  load,
     output pass_t plan,
-    output logic  from_p0,
-    output src_e  p0_src,
+    output logic  written,
     output logic  halt
 );
 
@@ -49,17 +50,14 @@ module cmb_seq_restore
   logic any_issued;
   desc_t last_desc;
   order_e finish_order;
-  src_e p1_src;
   order_e order;
   logic [ADDR_W-1:0] stop_step;
   logic switch_source;
   logic past_stop;
-  src_e polarity;
 
   logic in_write_step;
   logic at_write_step;
   logic decide;
-  src_e p1_next;
   logic needed;
 
   // A started pass with a write, between two ops of one step
@@ -70,23 +68,19 @@ module cmb_seq_restore
   // The ABORT stops issue in its own cycle, before the state below has moved, because it also
   // drops the hold that may have kept the next op back
   assign issue_ok = !(finishing || ((state == RESTORE_IDLE) && running && abort)) || in_write_step;
-  assign decide = finishing && !in_write_step;
-  assign p1_next = at_write_step ? head_write_src : polarity;
-  assign needed = any_issued && ((polarity != SRC_D) || (p1_next != SRC_D));
+  assign decide = finishing && !in_write_step && settled;
+  assign needed = any_issued && batch_need;
   assign clear = decide && needed;
   assign load = (state == RESTORE_LOAD);
   assign halt = (state == RESTORE_STOP);
-  assign from_p0 = (state == RESTORE_RUN) && past_stop;
-  assign p0_src = polarity;
+  assign written = (state == RESTORE_RUN) && switch_source && !past_stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= RESTORE_IDLE;
       any_issued <= 1'b0;
       last_desc <= '0;
-      polarity <= SRC_D;
       finish_order <= ORDER_UP;
-      p1_src <= SRC_D;
       order <= ORDER_UP;
       stop_step <= '0;
       switch_source <= 1'b0;
@@ -94,7 +88,6 @@ module cmb_seq_restore
     end else if (launch) begin
       state <= RESTORE_IDLE;
       any_issued <= 1'b0;
-      polarity <= SRC_D;
     end else if (idle) begin
       state <= RESTORE_IDLE;
     end else begin
@@ -103,11 +96,6 @@ module cmb_seq_restore
         if (!pass_started) begin
           last_desc <= head_desc;
         end
-      end
-
-      // Polarity left by each pass with a write, the restore pass included
-      if (pass_end && head_write) begin
-        polarity <= head_write_src;
       end
 
       case (state)
@@ -119,12 +107,11 @@ module cmb_seq_restore
           end
         end
 
-        // A pass that ended while its last step finished leaves every word under P1, and the
-        // restore keeps that pass's order
+        // A pass that ended while its last step finished leaves every word under its resting
+        // pattern, and the restore keeps that pass's order
         RESTORE_FINISH: begin
           if (decide) begin
             state <= needed ? RESTORE_LOAD : RESTORE_STOP;
-            p1_src <= p1_next;
             order <= at_write_step ? head_desc.order : finish_order;
             stop_step <= step;
             switch_source <= at_write_step;
@@ -148,7 +135,7 @@ module cmb_seq_restore
     end
   end
 
-  // Restore pass: read under P1 below the stop step and P0 from it on, then write D
+  // Restore pass: read, with the steps below the stop step marked, then write D
   always_comb begin
     plan = '0;
     plan.kind = KIND_MARCH;
@@ -157,14 +144,13 @@ module cmb_seq_restore
     plan.desc.signature = 1'b0;
     plan.desc.has_mask = 1'b0;
     plan.desc.restore = 1'b1;
-    plan.ops[0].src = p1_src;
+    plan.ops[0].src = SRC_D;
     plan.ops[1].write = 1'b1;
     plan.ops[1].src = SRC_D;
     plan.op_last = OP_INDEX_W'(1);
     plan.step_last = depth_last;
     plan.has_write = 1'b1;
     plan.first_write = OP_INDEX_W'(1);
-    plan.last_write_src = SRC_D;
   end
 
 endmodule

@@ -264,11 +264,6 @@ module cmb_seq_walker
         plan.first_write = OP_INDEX_W'(k);
       end
     end
-    for (int unsigned k = 0; k < MAX_OPS; k++) begin
-      if (write_used[k]) begin
-        plan.last_write_src = work_elem.ops[k].src;
-      end
-    end
   end
 
   assign plan_march = (work_elem.kind == KIND_MARCH) && (takes_part != '0);

@@ -22,6 +22,7 @@ interface cmb_op_if;
   result_t                  result;
   logic                     grant_wait;
   logic                     grant_event;
+  logic                     restore_need;
 
   modport group(
       output op,
@@ -42,7 +43,8 @@ interface cmb_op_if;
       input retest,
       input result,
       input grant_wait,
-      input grant_event
+      input grant_event,
+      input restore_need
   );
 
   modport collar(
@@ -64,6 +66,7 @@ interface cmb_op_if;
       output retest,
       output result,
       output grant_wait,
-      output grant_event
+      output grant_event,
+      output restore_need
   );
 endinterface

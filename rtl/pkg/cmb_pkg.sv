@@ -674,6 +674,8 @@ package cmb_pkg;
     src_e       src;
     logic       mask;
     logic [2:0] op_index;
+    // Restore read of a step that the aborted pass has written
+    logic       written;
   } op_word_t;
 
   // Element descriptor: sent ahead of every element pass
