@@ -25,6 +25,8 @@ module cmb_collar_checker
   input src_e              issue_src,
   input logic              pass_start,
   input pair_e             pend_pair,
+  input logic              pend_restore,
+  input logic              restore_need,
   input logic              result_valid,
   input logic              test_mode,
 
@@ -44,7 +46,11 @@ module cmb_collar_checker
   input logic [ADDR_W-1:0] mem_wr_addr,
   input logic [DATA_W-1:0] mem_wr_data,
   input logic [MASK_W-1:0] mem_wr_mask,
-  input logic [DATA_W-1:0] mem_rd_data
+  input logic [DATA_W-1:0] mem_rd_data,
+
+  // Patterns from the collar's generators: the op at the issue stage, the read at its return
+  input logic [MEM_TYPES[TYPE].width-1:0] issue_pattern,
+  input logic [MEM_TYPES[TYPE].width-1:0] return_pattern
 );
 
   localparam int unsigned LATENCY = MEM_TYPES[TYPE].latency;
@@ -73,34 +79,39 @@ module cmb_collar_checker
 
   assign first_op = op_valid && op_first;
 
-  // Transparent mode: the lead read at the pins, the polarity of the op at the pins, and our own
+  // Transparent mode: the lead read at the pins, the pattern of the op at the pins, and our own
   // copy of the content that the last lead read returned (bit k of the history is k+1 cycles ago)
   logic             tran_mode;
   logic             pins_lead;
-  logic             pins_invert;
+  logic [  WIDTH-1:0] pins_pattern;
   logic [LATENCY-1:0] lead_history;
-  logic [LATENCY-1:0] invert_history;
   logic [  WIDTH-1:0] content;
+  logic             restore_pass;
+  logic             pins_restore;
 
   assign tran_mode = TRANSPARENT && transparent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pins_lead      <= 1'b0;
-      pins_invert    <= 1'b0;
-      lead_history   <= '0;
-      invert_history <= '0;
+      pins_lead    <= 1'b0;
+      pins_pattern <= '0;
+      lead_history <= '0;
+      restore_pass <= 1'b0;
+      pins_restore <= 1'b0;
     end else begin
-      pins_lead      <= tran_mode && issue && !issue_write && issue_lead;
-      pins_invert    <= issue_src == SRC_ND;
-      lead_history   <= LATENCY'({lead_history, pins_lead && mem_rd_en});
-      invert_history <= LATENCY'({invert_history, pins_invert});
+      pins_lead    <= tran_mode && issue && !issue_write && issue_lead;
+      pins_pattern <= issue_pattern;
+      lead_history <= LATENCY'({lead_history, pins_lead && mem_rd_en});
+      if (pass_start) begin
+        restore_pass <= pend_restore;
+      end
+      pins_restore <= restore_pass;
     end
   end
 
   always_ff @(posedge clk) begin
     if (lead_history[LATENCY-1]) begin
-      content <= mem_rd_data[WIDTH-1:0] ^ {WIDTH{invert_history[LATENCY-1]}};
+      content <= mem_rd_data[WIDTH-1:0] ^ return_pattern;
     end
   end
 
@@ -249,10 +260,20 @@ module cmb_collar_checker
   else $error("collar: lead read of a transparent pass compared");
 
   a_tran_write :
-  assert property (tran_mode && test_mode && mem_wr_en |->
-      mem_wr_data == {{(DATA_W - WIDTH) {1'b0}}, content ^ {WIDTH{pins_invert}}}
+  assert property (tran_mode && test_mode && mem_wr_en && !pins_restore |->
+      mem_wr_data == {{(DATA_W - WIDTH) {1'b0}}, content ^ pins_pattern}
       && mem_wr_mask == ALL_BYTES)
   else $error("collar: transparent write is not the content XOR its pattern with every byte");
+
+  // Restore pass: solid D on the captured content, and only on a collar that needs it
+  a_restore_write :
+  assert property (tran_mode && test_mode && mem_wr_en && pins_restore |->
+      mem_wr_data == {{(DATA_W - WIDTH) {1'b0}}, content} && mem_wr_mask == ALL_BYTES)
+  else $error("collar: restore write is not the captured content");
+
+  a_restore_needed :
+  assert property (issue && restore_pass |-> restore_need)
+  else $error("collar: op issued in a restore pass that this collar does not need");
 
   a_result_from_read :
   assert property (result_valid |-> read_history[READ_TO_RESULT-1])
@@ -327,6 +348,8 @@ bind cmb_collar cmb_collar_checker #(
   .issue_src   (op_q.src),
   .pass_start  (pass_start),
   .pend_pair   (pend_desc.pair),
+  .pend_restore(pend_desc.restore),
+  .restore_need(restore_need),
   .result_valid(result_valid),
   .test_mode   (test_mode),
   .func_rd_en  (func.rd_en),
@@ -342,7 +365,9 @@ bind cmb_collar cmb_collar_checker #(
   .mem_wr_addr (mem.wr_addr),
   .mem_wr_data (mem.wr_data),
   .mem_wr_mask (mem.wr_mask),
-  .mem_rd_data (mem.rd_data)
+  .mem_rd_data (mem.rd_data),
+  .issue_pattern(write_pattern),
+  .return_pattern(expect_data)
 );
 
 // Request and grant handshake of a collar

@@ -61,6 +61,7 @@ module cmb_group_checker
     input logic                    infield,
     input logic [ NUM_COLLARS-1:0] collar_busy,
     input logic [ NUM_COLLARS-1:0] collar_wait,
+    input logic [ NUM_COLLARS-1:0] collar_restore,
 
     input logic                  prog_req,
     input logic [ELEM_IDX_W-1:0] prog_index,
@@ -135,31 +136,20 @@ module cmb_group_checker
     logic step_written;
     logic pass_restore;
     logic pass_write;
-    src_e pass_write_src;
-    src_e polarity;
-    src_e restore_p0;
-    src_e restore_p1;
     logic [STEP_W-1:0] restore_stop;
     logic first_write;
-    logic pass_ends;
     logic [IDLE_W-1:0] gap;
-    src_e restore_src;
+    logic restore_written;
     logic aborted_write;
-    src_e entry_p1;
     logic [STEP_W-1:0] entry_stop;
-    logic words_at_d;
 
     assign gap = transparent ? IDLE_W'(gap_of(GROUP, batch[k])) : '0;
     assign first_write = ctx_op[k].valid && ctx_op[k].write && !step_written;
-    assign pass_ends = ctx_op[k].valid && ctx_op[k].last && !ctx_op[k].first
-        && (steps_done + STEP_W'(1) == pass_barrier);
-    assign restore_src = (steps_done < restore_stop) ? restore_p1 : restore_p0;
 
-    // A pass with a write left unfinished: its words below the stop step are under P1
+    // A pass with a write left unfinished: its steps below the stop step are written
     assign aborted_write = pass_open && steps_done < pass_barrier && pass_write;
-    assign entry_p1 = aborted_write ? pass_write_src : polarity;
     assign entry_stop = aborted_write ? steps_done : '0;
-    assign words_at_d = (polarity == SRC_D) && (entry_p1 == SRC_D);
+    assign restore_written = ctx_op[k].first ? (entry_stop != '0) : (steps_done < restore_stop);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -180,10 +170,6 @@ module cmb_group_checker
         step_written <= 1'b0;
         pass_restore <= 1'b0;
         pass_write <= 1'b0;
-        pass_write_src <= SRC_D;
-        polarity <= SRC_D;
-        restore_p0 <= SRC_D;
-        restore_p1 <= SRC_D;
         restore_stop <= '0;
       end else begin
         hold_history <= {hold_history[0], live_hold[k]};
@@ -200,27 +186,19 @@ module cmb_group_checker
           held_in_run <= held_in_run || hold_history[1];
         end
 
-        // Polarity of the batch's words: the last write source of each pass with a write that
-        // ran to its end, learned from the pass's first step
+        // Whether the pass has a write, learned from its first step, and where a restore
+        // pass switches from written steps to the others
         if (launch && launch_ctx == CTX_W'(k)) begin
-          polarity <= SRC_D;
           pass_write <= 1'b0;
         end else if (ctx_op[k].valid) begin
           if (ctx_op[k].first) begin
             pass_restore <= last_desc.restore;
             pass_write <= ctx_op[k].write && !last_desc.signature;
-            pass_write_src <= ctx_op[k].src;
             if (last_desc.restore) begin
-              restore_p0 <= polarity;
-              restore_p1 <= entry_p1;
               restore_stop <= entry_stop;
             end
           end else if (steps_done == '0 && ctx_op[k].write) begin
             pass_write <= !pass_signature;
-            pass_write_src <= ctx_op[k].src;
-          end
-          if (pass_ends && pass_write) begin
-            polarity <= ctx_op[k].write ? ctx_op[k].src : pass_write_src;
           end
         end
         if (desc_age != 2'd3) begin
@@ -363,24 +341,30 @@ module cmb_group_checker
                      |-> !prev_last && idle_run < gap)
     else $error("context %0d stopped inside its restore pass", k);
 
-    // Restore ops: a read under P1 below the stop step and P0 from it on, then a write of D
+    // Restore ops: a read, marked written below the stop step, then a write of D
     a_restore_ops :
     assert property (ctx_op[k].valid && (ctx_op[k].first ? last_desc.restore : pass_restore)
                      |-> (ctx_op[k].lead ? !ctx_op[k].write && !ctx_op[k].last
-                          && ctx_op[k].src == (ctx_op[k].first ? ((entry_stop != '0) ? entry_p1 : polarity)
-                                               : restore_src)
-                          : ctx_op[k].write && ctx_op[k].last && ctx_op[k].src == SRC_D))
+                          && ctx_op[k].src == SRC_D && ctx_op[k].written == restore_written
+                          : ctx_op[k].write && ctx_op[k].last && ctx_op[k].src == SRC_D
+                          && !ctx_op[k].written))
     else $error("context %0d: restore op at step %0d out of rule", k, $sampled(steps_done));
 
-    // A restore pass runs only when some word is not under D, and a transparent run ends with
-    // every word of its batch under D
+    a_written_restore_only :
+    assert property (ctx_op[k].valid && !(ctx_op[k].first ? last_desc.restore : pass_restore)
+                     |-> !ctx_op[k].written)
+    else $error("context %0d: written mark outside a restore pass", k);
+
+    // A restore pass runs only when a collar of the batch needs it, and a transparent run ends
+    // with no collar of its batch needing one
     a_restore_needed :
-    assert property (ctx_op[k].valid && ctx_op[k].first && last_desc.restore |-> !words_at_d)
-    else $error("context %0d ran a restore pass with every word under D", k);
+    assert property (ctx_op[k].valid && ctx_op[k].first && last_desc.restore
+                     |-> (collar_restore & batch[k]) != '0)
+    else $error("context %0d ran a restore pass that no collar needs", k);
 
     a_words_restored :
-    assert property (transparent && ctx_done[k] |-> words_at_d)
-    else $error("context %0d done with words not under D", k);
+    assert property (transparent && ctx_done[k] |-> (collar_restore & batch[k]) == '0)
+    else $error("context %0d done with a collar that needs a restore", k);
 
     // A collar's soft repair is over before its context reports done
     assert property (ctx_done[k] |-> (collar_busy & batch[k]) == '0)
@@ -403,6 +387,7 @@ bind cmb_group_seq cmb_group_checker #(
     .infield       (infield),
     .collar_busy   (collar_busy_q),
     .collar_wait   (collar_wait_q),
+    .collar_restore(collar_restore_q),
     .prog_req      (prog.req),
     .prog_index    (prog.index),
     .prog_tag      (prog.tag),

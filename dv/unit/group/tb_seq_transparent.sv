@@ -1,4 +1,5 @@
 // Transparent runs of the group sequencer: write gap, lead bit, grant wait, ABORT and restore
+// under every kind of pattern
 module tb_seq_transparent;
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -23,6 +24,7 @@ module tb_seq_transparent;
   logic [NUM_COLLARS-1:0] collar_busy;
   logic [NUM_COLLARS-1:0] collar_test;
   logic [NUM_COLLARS-1:0] collar_wait;
+  logic [NUM_COLLARS-1:0] collar_restore;
 
   op_word_t [NUM_CONTEXTS-1:0] ctx_op;
   logic [NUM_CONTEXTS-1:0] ctx_desc_valid;
@@ -53,6 +55,7 @@ module tb_seq_transparent;
       .collar_busy     (collar_busy),
       .collar_test     (collar_test),
       .collar_wait     (collar_wait),
+      .collar_restore  (collar_restore),
       .prog            (prog.requester),
       .ctx_op          (ctx_op),
       .ctx_desc_valid  (ctx_desc_valid),
@@ -97,11 +100,14 @@ module tb_seq_transparent;
   logic [NUM_COLLARS-1:0] timed_out = '0;
   logic [2:0] test_pipe = '0;
   logic [2:0] busy_pipe = '0;
+  logic [1:0] need_pipe = '0;
+  logic words_moved;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     test_pipe <= {test_pipe[1:0], ctx_test[0]};
     busy_pipe <= {busy_pipe[1:0], ctx_op[0].valid};
+    need_pipe <= {need_pipe[0], words_moved};
     if (launch) begin
       member <= launch_collars;
       granted <= '0;
@@ -123,15 +129,63 @@ module tb_seq_transparent;
       collar_busy[c] = member[c] && (busy_pipe != '0);
       collar_test[c] = member[c] && test_pipe[1] && (!infield || granted[c]);
       collar_wait[c] = member[c] && infield && test_pipe[0] && !granted[c] && !timed_out[c];
+      collar_restore[c] = member[c] && need_pipe[1];
     end
   end
 
-  // Op stream monitor of context 0: every read names its word's polarity, every write sets it,
-  // and the idle cycles before each op are those of the write gap
+  // Patterns of the specification: (set, level, inverse), with the level of sets 1 to 3 and
+  // every pattern that is zero on the collar's width written as solid D
+  typedef struct packed {
+    bg_set_e     set;
+    logic [15:0] level;
+    logic        invert;
+  } pattern_t;
+
+  localparam pattern_t SOLID_D = '{set: BG_SOLID, level: 0, invert: 1'b0};
+
+  int width = 0;
+  int rows = 0;
+
+  function automatic bit is_zero(input bg_set_e set, input int level);
+    case (set)
+      BG_SOLID: return 1'b1;
+      BG_CHECKER, BG_COL_STRIPE: return 1'b0;
+      BG_ROW_STRIPE: return rows == 1;
+      BG_UCFST, BG_UCFDST: return level == 0 || (1 << (level - 1)) >= width;
+      BG_RCFST: return level == 0 || level > 1;
+      BG_CRCFST, BG_CRCFDST: return level == 0 || level > 3;
+      default: return level == 0 || level > width;
+    endcase
+  endfunction
+
+  function automatic pattern_t pattern_of(input desc_t desc, input src_e src);
+    pattern_t result;
+    int index;
+    index = (desc.bg_mode == BGM_LOOP) ? int'(desc.iteration) + int'(desc.bg_index)
+                                       : int'(desc.bg_index);
+    result.set = (desc.bg_set == BG_UCFDST) ? BG_UCFST : desc.bg_set;
+    result.level = 16'((src == SRC_P || src == SRC_NP) ? ((index > 0) ? index - 1 : 0) : index);
+    result.invert = (src == SRC_ND || src == SRC_NP);
+    if (is_zero(result.set, int'(result.level))) begin
+      result.set = BG_SOLID;
+      result.level = 0;
+    end
+    if (result.set inside {BG_SOLID, BG_CHECKER, BG_ROW_STRIPE, BG_COL_STRIPE}) result.level = 0;
+    return result;
+  endfunction
+
+  function automatic string show(input pattern_t pattern);
+    return $sformatf("(%0d, %0d, %0d)", pattern.set, pattern.level, pattern.invert);
+  endfunction
+
+  // Op stream monitor of context 0: every read names its word's pattern, every write sets it,
+  // a restore read is marked exactly where the aborted pass has written, and the idle cycles
+  // before each op are those of the write gap
   int errors = 0;
   int depth = 0;
   int gap = 0;
-  src_e polarity[MAX_WORDS];
+  pattern_t word[MAX_WORDS];
+  int written_in[MAX_WORDS];
   desc_t pending_desc;
   desc_t pass_desc;
   int step = 0;
@@ -140,6 +194,9 @@ module tb_seq_transparent;
   int passes = 0;
   int restores = 0;
   int restore_steps = 0;
+  int restore_marked = 0;
+  int pass_steps = 0;
+  int open_pass = -1;
   int first_op_cycle = -1;
   int expire_cycle = -1;
   int done_cycle = -1;
@@ -153,6 +210,13 @@ module tb_seq_transparent;
     $error("cycle %0d: %s", cycle, message);
   endtask
 
+  always_comb begin
+    words_moved = 1'b0;
+    for (int a = 0; a < MAX_WORDS; a++) begin
+      if (a < depth && word[a] != SOLID_D) words_moved = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (ctx_grant_expire[0] && expire_cycle < 0) expire_cycle = cycle;
     if (ctx_done[0]) done_cycle = cycle;
@@ -162,15 +226,27 @@ module tb_seq_transparent;
       int addr;
       if (first_op_cycle < 0) first_op_cycle = cycle;
       if (ctx_op[0].first) begin
+        // A pass left short is the aborted one, and only a restore pass follows it
+        if (pass_steps != depth && !pending_desc.restore && open_pass >= 0) begin
+          fail("pass starts before the previous one has ended");
+        end
+        if (pending_desc.restore && pass_steps == depth) open_pass = -1;
         pass_desc = pending_desc;
         step = 0;
+        pass_steps = 0;
         passes++;
+        if (!pass_desc.restore) open_pass = passes;
         if (pass_desc.restore) restores++;
         if (!lead_next) fail("pass starts inside a step");
       end
       addr = (pass_desc.order == ORDER_DOWN) ? depth - 1 - step : step;
       if (ctx_op[0].lead != lead_next)
         fail($sformatf("lead %0b, expected %0b", ctx_op[0].lead, lead_next));
+      if (ctx_op[0].written != (pass_desc.restore && ctx_op[0].lead && open_pass >= 0
+                                && written_in[addr] == open_pass)) begin
+        fail($sformatf("written mark %0b at word %0d", ctx_op[0].written, addr));
+      end
+      if (ctx_op[0].written) restore_marked++;
       if (ctx_op[0].write) begin
         if (!written && (hold_seen ? idle < gap : idle != (transparent ? gap : 0))) begin
           fail($sformatf("%0d idle cycles before the first write at step %0d", idle, step));
@@ -178,19 +254,28 @@ module tb_seq_transparent;
         if (written && !hold_seen && idle != 0)
           fail($sformatf("bubble of %0d before a later write", idle));
         written = 1'b1;
-        polarity[addr] = ctx_op[0].src;
+        if (pass_desc.restore) begin
+          if (ctx_op[0].src != SRC_D) fail("restore write of a source other than D");
+          word[addr] = SOLID_D;
+        end else begin
+          word[addr] = pattern_of(pass_desc, ctx_op[0].src);
+          written_in[addr] = passes;
+        end
       end else begin
+        pattern_t read;
+        read = pattern_of(pass_desc, ctx_op[0].src);
         if (seen_op && !ctx_op[0].first && !hold_seen && idle != 0) begin
           fail($sformatf("bubble of %0d before a read at step %0d", idle, step));
         end
-        if (transparent && ctx_op[0].src != polarity[addr]) begin
-          fail($sformatf(
-               "read of word %0d under %0d, word holds %0d", addr, ctx_op[0].src, polarity[addr]));
+        if (transparent && !pass_desc.restore && !pass_desc.signature && read != word[addr]) begin
+          fail($sformatf("read of word %0d under %s, word holds %s", addr, show(read),
+                         show(word[addr])));
         end
       end
       if (pass_desc.restore && ctx_op[0].last) restore_steps++;
       if (ctx_op[0].last) begin
         step++;
+        pass_steps++;
         written = 1'b0;
       end
       lead_next = ctx_op[0].last;
@@ -259,6 +344,55 @@ module tb_seq_transparent;
     program_mem[7] = end_elem();
   endtask
 
+  // Select 14's loop after its signature elements: uCFst levels 1 to ceil(log2 B) + 1
+  task automatic load_loop_program();
+    elem_t loop;
+    program_mem[0] = march(ORDER_UP, 1'b1, 1, make_op(1'b0, SRC_D));
+    program_mem[1] = march(ORDER_DOWN, 1'b1, 1, make_op(1'b0, SRC_D));
+    loop = march(ORDER_EITHER, 1'b0, 5, make_op(1'b0, SRC_P), make_op(1'b1, SRC_ND),
+                 make_op(1'b0, SRC_ND), make_op(1'b1, SRC_D));
+    loop.ops[4] = make_op(1'b0, SRC_D);
+    loop.bg_set = BG_UCFST;
+    loop.bg_mode = BGM_LOOP;
+    loop.bg_index = BG_INDEX_W'(1);
+    loop.intra = INTRA_UNRESTRICTED;
+    loop.loop_begin = 1'b1;
+    loop.loop_end = 1'b1;
+    loop.loop_mode = LOOP_LOG2B;
+    loop.loop_count = 8'd1;
+    program_mem[2] = loop;
+    program_mem[3] = end_elem();
+  endtask
+
+  // P sources and patterns other than solid outside a loop: a fixed uCFst level, the inverse
+  // of its level 0 (all ones), and the inverse of crCFst level 1 left by a P-led element. Sets 1
+  // to 3 cannot follow solid D in a transparent program, so none is here.
+  task automatic load_pattern_program();
+    elem_t elem;
+    program_mem[0] = march(ORDER_UP, 1'b1, 1, make_op(1'b0, SRC_D));
+    program_mem[1] = march(ORDER_DOWN, 1'b1, 1, make_op(1'b0, SRC_D));
+    elem = march(ORDER_UP, 1'b0, 2, make_op(1'b0, SRC_P), make_op(1'b1, SRC_D));
+    elem.bg_set = BG_UCFST;
+    elem.bg_index = BG_INDEX_W'(1);
+    program_mem[2] = elem;
+    elem = march(ORDER_DOWN, 1'b0, 3, make_op(1'b0, SRC_D), make_op(1'b1, SRC_NP),
+                 make_op(1'b0, SRC_NP));
+    elem.bg_set = BG_UCFST;
+    elem.bg_index = BG_INDEX_W'(1);
+    program_mem[3] = elem;
+    program_mem[4] = march(ORDER_UP, 1'b0, 2, make_op(1'b0, SRC_ND), make_op(1'b1, SRC_D));
+    elem = march(ORDER_DOWN, 1'b0, 2, make_op(1'b0, SRC_P), make_op(1'b1, SRC_ND));
+    elem.bg_set = BG_CRCFST;
+    elem.bg_index = BG_INDEX_W'(1);
+    program_mem[5] = elem;
+    elem = march(ORDER_UP, 1'b0, 3, make_op(1'b0, SRC_ND), make_op(1'b1, SRC_P),
+                 make_op(1'b0, SRC_P));
+    elem.bg_set = BG_CRCFST;
+    elem.bg_index = BG_INDEX_W'(1);
+    program_mem[6] = elem;
+    program_mem[7] = end_elem();
+  endtask
+
   // A writing element, a delay and the element that writes D back
   task automatic load_delay_program();
     program_mem[0] = march(ORDER_UP, 1'b1, 1, make_op(1'b0, SRC_D));
@@ -273,8 +407,16 @@ module tb_seq_transparent;
                      input int hold_at = -1);
     int t;
     depth = MEM_TYPES[GROUP_TYPES[collar]].depth;
+    width = MEM_TYPES[GROUP_TYPES[collar]].width;
+    rows  = MEM_TYPES[GROUP_TYPES[collar]].rows;
     gap   = write_gap(GROUP_TYPES[collar]);
-    for (int a = 0; a < MAX_WORDS; a++) polarity[a] = SRC_D;
+    for (int a = 0; a < MAX_WORDS; a++) begin
+      word[a] = SOLID_D;
+      written_in[a] = -1;
+    end
+    pass_steps = 0;
+    open_pass = -1;
+    restore_marked = 0;
     ops = 0;
     passes = 0;
     restores = 0;
@@ -311,15 +453,15 @@ module tb_seq_transparent;
     abort_req = 1'b0;
     hold = '0;
     if (done_cycle < 0) fail($sformatf("%s: context not done", name));
-    $display("%s: %0d ops in %0d passes, %0d restore passes of %0d steps, first op at %0d", name,
-             ops, passes, restores, restore_steps, first_op_cycle - start_cycle);
+    $display("%s: %0d ops in %0d passes, %0d restore passes of %0d steps (%0d marked), first op at %0d",
+             name, ops, passes, restores, restore_steps, restore_marked,
+             first_op_cycle - start_cycle);
     repeat (4) @(negedge clk);
   endtask
 
   task automatic expect_words_restored(input string name);
     for (int a = 0; a < depth; a++) begin
-      if (polarity[a] != SRC_D)
-        fail($sformatf("%s: word %0d left under %0d", name, a, polarity[a]));
+      if (word[a] != SOLID_D) fail($sformatf("%s: word %0d left under %s", name, a, show(word[a])));
     end
   endtask
 
@@ -387,6 +529,36 @@ module tb_seq_transparent;
       int abort_at = 2 * 16 + 1 + at * 19;
       run($sformatf("abort th at %0d", abort_at), 1, abort_at);
       expect_words_restored("abort th");
+    end
+
+    // Select 14's loop on tf (B = 16, five iterations): whole run, then ABORTs spread over the
+    // iterations, each inside a step or between steps
+    load_loop_program();
+    run("loop", 0);
+    expect_words_restored("loop");
+    if (restores != 0) fail("loop: restore pass without an ABORT");
+    if (ops != 2 * depth + 5 * 5 * depth) fail($sformatf("loop: %0d ops", ops));
+    for (int at = 0; at < 12; at++) begin
+      int abort_at = 2 * 32 + 3 + at * 71;
+      run($sformatf("loop abort at %0d", abort_at), 0, abort_at, (at % 4 == 1) ? abort_at - 3 : -1);
+      expect_words_restored("loop abort");
+      if (restores > 1) fail("loop abort: more than one restore pass");
+      if (restores == 1 && restore_steps != depth) fail("loop abort: restore pass of the wrong length");
+    end
+
+    // The loop is sat out by a sub-array type, so an ABORT there has nothing to restore
+    run("loop th abort", 1, 2 * 16 + 40);
+    if (restores != 0) fail("loop th abort: restore pass");
+
+    // P sources and patterns other than solid
+    load_pattern_program();
+    run("patterns", 0);
+    expect_words_restored("patterns");
+    for (int at = 0; at < 10; at++) begin
+      int abort_at = 2 * 32 + 5 + at * 29;
+      run($sformatf("patterns abort at %0d", abort_at), 0, abort_at);
+      expect_words_restored("patterns abort");
+      if (restores > 1) fail("patterns abort: more than one restore pass");
     end
 
     // ABORT in a retention delay after a writing element
