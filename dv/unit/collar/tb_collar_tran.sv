@@ -654,6 +654,7 @@ module tb_collar_tran #(
         run_abort(14, 7 + i, (i == int'(clog2_of(WIDTH))) ? DEPTH : 1 + i * (DEPTH / 5));
       end
       run_abort(14, 8, 0);
+      run_abort(14, 7 + int'(clog2_of(WIDTH)), 0);
     end
     run_abort(14, 6, DEPTH / 2);
     for (int at = 2; at < 19; at++) begin
