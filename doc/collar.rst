@@ -376,10 +376,16 @@ A transparent-capable type (``is_transparent(TYPE)``) carries a
 other type has any of its flops. It works only while ``op.transparent`` is
 high. Outside a transparent run the collar behaves exactly as without it.
 
-In a transparent run the data source of an op stands for a pattern x, all
-zeros for D and all ones for not D. The op word's ``lead`` bit marks the first
-issue at each word, which is always a read. We treat the reads and writes of a
-word as follows:
+In a transparent run the data source of an op stands for a pattern x, the
+data that a run without TRANSPARENT would write or expect for that op at that
+word: the pass's pattern j of its set for D, its inverse for not D, pattern
+j - 1 for P and its inverse for not P. We take x from the generators that the
+ordinary path already has, the write background at the issue stage for a
+write and the expected-data generator at the capture stage for a read, so
+there is no second generator. On the solid background x is all zeros for D
+and all ones for not D. The op word's ``lead`` bit marks the first issue at
+each word, which is always a read. We treat the reads and writes of a word as
+follows:
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +393,8 @@ word as follows:
    * - op
      - what the collar does
    * - lead read
-     - captures c = read data XOR x into the content register when it
+     - captures c = read data XOR x (x of its own source, so a P-led element
+       captures through pattern j - 1) into the content register when it
        returns, and compresses c into a signature register a cycle later; it
        is not compared, so it makes no fail vector, no record and no RA input
    * - other read
@@ -397,8 +404,9 @@ word as follows:
      - drives c XOR x from the content register with every byte enabled
 
 The lead read carries its own small tag beside the ordinary read tag: the
-lead bit, whether it is the pass's first op, its target register and its
-polarity. The datapath registers are these:
+lead bit, whether it is the pass's first op and its target register. Its
+pattern travels in the ordinary tag (set, index, source, row and column). The
+datapath registers are these:
 
 .. list-table::
    :header-rows: 1
@@ -419,6 +427,16 @@ polarity. The datapath registers are these:
    * - step count
      - log2(depth + 1)
      - steps issued in the current pass
+   * - resting pattern
+     - 16
+     - set, index and source of the last write of the last pass with a write
+       that we completed; solid D at launch
+   * - written, last source
+     - 1 + 2
+     - we have written in the current pass, and the source of our last write
+   * - ``restore_need``
+     - 1
+     - some word holds a pattern other than solid D
 
 The three signature registers are ``cmb_misr`` instances with the type's
 ``sig_poly`` and ``sig_seed``. The first lead read of a pass compresses into
@@ -426,12 +444,50 @@ the seed instead of the register (the ``restart`` input), so a pass needs no
 load cycle and the register of the previous pass stays readable until the
 new pass's first word arrives.
 
+Patterns after an ABORT
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every word holds c XOR the pattern of the last write we made there. We keep
+the pattern that our words rest under between passes, and the pattern of the
+current pass's last write, which is (current set, current index, last source).
+Each write of a pass we take part in sets ``written`` and the last source. The
+final op of the pass moves that pattern into the resting pattern and clears
+``written``, so only a pass cut short by ABORT leaves ``written`` set. Then
+the steps already issued hold the pass's last write pattern (P1) and the
+others the resting pattern (P0). A collar that sat the pass out, by its class
+or because the iteration is past its own count, never writes in it and keeps
+P0 everywhere.
+
+``restore_need`` is registered from these: the resting pattern is not solid,
+or ``written`` is set and P1 is not solid. A pattern is solid when it is zero
+at every word of our type, that is set 0, or level 0 of sets 4 to 9, or a
+level beyond the set's range for our width (above ceil(log2 B) for sets 4 and
+8, above 1, 3 and B for sets 5, 6 and 9, and 7). The inverse sources are never
+solid, and neither are sets 1 and 3, nor set 2 unless the type has one row.
+For select 14 on tg the loop's last iteration writes level 4 of set 4, which
+is beyond the range at B = 8, so a completed run leaves the flag low.
+
+In the restore pass the descriptor is that of the aborted pass, so the current
+set and index are those of P1 again. A restore read takes P1 when the op
+word's ``written`` bit is set and we have written in the aborted pass, and P0
+otherwise, and its tag carries that pattern to the capture. The restore
+write's pattern is forced to zero, so it drives the captured c. The pass's
+final op sets the resting pattern to solid D and clears ``written``, which
+drops the flag. The front decides take-part for a restore pass from the flag
+alone, so a collar whose words all hold solid D issues nothing in it.
+
 Timing at the word
 ~~~~~~~~~~~~~~~~~~
 
-Both timing paths of the datapath are one XOR and a mux: from ``mem.rd_data``
-to the content register, and from the content register to the macro input
-register. The context leaves G = L + 1 idle cycles before the first write of
+Both timing paths of the datapath are one XOR and a mux beside a generator:
+from ``mem.rd_data`` to the content register, where the expected-data
+generator runs from registered tags in parallel with the macro's read, and
+from the content register to the macro input register, where the write
+generator runs from the op register and the current pass. With
+``make synth-unit SYN_LIST=rtl/tb_deep.f UNIT=cmb_collar PARAMS=TYPE=0``
+(spad, B = 144) the read data inputs keep 842.6 ps of slack and every path
+of the collar outside its kept units 543.0 ps, against the unit's worst of
+353.5 ps in the analyzer. The context leaves G = L + 1 idle cycles before the first write of
 an element at each word, which is exactly what the second path needs. For
 example, on th (L = 3, G = 4) under an element (rD, w not D, r not D), with
 the lead read at the collar input in cycle t:
@@ -534,9 +590,11 @@ Flops per type
 ~~~~~~~~~~~~~~
 
 Counted from the RTL: four words of B bits (content, UP, DOWN, E), the step
-count, a five-bit lead tag per read-pipe stage, L + 3 bits of compare delay,
-and about 60 bits of pass, verdict and record state, including up to 32 bits
-of difference. The fail queue of these types is one entry (63 bits) deeper.
+count, a four-bit lead tag per read-pipe stage, L + 3 bits of compare delay,
+about 60 bits of pass, verdict and record state, including up to 32 bits of
+difference, and 20 bits of patterns (resting pattern, ``written``, last
+source, ``restore_need``). The fail queue of these types is one entry (63
+bits) deeper.
 
 .. list-table::
    :header-rows: 1
@@ -548,31 +606,31 @@ of difference. The fail queue of these types is one entry (63 bits) deeper.
    * - spad
      - 144
      - 2
-     - 670
+     - 687
    * - cache
      - 64
      - 3
-     - 357
+     - 373
    * - buf
      - 128
      - 2
-     - 604
+     - 621
    * - fifo
      - 72
      - 1
-     - 375
+     - 393
    * - tf
      - 16
      - 1
-     - 129
+     - 147
    * - tg
      - 8
      - 2
-     - 94
+     - 111
    * - th
      - 12
      - 3
-     - 120
+     - 136
 
 Request and grant
 -----------------
@@ -753,7 +811,13 @@ Assertions
      - a transparent lead read at the pins has no result L + 3 cycles later
    * - ``a_tran_write``
      - a transparent write drives the checker's own copy of c XOR x with
-       every byte enabled
+       every byte enabled, x taken from the collar's write generator and c
+       from the read data XOR the expected-data generator at the lead read
+   * - ``a_restore_write``
+     - a restore write drives the checker's copy of c, with every byte
+       enabled
+   * - ``a_restore_needed``
+     - no op issues in a restore pass unless ``restore_need`` is set
    * - ``a_passthrough``, ``a_read_data``
      - functional mode passes the bus through, and read data always
    * - ``a_busy_accept``, ``a_busy_read``, ``a_busy_write``
@@ -808,9 +872,12 @@ paired read sees, it checks for exactly one fail entry, with the cell's
 address, ``paired`` set and the write's op index.
 
 ``collar_tran`` (tg) and ``collar_tran_th`` (th, L = 3) drive the op streams
-of selects 12 and 13 as a context does: descriptors inside the previous pass,
-passes back to back, the write gap G before each element's first write at
-every word. The memory model starts from random content. On a good memory
+of selects 12 to 14 and of a program of P sources and fixed levels of sets 4
+to 9 as a context does: descriptors inside the previous pass, passes back to
+back, the write gap G before each element's first write at every word. The
+memory model starts from random content. Every write at the pins is checked
+against the start content XOR the background of its own source, which the
+bench computes from the specification's table. On a good memory
 the bench checks that no record or FAIL appears and that every word ends at
 its start value. With one stuck bit it checks FAIL, read records in full-log
 mode, exactly one read record in first-fail mode, none in go/no-go, and every
@@ -820,9 +887,15 @@ later ones. ``collar_grant`` runs a tg collar in INFIELD mode against a stale
 grant, a grant 40 cycles late, no grant (timeout), a grant dropped while the
 macro is held, an ABORT while waiting, and INFIELD clear, and checks the
 request, the take and the release to the cycle, the result flags, TESTED and
-the number of grant events. The bench does not cover a transparent ABORT
-with its restore pass, which the top-level transparent tests exercise. The
-top-level tests run the collar with these assertions on.
+the number of grant events. For the ABORT, ``collar_tran`` cuts the program
+short inside a writing pass, at its last step, between passes, in a read-only
+pass, in each iteration of select 14's loop and in every element of the
+pattern program (30 cases on tg, 24 on th), and appends the restore pass a
+context would send. It checks ``restore_need`` against the words at the pins
+(some word differs from its start value), no read or write at the pins in a
+restore pass that the collar does not need, no record or FAIL, the flag low
+afterwards and every word back at its start value. The top-level tests run
+the collar with these assertions on.
 
 ``cmb_cover_collar`` (``dv/checkers/cmb_cover.sv``) holds three covers on
 two-port types: ``c_paired_read_issued``, ``c_paired_read_edge_skip`` (a

@@ -20,7 +20,7 @@ The modules are:
        test-enable registers, the readback mux and the group fail flag
    * - ``cmb_group_seq``
      - four contexts, the program-port arbiter and the input registers for
-       hold, abort and the collars' busy and test-mode flags
+       hold, abort and the collars' busy, test-mode and restore flags
    * - ``cmb_seq_context``
      - one context: the pass queue, the op issuer and the context state
    * - ``cmb_seq_walker``
@@ -29,8 +29,8 @@ The modules are:
    * - ``cmb_seq_grant``
      - the grant wait of a context in INFIELD mode and its grant deadline
    * - ``cmb_seq_restore``
-     - the ABORT of a transparent run in a context: the polarity of the batch's
-       words, the end of the current step and the restore pass
+     - the ABORT of a transparent run in a context: the end of the current
+       step, the decision from the collars' restore flags and the restore pass
    * - ``cmb_seq_pkg``
      - the planned pass (``pass_t``) and its field widths, shared by the
        context and its walker
@@ -497,9 +497,13 @@ inside a step of a started pass with a write, so it finishes that step and
 then stops at a step boundary. In any other pass, in a delay or between
 passes it stops at once.
 
-The restore logic follows the polarity of the batch's words. It is D at
-launch and takes the last write source of every pass with a write when that
-pass pops. Where the context stopped decides the restore pass:
+The context does not follow the patterns of the words. Each transparent-capable
+collar keeps its own (see doc/collar.rst) and reports ``restore_need``, a
+register that is high while any of its words is left under a pattern other
+than solid D. ``cmb_group_seq`` registers the flags with the busy flags, and
+the context ORs those of its batch. Once it has stopped, the context waits
+until its last op has settled in the collars (the same four quiet cycles that
+the drain uses) and then decides:
 
 .. list-table::
    :header-rows: 1
@@ -509,23 +513,40 @@ pass pops. Where the context stopped decides the restore pass:
    * - before the batch's first op
      - none
    * - at step p of a pass with a write
-     - in the pass's order, reading under the pass's last write source (P1)
-       below step p and under the polarity (P0) from p on, unless both are D
+     - in the pass's order, with the reads of steps 0 to p - 1 marked
+       ``written``
    * - after the last step of such a pass
-     - in the pass's order, reading under the new polarity, unless it is D
+     - in the pass's order, no read marked
    * - elsewhere
-     - in up order, reading under the polarity, unless it is D
+     - in up order, no read marked
+
+In every case the restore pass runs only when the OR of the batch's flags is
+high, and otherwise the context stops at once. Four quiet cycles are enough
+because the op word reaches the collar's op register in two cycles, the
+collar's pattern registers in the third and its flag in the fourth, and
+``cmb_group_seq`` adds its input register. The restore pass therefore starts
+a few cycles later than it did when the context kept a polarity of its own,
+with the same ops.
 
 The restore pass is a planned pass of two ops per step, a read and a write of
 D, over the depth of the batch, with the write gap before the write. Its
 descriptor carries ``restore`` set and ``signature`` clear and the other
-fields of the last pass that started. The context empties the queue in the
-cycle it decides, loads the restore pass as its head in the next, and paces
-its descriptor as for any pass. The read source switches from P1 to P0 at the
-op word, at the first read of step p. When the restore pass pops, or when no
-restore is needed, the context stops and drains as after an ordinary abort.
-For example, an ABORT at step 5 of a tf batch under up(rD, w¬D, r¬D) gives a
-restore pass up(r¬D, wD) at steps 0 to 5 and up(rD, wD) at steps 6 to 31.
+fields of the last pass that issued, so a collar reloads the same background
+set and index at its start. A collar takes part in it when its own flag is
+set, whatever the element's class or iteration. The context empties the queue
+in the cycle it decides, loads the restore pass as its head in the next, and
+paces its descriptor as for any pass. Both ops carry source D. The op word's
+``written`` bit is set on the reads of the steps below p, and each collar
+picks the pattern of its read from it: the pass's last write pattern where
+the bit is set and the collar has written in the aborted pass, its resting
+pattern otherwise. When the restore pass pops, or when no restore is needed,
+the context stops and drains as after an ordinary abort.
+
+For example, take select 14 on a tg batch with an ABORT during step 9 of the
+loop's iteration 2. The context finishes step 9, so p = 10, waits for the
+flags and sends the restore pass up(rD, wD) with ``written`` set on the reads
+of steps 0 to 9. The collars read those words under pattern 3 of set 4 and
+the others under pattern 2, their resting pattern, and write c everywhere.
 
 Reset
 -----
@@ -649,13 +670,20 @@ exactly G idle cycles before the first write of each step, at least G under a
 hold, and no other bubble inside a pass. It also checks that no op goes out
 while a collar of the batch waits for its grant, that a restore pass never
 stops except in its gap whatever the holds, and that its ops follow the rule
-above, from its own model of the polarity. Every transparent run must end with
-the model's words under D. ``cmb_seq_context_checker`` holds the lead flag to
+above: a read with ``written`` exactly below the stop step, then a write of
+D. A restore pass runs only when a collar of the batch has its flag set, and
+every transparent batch ends with no flag set. ``cmb_seq_context_checker`` holds the lead flag to
 the op index and repeat count. The directed unit test ``group_seq_transparent``
 (dv/unit/group) runs ``cmb_group_seq`` with a program store and collar models:
 an ordinary run, transparent March C- with verify reads on tf (G = 2) and th
 (G = 4), a grant after six cycles, no grant with GRANT_TIMEOUT 0 and 25, and
 ABORT in a signature pass, at 16 points across the writing elements (some
-under PAUSE) and in a retention delay. Its own monitor checks the gap before
-every write, the lead bit, that every read names its word's polarity, and
-that every word ends under D.
+under PAUSE) and in a retention delay. It also runs select 14's uCFst loop on
+tf (five iterations) whole and with 12 ABORTs spread over the iterations, the
+same loop on th (which sits it out), and a program of P sources and fixed
+levels of sets 4 and 6 with 10 ABORTs. Its own monitor keeps the pattern
+(set, level, inverse) of every word, checks that every read of a march pass
+names its word's pattern, that a restore read carries ``written`` exactly when
+its word was written in the aborted pass, and that every word ends at solid D.
+Its collar models raise their restore flag from these words, with the delay
+of a real collar.

@@ -3067,6 +3067,11 @@ Each context drives one op word per cycle to the collars of its batch.
      - byte-mask flag
    * - op_index
      - op position within the element, for the log
+   * - written
+     - only on the read of a restore pass: the step lies below the stop step
+       p of the aborted pass, so a collar that has written in that pass reads
+       the word under the pass's last write pattern (P1), and under its
+       resting pattern otherwise
 
 Element descriptor
 ~~~~~~~~~~~~~~~~~~
@@ -3078,7 +3083,12 @@ whether the element is in a loop, the order (either resolved to up), walk,
 complement, background set, index mode and index, intra-word class and class
 invert, loop count mode and count, whether any op has the byte-mask flag, the
 mask pattern, the signature flag, the pair field and pair source, and the
-restore flag, which marks the restore pass of a transparent ABORT. The
+restore flag, which marks the restore pass of a transparent ABORT. The restore
+pass carries the fields of the last pass that issued, with its order resolved
+as in "ABORT and restore", the signature flag clear and the restore flag set,
+so every collar works out the same background set and index as in that pass.
+A collar takes part in a restore pass exactly when its own ``restore_need``
+is set, whatever the element's class and iteration. Otherwise the
 take-part rule of "Element passes" is one function in ``cmb_pkg``
 (``elem_takes_part``) that the collars, the contexts and the scheduler's pass
 at START all call. The collar decides from it and its own type whether it
@@ -3126,6 +3136,12 @@ new signals are these:
    * - ``mem_req``, ``mem_grant``
      - collar ports
      - the memory's request and grant (see "Request and grant")
+   * - ``restore_need``
+     - ``cmb_op_if``, collar to group
+     - register, high while some word of a transparent-capable collar holds
+       a pattern other than solid D at its width (0 on other collars); the
+       group registers it and each context ORs the flags of its batch to
+       decide on the restore pass
 
 ``result_t`` gains ``grant_timeout`` and ``grant_lost``, which the results
 window shows in RESULT_STATUS.

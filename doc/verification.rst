@@ -1738,10 +1738,18 @@ reached it in any test of the coverage run.
      - a collar launched in INFIELD mode waits with its request low while a
        stale grant is high, times out, and sees its grant fall while it holds
        the macro
-   * - ``c_restore_pass``, ``c_restore_split``
-     - a context loads the restore pass of a transparent ABORT, and one
-       restore pass switches from the passed to the unreached polarity at
-       the stop step
+   * - ``c_tran_write_pattern``, ``c_tran_lead_previous``
+     - a transparent write under a pattern other than solid, and a lead read
+       of a march pass under a P or not P source
+   * - ``c_tran_restore_latest``, ``c_tran_restore_resting``,
+       ``c_tran_restore_sit_out``
+     - a collar reads a restore word under the aborted pass's last write
+       pattern, reads one under its resting pattern, and sits out a restore
+       pass because its restore flag is low
+   * - ``c_restore_pass``, ``c_restore_split``, ``c_restore_split_loop``
+     - a context loads the restore pass of a transparent ABORT, one restore
+       pass drops the ``written`` mark at the stop step, and one does so in a
+       pass of a loop element
    * - ``c_timer_run``, ``c_timer_overrun``
      - a PERIOD expiry starts a run, and one is an overrun
    * - ``c_down_complement_buf``, ``c_down_complement_tb``

@@ -13,3 +13,5 @@ cmb_fuse_checker.sv
 cmb_diag_checker.sv
 cmb_grant_checker.sv
 cmb_cover.sv
+cmb_cover_tran.sv
+cmb_cover_restore.sv

@@ -21,6 +21,7 @@
 ../../checkers/cmb_addr_gen_checker.sv
 ../../checkers/cmb_collar_checker.sv
 ../../checkers/cmb_rom_collar_checker.sv
+../../checkers/cmb_cover_tran.sv
 tb_collar_take_part.sv
 tb_collar_pair.sv
 tb_collar_tran.sv

@@ -10,4 +10,5 @@ cmb_cfg_pkg.sv
 ../../checkers/cmb_reset_seen.sv
 ../../checkers/cmb_seq_context_checker.sv
 ../../checkers/cmb_group_checker.sv
+../../checkers/cmb_cover_restore.sv
 tb_seq_transparent.sv

@@ -222,7 +222,7 @@ module tb_seq_transparent;
     if (ctx_done[0]) done_cycle = cycle;
     if (hold != '0) hold_seen = 1'b1;
     if (ctx_desc_valid[0]) pending_desc = ctx_desc[0];
-    if (ctx_op[0].valid) begin
+    if (rst_n && ctx_op[0].valid) begin
       int addr;
       if (first_op_cycle < 0) first_op_cycle = cycle;
       if (ctx_op[0].first) begin
