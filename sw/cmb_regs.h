@@ -114,6 +114,7 @@
 #define CMB_PROG_SEL_TWO_PORT       11u
 #define CMB_PROG_SEL_TRANS_CM       12u
 #define CMB_PROG_SEL_TRANS_LR       13u
+#define CMB_PROG_SEL_TRANS_UCF      14u
 
 /* PERIOD in units of CMB_PERIOD_UNIT cycles, 0 off; a write restarts the
    count. An expiry starts a run when BUSY, FUSE_BUSY, IRQ_STATUS.DONE,

@@ -775,7 +775,8 @@ package cmb_pkg;
   localparam logic [PROG_SEL_W-1:0] PROG_TWO_PORT = 4'd11;
   localparam logic [PROG_SEL_W-1:0] PROG_TRANS_CM = 4'd12;
   localparam logic [PROG_SEL_W-1:0] PROG_TRANS_LR = 4'd13;
-  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TRANS_LR;
+  localparam logic [PROG_SEL_W-1:0] PROG_TRANS_UCF = 4'd14;
+  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TRANS_UCF;
 
   // A ROM's signature record carries an element index that no program reaches
   localparam logic [ELEM_IDX_W-1:0] SIG_RECORD_ELEM = '1;

@@ -1,6 +1,6 @@
 // Built-in march programs as a constant table of elements: MATS+, March C-, March LR, their
 // word-oriented conversions, the ROM signature test, the inter-port test of two-port memories and
-// transparent March C- and March LR, each closed by an END element. An index past a program's end
+// transparent March C-, March LR and March C- with uCFst, each closed by an END element. An index past a program's end
 // reads END, and a select with no program reads a reserved-kind element that the check refuses.
 module cmb_prog_rom
   import cmb_pkg::*;
@@ -15,7 +15,11 @@ module cmb_prog_rom
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
 
   // Elements used per program, END included
-  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10, 3, 19, 8, 8};
+  localparam int unsigned LENGTH[NUM_PROGS] = '{4, 7, 7, 10, 8, 8, 8, 8, 10, 3, 19, 8, 8, 9};
+
+  // Writing elements 2 to 5 of transparent March C- that end with a verify read, bit 0 for
+  // element 2
+  localparam logic [3:0] VERIFY_READS = 4'b1001;
 
   // Neighbour relations of the inter-port test in program order, and the data each paired read
   // expects in the four March C- steps. A neighbour the walk has not reached still holds the
@@ -131,6 +135,29 @@ module cmb_prog_rom
     elem_t result;
     result = march(order, 4'd1, seq(R_D));
     result.signature = 1'b1;
+    return result;
+  endfunction
+
+  // Transparent March C-, elements 0 to 6 of selects 12 and 14
+  function automatic elem_t trans_cm(input int unsigned position);
+    elem_t result;
+    case (position)
+      0: result = signature(ORDER_UP);
+      1: result = signature(ORDER_DOWN);
+      2: result = march(ORDER_UP, 4'd2, seq(R_D, W_ND));
+      3: result = march(ORDER_UP, 4'd2, seq(R_ND, W_D));
+      4: result = march(ORDER_DOWN, 4'd2, seq(R_D, W_ND));
+      5: result = march(ORDER_DOWN, 4'd2, seq(R_ND, W_D));
+      6: result = march(ORDER_EITHER, 4'd1, seq(R_D));
+      default: result = end_elem();
+    endcase
+
+    // Verify read of the value just written
+    if ((position >= 2) && (position <= 5) && VERIFY_READS[position-2]) begin
+      result.op_count = 4'd3;
+      result.ops[2] = result.ops[1];
+      result.ops[2].write = 1'b0;
+    end
     return result;
   endfunction
 
@@ -328,18 +355,7 @@ module cmb_prog_rom
       end
 
       // Transparent March C- with verify reads
-      11: begin
-        case (position)
-          0: result = signature(ORDER_UP);
-          1: result = signature(ORDER_DOWN);
-          2: result = march(ORDER_UP, 4'd3, seq(R_D, W_ND, R_ND));
-          3: result = march(ORDER_UP, 4'd3, seq(R_ND, W_D, R_D));
-          4: result = march(ORDER_DOWN, 4'd3, seq(R_D, W_ND, R_ND));
-          5: result = march(ORDER_DOWN, 4'd3, seq(R_ND, W_D, R_D));
-          6: result = march(ORDER_EITHER, 4'd1, seq(R_D));
-          default: result = end_elem();
-        endcase
-      end
+      11: result = trans_cm(position);
 
       // Transparent March LR
       12: begin
@@ -352,6 +368,29 @@ module cmb_prog_rom
           5: result = march(ORDER_UP, 4'd4, seq(R_D, W_ND, R_ND, W_D));
           6: result = march(ORDER_EITHER, 4'd1, seq(R_D));
           default: result = end_elem();
+        endcase
+      end
+
+      // Transparent March C- with the uCFst levels in one loop
+      13: begin
+        case (position)
+          7:
+          result = looped(
+              word(
+                  march(
+                      ORDER_EITHER, 4'd5, seq(R_P, W_ND, R_ND, W_D, R_D)
+                  ),
+                  BG_UCFST,
+                  BGM_LOOP,
+                  1,
+                  INTRA_UNRESTRICTED
+              ),
+              1'b1,
+              1'b1,
+              LOOP_LOG2B,
+              1
+          );
+          default: result = trans_cm(position);
         endcase
       end
 
