@@ -91,7 +91,7 @@ module cmb_prog_store_checker
     // Every march element of the ROM signature program is a signature element, the transparent
     // programs open with two, and no other built-in program holds one
     assign sig_at[p] = (prog_sel == PROG_ROM_SIG) ||
-        (((prog_sel == PROG_TRANS_CM) || (prog_sel == PROG_TRANS_LR)) && (port_index[p] < 2));
+        ((prog_sel inside {PROG_TRANS_CM, PROG_TRANS_LR, PROG_TRANS_UCF}) && (port_index[p] < 2));
 
     signature_rom_program :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -140,7 +140,7 @@ module cmb_sched_checker
       golden_q <= start && (prog_sel == PROG_ROM_SIG);
       transparent_q <= start && transparent;
       mode_bad_q <= start && ((repair_mode && (transparent || infield)) || (!transparent &&
-          ((prog_sel == PROG_TRANS_CM) || (prog_sel == PROG_TRANS_LR))) ||
+          (prog_sel inside {PROG_TRANS_CM, PROG_TRANS_LR, PROG_TRANS_UCF})) ||
           (transparent && ((mem_enable & opaque) != '0)));
     end else if (prog_rsp_valid && !end_seen) begin
       if (prog_rsp_elem.kind == KIND_END) end_seen <= 1'b1;

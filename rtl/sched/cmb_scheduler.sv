@@ -230,7 +230,7 @@ module cmb_scheduler
             budget_q <= ctrl.budget;
             golden_q <= (ctrl.prog_sel == PROG_ROM_SIG);
             mode_bad <= (ctrl.repair_mode && (ctrl.transparent || ctrl.infield)) ||
-                (((ctrl.prog_sel == PROG_TRANS_CM) || (ctrl.prog_sel == PROG_TRANS_LR)) &&
+                ((ctrl.prog_sel inside {PROG_TRANS_CM, PROG_TRANS_LR, PROG_TRANS_UCF}) &&
                  !ctrl.transparent) ||
                 (ctrl.transparent && ((ctrl.mem_enable & OPAQUE_SRAMS) != '0));
           end
