@@ -26,6 +26,7 @@ access/cmb_regs_control.sv
 access/cmb_regs.sv
 prog/cmb_prog_rom.sv
 prog/cmb_prog_store.sv
+sched/cmb_prog_pattern.sv
 sched/cmb_prog_check.sv
 sched/cmb_sched_plan.sv
 sched/cmb_sched_launch.sv

@@ -778,6 +778,16 @@ package cmb_pkg;
   localparam logic [PROG_SEL_W-1:0] PROG_TRANS_UCF = 4'd14;
   localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TRANS_UCF;
 
+  // Pattern that the transparent program check keeps for one organization. Set 8 is stored as
+  // set 4, sets 1 to 3 carry no level, and every all-zero pattern is set 0. A relative level
+  // stands for level + i in iteration i and may be -1 (P at loop index 0).
+  typedef struct packed {
+    bg_set_e                    set;
+    logic                       relative;
+    logic signed [BG_INDEX_W:0] level;
+    logic                       inverse;
+  } pattern_t;
+
   // A ROM's signature record carries an element index that no program reaches
   localparam logic [ELEM_IDX_W-1:0] SIG_RECORD_ELEM = '1;
 

@@ -2,7 +2,9 @@
 // into a short record as it arrives, refused if its own fields break a rule, and queued
 // in program order. The plan takes the records from the queue head, where the rules on an
 // element's place in the program are checked against the state carried from the elements
-// taken before it, and the first error or END is kept until the next START.
+// taken before it, and the first error or END is kept until the next START. In transparent mode
+// the record also carries the patterns of the element's first read and last write, which
+// cmb_prog_pattern follows through the program.
 module cmb_prog_check
   import cmb_pkg::*;
 #(
@@ -42,6 +44,15 @@ module cmb_prog_check
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
 
+  // Loop count of a loop-begin element, as the pattern check needs it after the loop
+  typedef struct packed {
+    loop_mode_e        mode;
+    logic signed [3:0] reach_2;
+    logic signed [3:0] reach_3;
+    logic signed [3:0] reach_5;
+    logic [7:0]        count;
+  } after_t;
+
   // Decoded element, as kept in the queue
   typedef struct packed {
     logic        bad;
@@ -61,8 +72,13 @@ module cmb_prog_check
     walk_e       walk;
     logic        down;
     logic        first_read;
-    logic        first_src;
-    logic        last_write_src;
+    logic [2:0]  orgs;
+    pattern_t    read_start;
+    pattern_t    read_open;
+    pattern_t    read_next;
+    pattern_t    write_start;
+    pattern_t    write_open;
+    after_t      after;
     logic [3:0]  plain_ops;
     logic [3:0]  hammer_ops;
     logic [7:0]  hammer_count;
@@ -70,7 +86,7 @@ module cmb_prog_check
     logic [3:0]  delay_shift;
   } elem_info_t;
 
-  // State carried from element to element. The polarity is 1 for not D.
+  // State carried from element to element
   typedef struct packed {
     logic  loop_open;
     logic  march_seen;
@@ -78,8 +94,44 @@ module cmb_prog_check
     logic  plain_seen;
     logic  sig_up;
     logic  sig_down;
-    logic  polarity;
   } order_t;
+
+  // Pattern named by a source at the element's index, at loop index 0 or with the loop index left
+  // open, brought to the form in which equal patterns compare equal
+  function automatic pattern_t pattern_of(input bg_set_e set, input bg_mode_e mode,
+                                          input logic [BG_INDEX_W-1:0] index, input src_e src,
+                                          input logic open);
+    pattern_t result;
+    logic     previous;
+    previous = src[1];
+    result.set = (set == BG_UCFDST) ? BG_UCFST : set;
+    result.inverse = src[0];
+    result.relative = open && (mode == BGM_LOOP);
+    if (result.relative) begin
+      result.level = $signed({1'b0, index}) - $signed((BG_INDEX_W + 1)'(previous));
+    end else if (previous && (index != '0)) begin
+      result.level = $signed({1'b0, index - BG_INDEX_W'(1)});
+    end else begin
+      result.level = $signed({1'b0, index});
+    end
+
+    if (result.set inside {BG_CHECKER, BG_ROW_STRIPE, BG_COL_STRIPE}) begin
+      result.relative = 1'b0;
+      result.level = '0;
+    end else if ((result.set == BG_SOLID) || (!result.relative && ((result.level == '0) ||
+                 ((result.set == BG_RCFST) && (result.level > 1)) ||
+                 ((result.set inside {BG_CRCFST, BG_CRCFDST}) && (result.level > 3))))) begin
+      result.set = BG_SOLID;
+      result.relative = 1'b0;
+      result.level = '0;
+    end
+    return result;
+  endfunction
+
+  // Threshold t such that level + count >= k holds exactly when level >= t, for levels of -1 up
+  function automatic logic signed [3:0] reach(input logic [7:0] count, input int unsigned k);
+    return (count > 8'(k)) ? -4'sd1 : 4'(k - int'(count));
+  endfunction
 
   // The mask pattern and pair source are the group's own fields, so the check leaves them
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,15 +141,15 @@ module cmb_prog_check
     logic       any_write;
     logic       masked_write;
     logic       pair_bad;
-    logic       pattern_src;
     logic       sig_src_bad;
     logic       trans_bad;
+    src_e       write_src;
     info = '0;
     sig_bad = 1'b0;
     any_write = 1'b0;
     masked_write = 1'b0;
-    pattern_src = 1'b0;
     sig_src_bad = 1'b0;
+    write_src = SRC_D;
     info.is_march = (elem.kind == KIND_MARCH);
     info.is_delay = (elem.kind == KIND_DELAY);
     info.is_end = (elem.kind == KIND_END);
@@ -114,17 +166,15 @@ module cmb_prog_check
       info.walk = elem.walk;
       info.down = (elem.order == ORDER_DOWN);
       info.first_read = !elem.ops[0].write;
-      info.first_src = elem.ops[0].src[0];
       for (int k = 0; k < MAX_OPS; k++) begin
         if (k < int'(elem.op_count)) begin
           info.has_mask = info.has_mask | elem.ops[k].mask;
           sig_bad = sig_bad | elem.ops[k].write | elem.ops[k].hammer | elem.ops[k].mask;
           any_write = any_write | elem.ops[k].write;
           masked_write = masked_write | (elem.ops[k].write & elem.ops[k].mask);
-          pattern_src = pattern_src | elem.ops[k].src[1];
           sig_src_bad = sig_src_bad | (elem.ops[k].src != SRC_D);
           if (elem.ops[k].write) begin
-            info.last_write_src = elem.ops[k].src[0];
+            write_src = elem.ops[k].src;
           end
           if (elem.ops[k].hammer) begin
             info.hammer_ops = info.hammer_ops + 4'd1;
@@ -140,11 +190,31 @@ module cmb_prog_check
       info.paired_write = (elem.pair != PAIR_OFF) && any_write;
       info.has_write = any_write;
 
-      // Transparent mode: solid background, no loop, no pattern source, no mask, no pairing
-      trans_bad = elem.loop_begin || elem.loop_end || pattern_src || info.has_mask ||
-          (elem.bg_set != BG_SOLID) || (elem.bg_mode != BGM_FIXED) || (elem.bg_index != '0) ||
-          (elem.intra != INTRA_ALL) || elem.intra_invert || elem.complement ||
-          (elem.pair != PAIR_OFF) || (elem.signature && sig_src_bad);
+      // Organizations that take part: adjacent, interleaved, sub-array
+      info.orgs[0] = !elem.intra_invert;
+      info.orgs[1] = (elem.intra inside {INTRA_ALL, INTRA_UNRESTRICTED}) ^ elem.intra_invert;
+      info.orgs[2] = (elem.intra == INTRA_ALL) ^ elem.intra_invert;
+
+      // Patterns of the first read and the last write
+      info.read_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, elem.ops[0].src, 1'b0);
+      info.read_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, elem.ops[0].src, 1'b1);
+      info.read_next = info.read_open;
+      if (info.read_open.relative) begin
+        info.read_next.level = info.read_open.level + 1;
+      end
+      info.write_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b0);
+      info.write_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b1);
+      info.after.mode = elem.loop_mode;
+      info.after.count = elem.loop_count;
+      info.after.reach_2 = reach(elem.loop_count, 2);
+      info.after.reach_3 = reach(elem.loop_count, 3);
+      info.after.reach_5 = reach(elem.loop_count, 5);
+
+      // Transparent mode: no mask, complement, pairing or last-level index, and signature
+      // elements read solid D outside loops
+      trans_bad = info.has_mask || elem.complement || (elem.pair != PAIR_OFF) ||
+          (elem.bg_mode == BGM_LAST) || (elem.signature && (sig_src_bad ||
+          elem.loop_begin || elem.loop_end || (elem.bg_set != BG_SOLID)));
 
       if ((elem.order == ORDER_RSVD) || (elem.bg_mode == BGM_RSVD) || (elem.intra == INTRA_RSVD) ||
           (elem.loop_mode == LOOP_RSVD) || (elem.bg_set > BG_CRCFDST) || (elem.op_count == 4'd0) ||
@@ -179,8 +249,7 @@ module cmb_prog_check
         bad = 1'b1;
       end
 
-      // Transparent mode: one walk, predictions first, each element opens with a read of the
-      // polarity the word holds
+      // Transparent mode: one walk, and the predictions of every order come first
       if (order.march_seen && (info.walk != order.walk)) begin
         trans_bad = 1'b1;
       end
@@ -190,15 +259,9 @@ module cmb_prog_check
       if (!info.signature && !(info.down ? order.sig_down : order.sig_up)) begin
         trans_bad = 1'b1;
       end
-      if (!info.signature && !(info.first_read && (info.first_src == order.polarity))) begin
-        trans_bad = 1'b1;
-      end
     end
     if (info.is_end && order.loop_open) begin
       bad = 1'b1;
-    end
-    if (info.is_end && order.polarity) begin
-      trans_bad = 1'b1;
     end
     return bad || (transparent_mode && trans_bad);
   endfunction
@@ -217,9 +280,6 @@ module cmb_prog_check
         next.sig_down = order.sig_down || info.down;
       end else begin
         next.plain_seen = 1'b1;
-        if (info.has_write) begin
-          next.polarity = info.last_write_src;
-        end
       end
     end
     return next;
@@ -231,6 +291,8 @@ module cmb_prog_check
   logic       [INDEX_W-1:0] queue_tail;
   elem_info_t               head;
   order_t                   order;
+  logic                     take;
+  logic                     pattern_bad;
   logic       [        7:0] hammer_repeat;
 
   // Queue of decoded elements
@@ -263,7 +325,34 @@ module cmb_prog_check
   end
 
   // Check at the queue head
-  assign head_err = head.bad || order_bad(head, order, transparent);
+  assign head_err = head.bad || order_bad(head, order, transparent) || (transparent && pattern_bad);
+  assign take = pop && !head_err;
+
+  cmb_prog_pattern u_pattern (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .take       (take),
+      .march      (head.is_march && !head.signature),
+      .is_end     (head.is_end),
+      .in_loop    (head_in_loop),
+      .loop_begin (head.loop_begin),
+      .loop_end   (head.loop_end),
+      .orgs       (head.orgs),
+      .first_read (head.first_read),
+      .has_write  (head.has_write),
+      .read_start (head.read_start),
+      .read_open  (head.read_open),
+      .read_next  (head.read_next),
+      .write_start(head.write_start),
+      .write_open (head.write_open),
+      .after_mode (head.after.mode),
+      .after_count(head.after.count),
+      .reach_2    (head.after.reach_2),
+      .reach_3    (head.after.reach_3),
+      .reach_5    (head.after.reach_5),
+      .bad        (pattern_bad)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -4,6 +4,7 @@
 ../../../rtl/if/cmb_ctrl_if.sv
 ../../../rtl/if/cmb_prog_if.sv
 ../../../rtl/if/cmb_launch_if.sv
+../../../rtl/sched/cmb_prog_pattern.sv
 ../../../rtl/sched/cmb_prog_check.sv
 ../../../rtl/sched/cmb_sched_plan.sv
 ../../../rtl/sched/cmb_sched_launch.sv
