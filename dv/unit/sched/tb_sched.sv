@@ -43,9 +43,9 @@ module tb_sched;
 
   // Programs: 0 is the RAM, 1 MATS+, 2 March C-, 3 a single write element
   // that only this testbench's store holds, 10 the ROM signature program,
-  // 11 the two-port program, 12 and 13 transparent March C- and March LR.
-  // Selects 4 to 9 hold END alone here.
-  localparam int unsigned PROGS = 14;
+  // 11 the two-port program, 12 to 14 transparent March C-, March LR and
+  // March C- with uCFst. Selects 4 to 9 hold END alone here.
+  localparam int unsigned PROGS = 15;
   localparam int unsigned ROM_ELEMS = 20;
   elem_t ram_prog [RAM_LEN];
   elem_t rom_prog [PROGS][ROM_ELEMS];
@@ -107,7 +107,7 @@ module tb_sched;
   endfunction
 
   function automatic elem_t mk_march(order_e order, int unsigned count, op_t op0, op_t op1 = '0,
-                                     op_t op2 = '0, op_t op3 = '0);
+                                     op_t op2 = '0, op_t op3 = '0, op_t op4 = '0);
     elem_t elem;
     elem = '0;
     elem.kind = KIND_MARCH;
@@ -117,6 +117,7 @@ module tb_sched;
     elem.ops[1] = op1;
     elem.ops[2] = op2;
     elem.ops[3] = op3;
+    elem.ops[4] = op4;
     return elem;
   endfunction
 
@@ -150,7 +151,9 @@ module tb_sched;
   endfunction
 
   task automatic build_roms();
-    op_t w0, w1, r0, r1;
+    op_t         w0, w1, r0, r1;
+    int unsigned march_cm_selects[2];
+    march_cm_selects = '{PROG_TRANS_CM, PROG_TRANS_UCF};
     w0 = mk_op(1, SRC_D);
     w1 = mk_op(1, SRC_ND);
     r0 = mk_op(0, SRC_D);
@@ -198,21 +201,38 @@ module tb_sched;
     rom_len[PROG_TWO_PORT] = 19;
 
     // Transparent programs: the predictions, then the march without its first write
-    for (int p = PROG_TRANS_CM; p <= PROG_TRANS_LR; p++) begin
+    for (int p = PROG_TRANS_CM; p <= PROG_TRANS_UCF; p++) begin
       rom_prog[p][0] = mk_sig(ORDER_UP, 1, r0);
       rom_prog[p][1] = mk_sig(ORDER_DOWN, 1, r0);
       rom_prog[p][6] = mk_march(ORDER_EITHER, 1, r0);
       rom_prog[p][7] = mk_end();
       rom_len[p] = 8;
     end
-    rom_prog[PROG_TRANS_CM][2] = mk_march(ORDER_UP, 3, r0, w1, r1);
-    rom_prog[PROG_TRANS_CM][3] = mk_march(ORDER_UP, 3, r1, w0, r0);
-    rom_prog[PROG_TRANS_CM][4] = mk_march(ORDER_DOWN, 3, r0, w1, r1);
-    rom_prog[PROG_TRANS_CM][5] = mk_march(ORDER_DOWN, 3, r1, w0, r0);
+    foreach (march_cm_selects[k]) begin
+      int unsigned p;
+      p = march_cm_selects[k];
+      rom_prog[p][2] = mk_march(ORDER_UP, 3, r0, w1, r1);
+      rom_prog[p][3] = mk_march(ORDER_UP, 2, r1, w0);
+      rom_prog[p][4] = mk_march(ORDER_DOWN, 2, r0, w1);
+      rom_prog[p][5] = mk_march(ORDER_DOWN, 3, r1, w0, r0);
+    end
     rom_prog[PROG_TRANS_LR][2] = mk_march(ORDER_DOWN, 2, r0, w1);
     rom_prog[PROG_TRANS_LR][3] = mk_march(ORDER_UP, 4, r1, w0, r0, w1);
     rom_prog[PROG_TRANS_LR][4] = mk_march(ORDER_UP, 2, r1, w0);
     rom_prog[PROG_TRANS_LR][5] = mk_march(ORDER_UP, 4, r0, w1, r1, w0);
+
+    // The uCFst levels in one loop, sub-array types left out
+    rom_prog[PROG_TRANS_UCF][7] = mk_march(ORDER_EITHER, 5, mk_op(0, SRC_P), w1, r1, w0, r0);
+    rom_prog[PROG_TRANS_UCF][7].bg_set = BG_UCFST;
+    rom_prog[PROG_TRANS_UCF][7].bg_mode = BGM_LOOP;
+    rom_prog[PROG_TRANS_UCF][7].bg_index = BG_INDEX_W'(1);
+    rom_prog[PROG_TRANS_UCF][7].intra = INTRA_UNRESTRICTED;
+    rom_prog[PROG_TRANS_UCF][7].loop_begin = 1'b1;
+    rom_prog[PROG_TRANS_UCF][7].loop_end = 1'b1;
+    rom_prog[PROG_TRANS_UCF][7].loop_mode = LOOP_LOG2B;
+    rom_prog[PROG_TRANS_UCF][7].loop_count = 8'd1;
+    rom_prog[PROG_TRANS_UCF][8] = mk_end();
+    rom_len[PROG_TRANS_UCF] = 9;
   endtask
 
   // Program of a control scenario: its usual one, or the one given by +control_prog
@@ -914,5 +934,7 @@ module tb_sched;
   `include "tb_sched_progress.svh"
 
   `include "tb_sched_scenarios.svh"
+
+  `include "tb_sched_transparent.svh"
 
 endmodule
