@@ -44,13 +44,11 @@ module cmb_prog_check
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
 
-  // Loop count of a loop-begin element, as the pattern check needs it after the loop
+  // Loop count of a loop-begin element against the levels that the pattern check compares
   typedef struct packed {
-    loop_mode_e        mode;
     logic signed [3:0] reach_2;
     logic signed [3:0] reach_3;
     logic signed [3:0] reach_5;
-    logic [7:0]        count;
   } after_t;
 
   // Decoded element, as kept in the queue
@@ -204,8 +202,6 @@ module cmb_prog_check
       end
       info.write_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b0);
       info.write_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b1);
-      info.after.mode = elem.loop_mode;
-      info.after.count = elem.loop_count;
       info.after.reach_2 = reach(elem.loop_count, 2);
       info.after.reach_3 = reach(elem.loop_count, 3);
       info.after.reach_5 = reach(elem.loop_count, 5);
@@ -346,8 +342,8 @@ module cmb_prog_check
       .read_next  (head.read_next),
       .write_start(head.write_start),
       .write_open (head.write_open),
-      .after_mode (head.after.mode),
-      .after_count(head.after.count),
+      .after_mode (head.loop_mode),
+      .after_count(head.loop_count),
       .reach_2    (head.after.reach_2),
       .reach_3    (head.after.reach_3),
       .reach_5    (head.after.reach_5),
