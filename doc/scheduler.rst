@@ -12,7 +12,7 @@ batch ends with a soft repair comes back for a re-test. When every enabled
 memory of a taking-part type has run, every re-test has run and every batch
 has come back, it sets DONE.
 
-The unit has four modules:
+The unit has five modules:
 
 .. list-table::
    :header-rows: 1
@@ -28,6 +28,9 @@ The unit has four modules:
      - element decode and refusal rules (the transparent ones included), fetch
        queue, loop structure check, error and END flags (placed in
        ``cmb_sched_plan``)
+   * - ``cmb_prog_pattern``
+     - patterns that each organization holds under a transparent program
+       (placed in ``cmb_prog_check``)
    * - ``cmb_sched_launch``
      - candidate choice, batch forming, power accounting, expected end times
 
@@ -63,20 +66,99 @@ read.
 
 With MODE.TRANSPARENT set at START, the check also applies the rules of the
 specification's "Transparent programs". The rules on one element's own fields
-(no loop marks, no P or not-P source, no byte mask, solid background with
-fixed index 0, class 0 without invert, no complement, no pair, and only D
-reads in a signature element) are decoded on arrival, like the others. The
-rules on an element's place are checked at the queue head against a small
-state carried from element to element: the walk of the first march element,
-whether a signature element of each order has been seen (either counts as
-up), whether a march element that is not a signature element has been seen,
-and the polarity bit. The polarity starts at D and, after each march element
-that is not a signature element and has a write, takes the source of that
-element's last write. Delays leave it alone. A march element that is not a
-signature element must then open with a read of the current polarity, and
-END must find it at D. Take select 12 with element 4 cut out: after
-⇑(r¬D, wD, rD) the polarity is D, and the next element, ⇓(r¬D, wD, rD),
-opens with r¬D, so it is refused.
+are decoded on arrival like the others: no byte-mask op, no complement, no
+pair, no last-level index mode, and a signature element without loop marks,
+on set 0 and with D sources only. The rules on an element's place are checked
+at the queue head against a small state carried from element to element: the
+walk of the first march element, whether a signature element of each order
+has been seen (either counts as up), and whether a march element that is not
+a signature element has been seen. With TRANSPARENT clear the decode and the
+state are the same, and none of these rules refuses anything.
+
+Transparent patterns
+~~~~~~~~~~~~~~~~~~~~
+
+The rest of the transparent rules follow the pattern that every word holds
+on top of its content. The intra-word class decides which organizations take
+part in an element, so ``cmb_prog_pattern`` keeps one pattern for each of
+adjacent, interleaved and sub-array, all three at solid D after START. A
+pattern (``cmb_pkg::pattern_t``, 17 bits) holds a set, a level, a relative
+flag and an inverse flag, and is kept in a form in which two equal patterns
+have equal bits:
+
+- set 8 is stored as set 4;
+- sets 1 to 3 carry level 0, because their patterns do not depend on it;
+- every pattern that is zero at any width is set 0 with level 0 (set 0,
+  level 0 of sets 4 to 9, a fixed level above 1 for set 5 and above 3 for
+  sets 6 and 9). Only the inverse flag is left, so solid D is all zeros;
+- a relative level stands for level + i in iteration i of the loop. It is
+  the element's index for D and the index minus one for P, so it can be -1,
+  and it is 11 bits wide with its sign.
+
+Each element's record carries five patterns, decoded on arrival from the
+background set, index mode and index: its first op's source at loop index 0
+(with P at index 0 read as level 0), the same source with the loop index left
+open, that open form one iteration on (the level plus one), and its last
+write's source at loop index 0 and left open. Fixed-index elements give the
+same pattern in every form. The record also carries the three organizations
+that take part and, for a loop-begin element, three thresholds of its count
+for the loop-end rule below.
+
+At the queue head each organization that takes part in a march element that
+is not a signature element checks the element's first op. It must be a read,
+and its pattern must equal the kept one. We use the loop-index-0 form outside
+loops and in the first body element that the organization takes part in,
+which is what the elements before the loop left, and the open form elsewhere
+in the body. When the element has a write, the organization then keeps the
+last write's pattern, open inside a loop and at index 0 outside. For the
+first body element the organization also keeps the next-iteration form of
+its first read. Delays and signature elements change nothing.
+
+At the loop-end element, each organization that took part in the body must
+have kept exactly that next-iteration read, and the kept pattern is then
+turned into what the last iteration leaves:
+
+.. list-table:: Pattern after the loop (level L, loop count C)
+   :header-rows: 1
+
+   * - kept pattern
+     - count mode 0
+     - count mode 1 or 2
+   * - set 0
+     - kept
+     - kept
+   * - relative level
+     - fixed level L + C - 1, brought to its form (set 0 where it lies past
+       the set's range or past 1,023)
+     - set 0 (inverse kept) for set 4 under mode 1 or set 7 under mode 2 with
+       L + C at least 2, otherwise refused
+   * - fixed level, sets 1 to 3
+     - kept
+     - refused
+
+The compares against L + C are done as L against a threshold (2, 3 or 5
+minus C, at least -1) that the decode works out from the loop-begin element's
+count, so the verdict needs no adder. The adder for L + C - 1 feeds only the
+kept pattern. END is refused unless all three organizations hold solid D.
+
+Take select 14 on its loop element ⇕(rP, w¬D, r¬D, wD, rD), set 4, loop index
+1, class 1, count mode 1 and count 1. After element 6 every organization
+holds solid D. The element is the first in the body for adjacent and
+interleaved, so its first read is taken at index 0, where P is level 0, which
+is solid D, so it passes. They then keep (4, level 1 relative, D) and the
+next-iteration read (4, level 0 + 1 relative, D), which is the same pattern,
+so the loop end passes. L + C is 2, so both go back to solid D. Sub-array
+types take no part and stay at solid D, and END passes. With ⇕(rD, w¬D, r¬D)
+as the body, the kept pattern would be the inverse of level 1 relative
+against a next read of level 2 relative, and the loop end would refuse it.
+
+The state is 127 flops: per organization the kept pattern, the
+next-iteration read and a flag for having taken part in the current body,
+and the loop count, count mode and thresholds of the open loop. The queue
+holds about 100 more bits per entry. The head check is one stage: a 4:1
+queue mux, a 2:1 choice of form, 17-bit equalities and small compares, ORed
+into the error, which sets the state's enable. Every sum that needs an adder
+is decoded on arrival or feeds only a register.
 
 Each element that passes adds its cost to one accumulator per type present
 in the build:
@@ -100,9 +182,12 @@ G = ``cmb_pkg::write_gap`` (the type's read latency plus one) is the idle gap
 the context leaves at each word before the element's first write. G is a
 constant of the type, so each type's accumulator adds its own G, and T[t]
 and the ranking see every type at its own gap. A batch holds memories of one
-type, so it has one G. Select 12 then gives 2,048 x (15 + 4 x 2) = 47,104
-cycles on fifo and 1,536 x (15 + 4 x 3) = 41,472 on buf. A non-transparent
-run adds no gap.
+type, so it has one G. Select 12 then gives 2,048 x (13 + 4 x 2) = 43,008
+cycles on fifo and 1,536 x (13 + 4 x 3) = 38,400 on buf. Under select 14 the
+loop element adds 5 ops and one G per word in each iteration on the types
+that take part, so buf (B = 128, eight iterations) gets 1,536 x (53 + 12 x 3)
+= 136,704 cycles, while fifo, a sub-array type, sits the loop out and keeps
+the 43,008 of select 12. A non-transparent run adds no gap.
 
 Inside a loop the costs go into a second accumulator (the body). When the
 loop-end element has been added, the body is multiplied by the type's own
@@ -163,7 +248,7 @@ Mode error
 ----------
 
 At START we also register whether the mode settings conflict: REPAIR_MODE
-with TRANSPARENT or INFIELD, PROG_SEL 12 or 13 without TRANSPARENT, or
+with TRANSPARENT or INFIELD, PROG_SEL 12, 13 or 14 without TRANSPARENT, or
 TRANSPARENT with an enabled SRAM whose type is not transparent-capable. The
 last test is MEM_ENABLE against a constant mask of those memories, built from
 the type table. The check still runs, and when it ends ``mode_err`` is
@@ -617,19 +702,28 @@ a reserved relation, complement, a masked write or the signature flag.
 random programs of every build hold paired elements as well, and every
 launch in every test is checked against the charged weight.
 
-``sched_one_transparent``, ``sched_mix_transparent`` and
-``sched_pair_transparent`` run selects 12 and 13 and a RAM copy of select 12
-with a hammer op and a delay in transparent mode, on the ROMs and
-transparent-capable SRAMs of the build, and check every type's T[t] against
-the testbench's own count with G. They check each mode error alone and
-together with a program or budget error, refuse one program per transparent
-rule and run the same program with TRANSPARENT clear, and check that
-signature elements alone launch the transparent-capable SRAMs and count in
-the budget check in transparent mode only. The tb_one build has no
+``sched_one_transparent``, ``sched_mix_transparent``,
+``sched_pair_transparent`` and ``sched_tran_transparent`` run selects 12 to
+14 and a RAM copy of select 12 with a hammer op and a delay in transparent
+mode, on the ROMs and transparent-capable SRAMs of the build, and check every
+type's T[t] against the testbench's own count with G, and that count against
+the specification's table of cycles per word for the types it lists. They
+check each mode error alone and together with a program or budget error, and
+check that signature elements alone launch the transparent-capable SRAMs and
+count in the budget check in transparent mode only. The tb_one build has no
 transparent-capable type, so there its transparent runs enable nothing and
 check the cycles and the refusals alone. In every test the testbench's groups
 report random grant-event counts, and it checks the registered sum and the
 mode bits on every launch port.
+
+The ``sched_*_pattern`` tests run 36 programs, 9 that the specification
+accepts (among them select 14, a fixed-index pair on set 4 and loops of count
+mode 0 over sets 5 and 6) and one or more for each refusal of "Transparent
+programs", then random one-field changes to the accepted ones. Each program
+runs with TRANSPARENT set and clear. The expected verdict comes from the
+testbench's own reference of the rules (``ref_refused`` in
+``tb_sched_transparent.svh``), and for the listed programs the reference must
+also agree with the verdict written beside the case.
 
 The testbench also checks that the scheduler keeps going. After every event
 that can change what the launcher sees (a launch, a ``ctx_done`` with its
