@@ -19,7 +19,7 @@ module cmb_prog_rom
 
   // Writing elements 2 to 5 of transparent March C- that end with a verify read, bit 0 for
   // element 2
-  localparam logic [3:0] VERIFY_READS = 4'b1001;
+  localparam logic [3:0] VERIFY_READS = 4'b0011;
 
   // Neighbour relations of the inter-port test in program order, and the data each paired read
   // expects in the four March C- steps. A neighbour the walk has not reached still holds the

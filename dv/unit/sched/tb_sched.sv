@@ -212,9 +212,9 @@ module tb_sched;
       int unsigned p;
       p = march_cm_selects[k];
       rom_prog[p][2] = mk_march(ORDER_UP, 3, r0, w1, r1);
-      rom_prog[p][3] = mk_march(ORDER_UP, 2, r1, w0);
+      rom_prog[p][3] = mk_march(ORDER_UP, 3, r1, w0, r0);
       rom_prog[p][4] = mk_march(ORDER_DOWN, 2, r0, w1);
-      rom_prog[p][5] = mk_march(ORDER_DOWN, 3, r1, w0, r0);
+      rom_prog[p][5] = mk_march(ORDER_DOWN, 2, r1, w0);
     end
     rom_prog[PROG_TRANS_LR][2] = mk_march(ORDER_DOWN, 2, r0, w1);
     rom_prog[PROG_TRANS_LR][3] = mk_march(ORDER_UP, 4, r1, w0, r0, w1);
