@@ -154,7 +154,9 @@ against a next read of level 2 relative, and the loop end would refuse it.
 
 The state is 127 flops: per organization the kept pattern, the
 next-iteration read and a flag for having taken part in the current body,
-and the loop count, count mode and thresholds of the open loop. The queue
+and the loop count, count mode and thresholds of the open loop. START clears
+only the kept patterns, since the rest is read inside a loop after its begin
+element has loaded it. The queue
 holds about 100 more bits per entry. The head check is one stage: a 4:1
 queue mux, a 2:1 choice of form, 17-bit equalities and small compares, ORed
 into the error, which sets the state's enable. Every sum that needs an adder
@@ -716,9 +718,9 @@ check the cycles and the refusals alone. In every test the testbench's groups
 report random grant-event counts, and it checks the registered sum and the
 mode bits on every launch port.
 
-The ``sched_*_pattern`` tests run 36 programs, 9 that the specification
+The ``sched_*_pattern`` tests run 38 programs, 11 that the specification
 accepts (among them select 14, a fixed-index pair on set 4 and loops of count
-mode 0 over sets 5 and 6) and one or more for each refusal of "Transparent
+mode 0 over sets 4, 5 and 6) and one or more for each refusal of "Transparent
 programs", then random one-field changes to the accepted ones. Each program
 runs with TRANSPARENT set and clear. The expected verdict comes from the
 testbench's own reference of the rules (``ref_refused`` in

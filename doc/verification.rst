@@ -1523,6 +1523,18 @@ scheduling bound is over N cycles.
      - every scenario with ``+control_prog=3``, and random programs whose
        bound is at most 2,000,000 cycles (one draw of 15.7 million cycles
        was taken out): about 12 million cycles instead of 35 million
+   * - ``sched_tran_transparent``
+     - tb_tran
+     - selects 12 to 14 in transparent mode with their cycles against the
+       specification's table of cycles per word (tf, tg, th), the mode
+       errors and signature elements on SRAMs
+   * - ``sched_tran_pattern``, ``sched_tran_pattern_vl``,
+       ``sched_mix_pattern``, ``sched_one_pattern``
+     - tb_tran, mix, one
+     - the program check's transparent pattern rules: 11 accepted and 27
+       refused programs in both modes, then 20 to 60 random one-field changes
+       of the accepted ones, each verdict against the testbench's own
+       reference of the rules
 
 Fuse tests
 ~~~~~~~~~~

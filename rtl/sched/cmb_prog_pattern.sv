@@ -137,8 +137,9 @@ module cmb_prog_pattern
 
   assign bad = |org_bad;
 
+  // Read only inside a loop, after its begin element has loaded them, so START leaves them
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       body_seen <= '0;
       loop_mode <= LOOP_FIXED;
       loop_count <= '0;

@@ -318,10 +318,19 @@
     return e;
   endfunction
 
-  // Programs of the pattern test. Every case starts from the predictions; the ones that
-  // the specification accepts come first.
-  localparam int unsigned PATTERN_CASES = 36;
-  localparam int unsigned PATTERN_ACCEPTED = 9;
+  // Programs of the pattern test. Every case starts from the predictions. Cases 0 to 8, 36
+  // and 37 are accepted by the specification, the others refused.
+  localparam int unsigned PATTERN_CASES = 38;
+
+  function automatic bit pattern_accepted(int unsigned k);
+    return k < 9 || k >= 36;
+  endfunction
+
+  function automatic int unsigned pick_accepted();
+    int unsigned k;
+    k = $urandom_range(0, 10);
+    return (k < 9) ? k : k + 27;
+  endfunction
 
   task automatic pattern_case(int unsigned k, output string label);
     op_t w0, w1, r0, r1, rp, wp;
@@ -543,6 +552,18 @@
         label = "interleaved and sub-array types left at not D";
         ram_prog[3].intra = INTRA_RESTRICTED;
       end
+      36: begin
+        label = "set 4 loop from index 0, count mode 0";
+        ram_prog[2] = looping(word_elem(ORDER_EITHER, 5, rp, w1, r1, w0, r0, BG_UCFST, BGM_LOOP, 0), 1, 1,
+                              LOOP_FIXED, 1);
+        ram_prog[3] = mk_end();
+      end
+      37: begin
+        label = "loop index mode outside a loop";
+        ram_prog[2] = word_elem(ORDER_UP, 3, rp, w0, r0, '0, '0, BG_UCFST, BGM_LOOP, 1);
+        ram_prog[3] = word_elem(ORDER_DOWN, 2, r0, wp);
+        ram_prog[4] = mk_end();
+      end
       default: ;
     endcase
   endtask
@@ -580,11 +601,11 @@
     ctrl.repair_mode = 1'b0;
     for (int k = 0; k < PATTERN_CASES; k++) begin
       pattern_case(k, label);
-      judge_program($sformatf("case %0d (%s)", k, label), usable, (k >= PATTERN_ACCEPTED) ? 1 : 0);
+      judge_program($sformatf("case %0d (%s)", k, label), usable, pattern_accepted(k) ? 0 : 1);
     end
     for (int r = 0; r < mutations; r++) begin
       int unsigned k;
-      k = $urandom_range(0, PATTERN_ACCEPTED - 1);
+      k = pick_accepted();
       pattern_case(k, label);
       mutate_program();
       if ($urandom_range(0, 3) == 0) mutate_program();
