@@ -1444,6 +1444,13 @@ those of select 4.
      - 0, fixed, 0
      - 0
      - none
+   * - 14
+     - 0 to 7
+     - see "Built-in transparent programs"
+     - see "Built-in transparent programs"
+     - 0, fixed, 0 (element 7: see "Built-in transparent programs")
+     - 0 (element 7: 1)
+     - none (element 7: see "Built-in transparent programs")
 
 Element 7 of select 4 sits outside the loop, so its last-level index comes
 from its own count (ceil(log2 B) plus 1) minus 1, which is the loop's last
