@@ -709,7 +709,9 @@ launch in every test is checked against the charged weight.
 14 and a RAM copy of select 12 with a hammer op and a delay in transparent
 mode, on the ROMs and transparent-capable SRAMs of the build, and check every
 type's T[t] against the testbench's own count with G, and that count against
-the specification's table of cycles per word for the types it lists. They
+the specification's table of cycles per word for the types it lists
+(``sched_chip_word_cycles`` does the same for the chip types, aborting each
+run once the pass is done). They
 check each mode error alone and together with a program or budget error, and
 check that signature elements alone launch the transparent-capable SRAMs and
 count in the budget check in transparent mode only. The tb_one build has no

@@ -1528,6 +1528,10 @@ scheduling bound is over N cycles.
      - selects 12 to 14 in transparent mode with their cycles against the
        specification's table of cycles per word (tf, tg, th), the mode
        errors and signature elements on SRAMs
+   * - ``sched_chip_word_cycles``
+     - chip
+     - the cycle pass of selects 12 to 14 in transparent mode against the
+       same table (spad, cache, buf, fifo), each run aborted after the pass
    * - ``sched_tran_pattern``, ``sched_tran_pattern_vl``,
        ``sched_mix_pattern``, ``sched_one_pattern``
      - tb_tran, mix, one

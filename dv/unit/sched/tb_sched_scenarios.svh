@@ -689,6 +689,7 @@
         "pair": scenario_pair();
         "transparent": scenario_transparent();
         "pattern": scenario_pattern();
+        "word_cycles": scenario_word_cycles();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end

@@ -53,6 +53,47 @@
     end
   endtask
 
+  // The cycle pass of selects 12 to 14 against the table, each run aborted once the pass is done,
+  // for builds whose full runs take millions of cycles
+  task automatic scenario_word_cycles();
+    logic [NUM_MEMS-1:0] usable;
+    bit                  repair_was;
+    longint unsigned     waited;
+    usable = transparent_set();
+    repair_was = ctrl.repair_mode;
+    ctrl.repair_mode = 1'b0;
+    ctrl.transparent = 1'b1;
+    for (int p = PROG_TRANS_CM; p <= PROG_TRANS_UCF; p++) begin
+      prog_select = p;
+      begin_test(65535, usable);
+      command(CMD_START);
+      waited = 0;
+      while (!u_dut.plan_done && waited < 10000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!u_dut.plan_done) fail($sformatf("select %0d: no end of the cycle pass", p));
+      for (int t = 0; t < type_limit; t++) begin
+        if (type_used(t) && u_dut.type_cycles[t] != CYCLE_W'(expect_cycles[t])) begin
+          fail($sformatf("select %0d type %0d: test cycles %0d, expected %0d", p, t, u_dut.type_cycles[t],
+                         expect_cycles[t]));
+        end
+      end
+      check_word_cycles(p);
+      show_type_cycles($sformatf("word-cycles-sel%0d", p));
+      command(CMD_ABORT);
+      waited = 0;
+      while (ctrl.busy && waited < 100000) begin
+        idle_cycles(1);
+        waited++;
+      end
+      sb_in_test = 0;
+      if (ctrl.busy || !ctrl.done) fail($sformatf("select %0d: no DONE after ABORT", p));
+    end
+    ctrl.transparent = 1'b0;
+    ctrl.repair_mode = repair_was;
+  endtask
+
   // Reference of the program check. A pattern is (set, level, inverse); a loop level stands
   // for level + i in iteration i. Sets 1 to 3 carry no level, set 8 reads as set 4, and every
   // pattern that is zero at any width is set 0.
