@@ -157,10 +157,18 @@ next-iteration read and a flag for having taken part in the current body,
 and the loop count, count mode and thresholds of the open loop. START clears
 only the kept patterns, since the rest is read inside a loop after its begin
 element has loaded it. The queue
-holds about 100 more bits per entry. The head check is one stage: a 4:1
-queue mux, a 2:1 choice of form, 17-bit equalities and small compares, ORed
-into the error, which sets the state's enable. Every sum that needs an adder
-is decoded on arrival or feeds only a register.
+holds about 100 more bits per entry. The pattern verdict takes two
+cycles. In the first the head record leaves the 4:1 queue mux, picks its
+form, and goes through the 17-bit equalities and the small compares into a
+register. In the second the registered verdict joins the other rules in the
+error, which sets the enables of the state. In transparent mode the plan
+therefore takes an element from the queue only after it has been at the head
+for a cycle (``head_ready``), which adds at most one cycle per element to the
+pass. In one cycle the path missed the 2,353 ps clock by 25.5 ps in
+synthesis of ``cmb_scheduler`` alone (``make synth-unit SYN_LIST=rtl/chip.f
+UNIT=cmb_scheduler``). Every sum that needs an adder is decoded on arrival or
+feeds only a register. With TRANSPARENT clear the plan does not wait, and the
+pass runs as before.
 
 Each element that passes adds its cost to one accumulator per type present
 in the build:

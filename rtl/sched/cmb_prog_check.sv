@@ -21,6 +21,7 @@ module cmb_prog_check
     input  elem_t                    rsp_elem,
     input  logic                     pop,
     output logic       [COUNT_W-1:0] queued,
+    output logic                     head_ready,
     output logic                     head_err,
     output logic                     head_in_loop,
     output logic                     head_march,
@@ -289,6 +290,8 @@ module cmb_prog_check
   order_t                   order;
   logic                     take;
   logic                     pattern_bad;
+  logic                     pattern_bad_q;
+  logic                     checked;
   logic       [        7:0] hammer_repeat;
 
   // Queue of decoded elements
@@ -320,9 +323,24 @@ module cmb_prog_check
     end
   end
 
-  // Check at the queue head
-  assign head_err = head.bad || order_bad(head, order, transparent) || (transparent && pattern_bad);
+  // Check at the queue head. The pattern verdict is registered, so in transparent mode the head
+  // waits one cycle before it may be taken: the compares behind it do not fit in the cycle
+  // together with the queue read and the enables of the state.
+  assign head_err = head.bad || order_bad(
+      head, order, transparent
+  ) || (transparent && pattern_bad_q);
+  assign head_ready = checked || !transparent;
   assign take = pop && !head_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || clear) begin
+      checked <= 1'b0;
+      pattern_bad_q <= 1'b0;
+    end else begin
+      checked <= (queued != '0) && !pop;
+      pattern_bad_q <= pattern_bad;
+    end
+  end
 
   cmb_prog_pattern u_pattern (
       .clk        (clk),

@@ -97,6 +97,7 @@ module cmb_sched_plan
   logic                                        push;
 
   // Queue head, decoded and checked
+  logic                                        head_ready;
   logic                                        head_err;
   logic                                        head_in_loop;
   logic                                        head_march;
@@ -163,7 +164,7 @@ module cmb_sched_plan
 
   // Fetch credits: granted reads not yet taken from the queue
   assign push = prog.rsp_valid && !stopped;
-  assign pop = (queued != '0) && !stall && !stopped && (state == PLAN_FETCH);
+  assign pop = (queued != '0) && head_ready && !stall && !stopped && (state == PLAN_FETCH);
   assign credits_next = outstanding + queued + CREDIT_W'(req_q && prog.gnt) -
                         CREDIT_W'(prog.rsp_valid) - CREDIT_W'(pop) + CREDIT_W'(push);
   assign want_next = fetch_on && !stopped && !last_requested && (credits_next < CREDIT_W'(FETCH_CREDITS));
@@ -214,6 +215,7 @@ module cmb_sched_plan
       .rsp_elem         (prog.rsp_elem),
       .pop              (pop),
       .queued           (queued),
+      .head_ready       (head_ready),
       .head_err         (head_err),
       .head_in_loop     (head_in_loop),
       .head_march       (head_march),
