@@ -35,8 +35,8 @@ module cmb_prog_pattern
   localparam pattern_t SOLID_D = '0;
 
   // Carried state
-  pattern_t                   kept         [ORGS];
-  pattern_t                   loop_read    [ORGS];
+  pattern_t                   kept          [ORGS];
+  pattern_t                   loop_read     [ORGS];
   logic        [    ORGS-1:0] body_seen;
   loop_mode_e                 loop_mode;
   logic        [         7:0] loop_count;
@@ -51,8 +51,8 @@ module cmb_prog_pattern
   logic signed [BG_INDEX_W:0] at_3;
   logic signed [BG_INDEX_W:0] at_5;
 
-  pattern_t                   kept_next    [ORGS];
-  pattern_t                   read_next_q  [ORGS];
+  pattern_t                   kept_next     [ORGS];
+  pattern_t                   loop_read_next[ORGS];
   logic        [    ORGS-1:0] seen_next;
   logic        [    ORGS-1:0] org_bad;
 
@@ -86,8 +86,8 @@ module cmb_prog_pattern
     // Pattern left by the element, and the first body read for the loop end
     assign left = (runs && has_write) ? (in_loop ? write_open : write_start) : kept[o];
     assign seen_next[o] = in_loop && (seen_before || runs);
-    assign read_next_q[o] = (runs && first_in_body) ? read_next : loop_read[o];
-    assign wrap_bad = seen_next[o] && (read_next_q[o] != left);
+    assign loop_read_next[o] = (runs && first_in_body) ? read_next : loop_read[o];
+    assign wrap_bad = seen_next[o] && (loop_read_next[o] != left);
 
     // After the loop. Under a fixed count a relative level becomes the fixed level of the last
     // iteration; under counts that depend on the width only a level beyond every width's range
@@ -130,7 +130,7 @@ module cmb_prog_pattern
         loop_read[o] <= SOLID_D;
       end else if (take) begin
         kept[o] <= kept_next[o];
-        loop_read[o] <= read_next_q[o];
+        loop_read[o] <= loop_read_next[o];
       end
     end
   end
