@@ -461,9 +461,10 @@ P0 everywhere.
 ``restore_need`` is registered from these: the resting pattern is not solid,
 or ``written`` is set and P1 is not solid. A pattern is solid when it is zero
 at every word of our type, that is set 0, or level 0 of sets 4 to 9, or a
-level beyond the set's range for our width (above ceil(log2 B) for sets 4 and
-8, above 1, 3 and B for sets 5, 6 and 9, and 7). The inverse sources are never
-solid, and neither are sets 1 and 3, nor set 2 unless the type has one row.
+level beyond the set's range for our width: above ceil(log2 B) for sets 4 and
+8, above 1 for set 5, above 3 for sets 6 and 9 and above B for set 7. The
+inverse sources are never solid, and neither are sets 1 and 3, nor set 2
+unless the type has one row.
 For select 14 on tg the loop's last iteration writes level 4 of set 4, which
 is beyond the range at B = 8, so a completed run leaves the flag low.
 
@@ -487,8 +488,9 @@ generator runs from the op register and the current pass. With
 ``make synth-unit SYN_LIST=rtl/tb_deep.f UNIT=cmb_collar PARAMS=TYPE=0``
 (spad, B = 144) the read data inputs keep 842.6 ps of slack and every path
 of the collar outside its kept units 543.0 ps, against the unit's worst of
-353.5 ps in the analyzer. The context leaves G = L + 1 idle cycles before the first write of
-an element at each word, which is exactly what the second path needs. For
+353.5 ps in the analyzer. The context leaves G = L + 1 idle cycles before the
+first write of an element at each word, which is exactly what the second path
+needs. For
 example, on th (L = 3, G = 4) under an element (rD, w not D, r not D), with
 the lead read at the collar input in cycle t:
 
