@@ -1,5 +1,5 @@
 // Bound assertions inside one sequencer context: held flag in a retention delay, reset state,
-// descriptor pair fields, end flags and queue order
+// descriptor pair fields, end flags, queue order and the restore decision
 module cmb_seq_context_checker
   import cmb_pkg::*;
   import cmb_cfg_pkg::*;
@@ -53,7 +53,14 @@ module cmb_seq_context_checker
     input logic       compare_tick,
     input logic       compare_lead,
     input logic [1:0] older,
-    input logic [1:0] younger
+    input logic [1:0] younger,
+
+    // Restore decision after a transparent ABORT
+    input logic restore_decide,
+    input logic restore_settled,
+    input logic restore_need,
+    input logic restore_clear,
+    input logic restore_halt
 );
 
   default clocking cb @(posedge clk);
@@ -164,6 +171,25 @@ module cmb_seq_context_checker
   else $error("pass queue marks an empty slot described: valid %b described %b",
               $sampled(slot_valid), $sampled(slot_described));
 
+  // The restore is decided once the last op has settled in the collars, and runs only when a
+  // collar of the batch has asked for it
+  a_restore_settled :
+  assert property (restore_decide |-> restore_settled)
+  else $error("restore decided before the last op settled in the collars");
+
+  a_restore_asked :
+  assert property (restore_clear |-> restore_need)
+  else $error("restore pass loaded with no collar of the batch asking for it");
+
+  a_restore_skipped :
+  assert property (restore_decide && !restore_need |=> restore_halt)
+  else $error("context goes on after an ABORT that no collar needs restored");
+
+  // The written mark only goes on a restore read
+  a_written_read :
+  assert property (op.valid && op.written |-> op.lead && !op.write)
+  else $error("written mark on an op that is not a restore read");
+
 endmodule
 
 bind cmb_seq_context cmb_seq_context_checker #(
@@ -211,5 +237,10 @@ bind cmb_seq_context cmb_seq_context_checker #(
     .compare_tick  (delay_ticks == slot[0].tick_last),
     .compare_lead  ((op_index == '0) && (repeat_count == '0)),
     .older         (older),
-    .younger       (younger)
+    .younger       (younger),
+    .restore_decide (u_restore.decide),
+    .restore_settled(quiet == SETTLE_W'(SETTLE)),
+    .restore_need   (|(collar_restore & batch)),
+    .restore_clear  (restore_clear),
+    .restore_halt   (restore_halt)
 );
