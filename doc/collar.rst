@@ -820,6 +820,9 @@ Assertions
        enabled
    * - ``a_restore_needed``
      - no op issues in a restore pass unless ``restore_need`` is set
+   * - ``a_restore_same_pattern``
+     - a restore pass that starts with ``written`` set keeps the set and
+       index of the aborted pass (``cmb_tran_path_checker``)
    * - ``a_passthrough``, ``a_read_data``
      - functional mode passes the bus through, and read data always
    * - ``a_busy_accept``, ``a_busy_read``, ``a_busy_write``

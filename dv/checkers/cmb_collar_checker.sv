@@ -1,5 +1,5 @@
 // Collar assertions: macro bus rules, paired reads, read-to-result timing, busy and mode switch,
-// the transparent datapath and the request and grant handshake
+// the transparent datapath and its restore patterns, and the request and grant handshake
 module cmb_collar_checker
   import cmb_pkg::*;
 #(
@@ -426,4 +426,40 @@ bind cmb_grant_ctl cmb_grant_ctl_checker u_checker (
   .test_mode  (test_mode),
   .grant_wait (grant_wait),
   .grant_event(grant_event)
+);
+
+// Patterns of a transparent collar's words across the restore pass
+module cmb_tran_path_checker
+  import cmb_pkg::*;
+(
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic                  pass_start,
+  input logic                  pend_restore,
+  input logic                  written,
+  input bg_set_e               cur_set,
+  input logic [BG_INDEX_W-1:0] cur_index
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The restore pass reloads the set and index of the pass it follows, so P1 stays what the
+  // aborted pass wrote
+  a_restore_same_pattern :
+  assert property (pass_start && pend_restore && written |=> $stable(cur_set) && $stable(cur_index))
+  else $error("tran: restore pass changes the set or index of the aborted pass");
+
+endmodule
+
+bind cmb_tran_path cmb_tran_path_checker u_checker (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .pass_start  (pass_start),
+  .pend_restore(pend_restore),
+  .written     (written),
+  .cur_set     (cur_set),
+  .cur_index   (cur_index)
 );
