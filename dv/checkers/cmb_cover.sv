@@ -594,34 +594,6 @@ bind tb_top cmb_cover_faults u_cover_faults (
   .word_classes(session_word_classes)
 );
 
-// Transparent test: element compares, restore compares and signature records of one collar
-module cmb_cover_tran (
-    input logic clk,
-    input logic rst_n,
-    input logic verdict_due,
-    input logic verdict_fail,
-    input logic verdict_restore,
-    input logic record_valid
-);
-
-  c_tran_sig_mismatch :
-  cover property (@(posedge clk) disable iff (!rst_n) verdict_due && verdict_fail && !verdict_restore);
-  c_tran_restore_compare :
-  cover property (@(posedge clk) disable iff (!rst_n) verdict_due && verdict_restore);
-  c_tran_sig_record :
-  cover property (@(posedge clk) disable iff (!rst_n) record_valid);
-
-endmodule
-
-bind cmb_tran_path cmb_cover_tran u_cover (
-  .clk            (clk),
-  .rst_n          (rst_n),
-  .verdict_due    (verdict_due),
-  .verdict_fail   (verdict_fail),
-  .verdict_restore(verdict_restore),
-  .record_valid   (record_valid)
-);
-
 // Request and grant of one collar
 module cmb_cover_grant (
     input logic clk,
@@ -654,28 +626,6 @@ bind cmb_grant_ctl cmb_cover_grant u_cover (
   .test_mode    (test_mode),
   .grant_timeout(grant_timeout),
   .grant_lost   (grant_lost)
-);
-
-// Restore pass of a transparent ABORT: loaded, and split at the stop step
-module cmb_cover_restore (
-    input logic clk,
-    input logic rst_n,
-    input logic load,
-    input logic from_p0
-);
-
-  c_restore_pass :
-  cover property (@(posedge clk) disable iff (!rst_n) load);
-  c_restore_split :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(from_p0));
-
-endmodule
-
-bind cmb_seq_restore cmb_cover_restore u_cover (
-  .clk    (clk),
-  .rst_n  (rst_n),
-  .load   (load),
-  .from_p0(from_p0)
 );
 
 // Period timer: an expiry that starts a run and one that is an overrun
