@@ -2863,7 +2863,10 @@ Each context of an SRAM batch then acts by where it stands:
 A memory that does not take part in the pass in which the ABORT came (its
 class excludes it, or the iteration is at or past its own count) holds its
 resting pattern at every word. A memory needs a restore when any of its words
-holds a pattern other than solid D. The context then runs one restore pass:
+holds a pattern other than solid D. A pattern counts as solid D for a memory
+when it is zero at every word of that memory: set 0, level 0 of sets 4 to 9,
+or a level beyond the set's range at the memory's own width. An inverted
+pattern never does. The context then runs one restore pass:
 in the element's order (either as up) when it stopped in a pass with a write,
 otherwise in up order. At step s a memory that needs the restore reads the
 word under the pattern it holds, waits G cycles and writes solid D, which
