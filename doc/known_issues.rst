@@ -351,13 +351,6 @@ Transparent in-field test
        fifo, and one more fail-queue entry of 63 bits in each of those 128
        collars), against the plan's estimate of 53,000
      - ``make synth BUILD=chip`` was not run on this tree
-   * - A collar counts a pattern as solid D, for its restore flag, when the
-       pattern is zero at every word of its own type, so a level beyond the
-       set's range at its width (level 4 of set 4 on tg) needs no restore
-     - the specification says a memory needs a restore when a word holds a
-       pattern other than solid D and that each memory works out its own
-       patterns, but defines the zero pattern for any width only; the model
-       and the top-level tests must read it the same way
    * - The restore flag's rule for sets 1 to 3 (never solid, the row stripe
        solid on a one-row type) is not exercised by any test
      - no transparent program can use those sets: every source of theirs
