@@ -115,8 +115,10 @@ first body element the organization also keeps the next-iteration form of
 its first read. Delays and signature elements change nothing.
 
 At the loop-end element, each organization that took part in the body must
-have kept exactly that next-iteration read, and the kept pattern is then
-turned into what the last iteration leaves:
+have kept exactly that next-iteration read. For each organization that also
+wrote in the body, the kept pattern is then turned into what the last
+iteration leaves, and an organization that only read in the body keeps its
+pattern as it was (a flag per organization, ``body_wrote``, tells them apart):
 
 .. list-table:: Pattern after the loop (level L, loop count C)
    :header-rows: 1

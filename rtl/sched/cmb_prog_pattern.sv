@@ -38,6 +38,7 @@ module cmb_prog_pattern
   pattern_t                   kept          [ORGS];
   pattern_t                   loop_read     [ORGS];
   logic        [    ORGS-1:0] body_seen;
+  logic        [    ORGS-1:0] body_wrote;
   loop_mode_e                 loop_mode;
   logic        [         7:0] loop_count;
   logic signed [         3:0] loop_reach_2;
@@ -54,6 +55,7 @@ module cmb_prog_pattern
   pattern_t                   kept_next     [ORGS];
   pattern_t                   loop_read_next[ORGS];
   logic        [    ORGS-1:0] seen_next;
+  logic        [    ORGS-1:0] wrote_next;
   logic        [    ORGS-1:0] org_bad;
 
   assign mode  = loop_begin ? after_mode : loop_mode;
@@ -89,6 +91,9 @@ module cmb_prog_pattern
     assign loop_read_next[o] = (runs && first_in_body) ? read_next : loop_read[o];
     assign wrap_bad = seen_next[o] && (loop_read_next[o] != left);
 
+    // An organization that reads in the body without writing keeps its pattern past the loop
+    assign wrote_next[o] = in_loop && ((body_wrote[o] && !loop_begin) || (runs && has_write));
+
     // After the loop. Under a fixed count a relative level becomes the fixed level of the last
     // iteration; under counts that depend on the width only a level beyond every width's range
     // may remain, as the zero pattern.
@@ -119,10 +124,10 @@ module cmb_prog_pattern
       end
     end
 
-    assign kept_next[o] = (loop_end && seen_next[o]) ? after : left;
+    assign kept_next[o] = (loop_end && wrote_next[o]) ? after : left;
     assign end_bad = is_end && (kept[o] != SOLID_D);
-    assign org_bad[o] = read_bad || (loop_end && seen_next[o] && (wrap_bad || after_bad)) ||
-        end_bad;
+    assign org_bad[o] = read_bad || (loop_end && seen_next[o] && wrap_bad) ||
+        (loop_end && wrote_next[o] && after_bad) || end_bad;
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -141,13 +146,15 @@ module cmb_prog_pattern
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       body_seen <= '0;
+      body_wrote <= '0;
       loop_mode <= LOOP_FIXED;
       loop_count <= '0;
       loop_reach_2 <= '0;
       loop_reach_3 <= '0;
       loop_reach_5 <= '0;
     end else if (take) begin
-      body_seen <= seen_next;
+      body_seen  <= seen_next;
+      body_wrote <= wrote_next;
       if (loop_begin) begin
         loop_mode <= after_mode;
         loop_count <= after_count;

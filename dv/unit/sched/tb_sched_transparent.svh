@@ -189,6 +189,7 @@
     ref_pattern_t held[3];
     ref_pattern_t body_read[3];
     bit           in_body[3];
+    bit           wrote_body[3];
     bit           loop_open;
     loop_mode_e   loop_mode;
     int           loop_count;
@@ -261,6 +262,7 @@
         loop_mode = e.loop_mode;
         loop_count = e.loop_count;
         foreach (in_body[o]) in_body[o] = 0;
+        foreach (wrote_body[o]) wrote_body[o] = 0;
       end
       loop_open = in_loop && !e.loop_end;
       if (!transparent_on) continue;
@@ -294,6 +296,7 @@
           if (body_read[o].looped) body_read[o].level++;
         end
         if (written) held[o] = ref_source(e, write_src, in_loop);
+        if (written && in_loop) wrote_body[o] = 1;
       end
       if (e.loop_end) begin
         for (int o = 0; o < 3; o++) begin
@@ -303,6 +306,7 @@
             reason = $sformatf("element %0d: next iteration of organization %0d", index, o);
             return 1;
           end
+          if (!wrote_body[o]) continue;
           held[o] = ref_after_loop(held[o], loop_mode, loop_count, refused);
           if (refused) begin
             reason = $sformatf("element %0d: pattern of organization %0d after the loop", index, o);
@@ -359,9 +363,9 @@
     return e;
   endfunction
 
-  // Programs of the pattern test. Every case starts from the predictions. Cases 0 to 8, 36
-  // and 37 are accepted by the specification, the others refused.
-  localparam int unsigned PATTERN_CASES = 38;
+  // Programs of the pattern test. Every case starts from the predictions. Cases 0 to 8 and 36
+  // to 38 are accepted by the specification, the others refused.
+  localparam int unsigned PATTERN_CASES = 39;
 
   function automatic bit pattern_accepted(int unsigned k);
     return k < 9 || k >= 36;
@@ -369,7 +373,7 @@
 
   function automatic int unsigned pick_accepted();
     int unsigned k;
-    k = $urandom_range(0, 10);
+    k = $urandom_range(0, 11);
     return (k < 9) ? k : k + 27;
   endfunction
 
@@ -604,6 +608,13 @@
         ram_prog[2] = word_elem(ORDER_UP, 3, rp, w0, r0, '0, '0, BG_UCFST, BGM_LOOP, 1);
         ram_prog[3] = word_elem(ORDER_DOWN, 2, r0, wp);
         ram_prog[4] = mk_end();
+      end
+      38: begin
+        label = "read-only loop of count mode 1 over a fixed level";
+        ram_prog[2] = word_elem(ORDER_UP, 2, rp, w0);
+        ram_prog[3] = looping(word_elem(ORDER_EITHER, 1, r0, '0), 1, 1, LOOP_LOG2B, 0);
+        ram_prog[4] = word_elem(ORDER_DOWN, 2, r0, wp);
+        ram_prog[5] = mk_end();
       end
       default: ;
     endcase
