@@ -13,8 +13,33 @@ function automatic logic [NUM_MEMS-1:0] tran_srams();
   return mems;
 endfunction
 
-function automatic logic [31:0] tran_mode(input diag_mode_e mode);
-  return 32'h0000_0300 | (32'h1 << MODE_TRANSPARENT) | (32'h1 << MODE_INFIELD) | 32'(mode);
+function automatic logic [31:0] tran_mode(input diag_mode_e mode, input bit infield = 1'b1);
+  return 32'h0000_0300 | (32'h1 << MODE_TRANSPARENT) | (32'(infield) << MODE_INFIELD) | 32'(mode);
+endfunction
+
+// Iterations of select 14's loop on a type, none on sub-array types
+function automatic int tran_loop_levels(input int unsigned type_id);
+  if (MEM_TYPES[type_id].org == ORG_SUBARRAY) return 0;
+  return $clog2(int'(MEM_TYPES[type_id].width)) + 1;
+endfunction
+
+// Ops and write gaps per word of selects 12 to 14 on a transparent-capable SRAM type
+function automatic int tran_ops_per_word(input int prog_sel, input int unsigned type_id);
+  if (prog_sel == int'(PROG_TRANS_LR)) return 15;
+  if (prog_sel == TB_PROG_TRANS_UCF) return 13 + 5 * tran_loop_levels(type_id);
+  return 13;
+endfunction
+
+function automatic int tran_gaps_per_word(input int prog_sel, input int unsigned type_id);
+  if (prog_sel == TB_PROG_TRANS_UCF) return 4 + tran_loop_levels(type_id);
+  return 4;
+endfunction
+
+// Cycles of ops and gaps of one memory running a transparent select alone
+function automatic longint tran_work(input int prog_sel, input int unsigned type_id);
+  return longint'(MEM_TYPES[type_id].depth) *
+         (tran_ops_per_word(prog_sel, type_id) +
+          tran_gaps_per_word(prog_sel, type_id) * (int'(MEM_TYPES[type_id].latency) + 1));
 endfunction
 
 function automatic bit record_is_signature(input bit [95:0] record);
@@ -23,11 +48,11 @@ endfunction
 
 // Model in transparent mode with the memories that a transparent run may enable, and fresh
 // start content in every SRAM
-task automatic tran_model_setup(input int prog_sel, input int seed);
+task automatic tran_model_setup(input int prog_sel, input int seed, input bit infield = 1'b1);
   model_setup(prog_sel);
   rom_golden_agree("tb_tran golden");
   cmb_model_set_transparent(1);
-  cmb_model_set_infield(1);
+  cmb_model_set_infield(int'(infield));
   cmb_model_set_collars(NUM_COLLARS);
   for (int m = 0; m < NUM_MEMS; m++) cmb_model_set_enable(m, int'(tran_mems()[m]));
   cmb_model_set_budget(16'hFFFF);
@@ -139,14 +164,14 @@ endtask
 // content: the snapshot for a fault-free memory, the model's final content for a faulty one.
 task automatic tran_run(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
                         input diag_mode_e mode, input logic [NUM_MEMS-1:0] faulty,
-                        input string what);
+                        input string what, input bit infield = 1'b1);
   longint limit;
   predict_and_arm(enables, faulty != '0);
   monitor_exact_gaps = faulty == '0 || mode == DIAG_GONOGO;
   grant_set_all(GRANT_PROMPT);
   grant_arm();
   host_setup(prog_sel, enables);
-  reg_write(REG_MODE, tran_mode(mode));
+  reg_write(REG_MODE, tran_mode(mode, infield));
   clear_irq();
   reg_write(REG_IRQ_STATUS, 32'h2);
   diag_forget();
@@ -221,9 +246,17 @@ task automatic test_tran_log_full(input int prog_sel, input int seed);
   end
 endtask
 
-// Transparent March C- with one stuck bit: its verify reads give read records whose
-// addresses are the stuck word's, and column-fail bits
-task automatic test_tran_stuck_addresses(input int seed);
+// Whether a record names a verify read of select 12 or 14: op 2 of elements 2 and 5, and
+// ops 2 and 4 of select 14's loop element
+function automatic bit tran_verify_record(input int prog_sel, input bit [95:0] record);
+  if (record[50:48] == 3'd2 && record[37:32] inside {6'd2, 6'd5}) return 1'b1;
+  return prog_sel == TB_PROG_TRANS_UCF && record[37:32] == 6'd7 && record[50:48] inside {3'd2, 3'd4};
+endfunction
+
+// Transparent March C- (or select 14) with one stuck bit: its verify reads give read records
+// whose addresses are the stuck word's, and column-fail bits. Only the verify reads are
+// compared, so every read record names one of them.
+task automatic test_tran_stuck_addresses(input int prog_sel, input int seed);
   logic [NUM_MEMS-1:0] faulty;
   logic [31:0]         result;
   logic [DATA_W-1:0]   col_fail;
@@ -233,7 +266,7 @@ task automatic test_tran_stuck_addresses(input int seed);
   int                  addressed;
   power_up();
   for (int mode = DIAG_FIRST_FAIL; mode <= DIAG_FULL_LOG; mode++) begin
-    tran_model_setup(int'(PROG_TRANS_CM), seed + mode);
+    tran_model_setup(prog_sel, seed + mode);
     mem       = -1;
     faulty    = '0;
     addressed = 0;
@@ -247,9 +280,9 @@ task automatic test_tran_stuck_addresses(input int seed);
     void'(cmb_model_add_fault(mem, FAULT_STUCK_AT, addr, bit_index, 0, 0, seed % 2, 0));
     session_fault_kinds[mem][FAULT_STUCK_AT] = 1'b1;
     faulty[mem] = 1'b1;
-    tran_run(int'(PROG_TRANS_CM), tran_mems(), diag_mode_e'(mode), faulty,
-             $sformatf("select 12, mem %0d bit %0d stuck at %0d in word %0d, mode %0d", mem,
-                       bit_index, seed % 2, addr, mode));
+    tran_run(prog_sel, tran_mems(), diag_mode_e'(mode), faulty,
+             $sformatf("select %0d, mem %0d bit %0d stuck at %0d in word %0d, mode %0d", prog_sel,
+                       mem, bit_index, seed % 2, addr, mode));
 
     read_result(mem, result, col_fail);
     if (result[1] !== 1'b1 || col_fail !== DATA_W'(1) << bit_index) begin
@@ -263,6 +296,10 @@ task automatic test_tran_stuck_addresses(input int seed);
       if (int'(diag_seen[mem][r][30:18]) != addr) begin
         fail($sformatf("mem %0d read record %0d names word %0d, the stuck bit is in word %0d", mem,
                        r, diag_seen[mem][r][30:18], addr));
+      end
+      if (!tran_verify_record(prog_sel, diag_seen[mem][r])) begin
+        fail($sformatf("mem %0d read record %0d is %s, not a verify read", mem, r,
+                       record_text(diag_seen[mem][r])));
       end
     end
     if (addressed == 0) fail($sformatf("mem %0d: no read record for the stuck bit", mem));
@@ -279,4 +316,4 @@ endtask
 `CMB_TEST("tran_lr_faults_full", test_tran_faults(int'(PROG_TRANS_LR), DIAG_FULL_LOG, test_seed))
 `CMB_TEST("tran_cm_log_full",    test_tran_log_full(int'(PROG_TRANS_CM), test_seed))
 `CMB_TEST("tran_lr_log_full",    test_tran_log_full(int'(PROG_TRANS_LR), test_seed))
-`CMB_TEST("tran_stuck_addresses", test_tran_stuck_addresses(test_seed))
+`CMB_TEST("tran_stuck_addresses", test_tran_stuck_addresses(int'(PROG_TRANS_CM), test_seed))

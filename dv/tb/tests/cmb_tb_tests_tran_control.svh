@@ -128,7 +128,8 @@ function automatic void tran_base_program();
   program_add(end_elem());
 endfunction
 
-// Where an op count falls in the stream of a memory under selects 12 and 13
+// Where an op count falls in the stream of a memory under selects 12 to 14 (the program of
+// the last host set-up)
 function automatic string tran_place(input int mem, input int seen);
   int              write;
   int              addr;
@@ -140,7 +141,8 @@ function automatic string tran_place(input int mem, input int seen);
   if (seen == 0) return "before the first op";
   if (seen >= op_expected[mem]) return "after the last op";
   if (seen < 2 * depth) return "signature element";
-  if (seen >= 14 * depth) return "read-only element";
+  if (seen >= tran_elem_start(launch_prog_sel, 7, depth)) return "loop";
+  if (seen >= tran_elem_start(launch_prog_sel, 6, depth)) return "read-only element";
   cmb_model_get_op(mem, seen, write, addr, data, mask);
   cmb_model_get_op(mem, seen - 1, prev_write, addr, data, mask);
   if (write != 0 && cmb_model_op_gap(mem, seen) > 0) return "write gap";
@@ -278,13 +280,14 @@ task automatic tran_abort_run(input int prog_sel, input logic [NUM_MEMS-1:0] ena
   reg_write(REG_CTRL, CMD_CONTINUE);
 endtask
 
-// Start of element e of select 12 or 13 as an op count, and its ops per word
+// Start of element e of selects 12 to 14 as an op count, and its ops per word (element 7 is
+// the first iteration of select 14's loop)
 function automatic int tran_elem_ops(input int prog_sel, input int elem);
-  int cm [7];
-  int lr [7];
-  cm = '{1, 1, 3, 3, 3, 3, 1};
-  lr = '{1, 1, 2, 4, 2, 4, 1};
-  return prog_sel == int'(PROG_TRANS_CM) ? cm[elem] : lr[elem];
+  int cm [8];
+  int lr [8];
+  cm = '{1, 1, 3, 2, 2, 3, 1, 5};
+  lr = '{1, 1, 2, 4, 2, 4, 1, 0};
+  return prog_sel == int'(PROG_TRANS_LR) ? lr[elem] : cm[elem];
 endfunction
 
 function automatic int tran_elem_start(input int prog_sel, input int elem, input int depth);
@@ -666,6 +669,14 @@ task automatic test_tran_refused(input int seed);
 
   for (int form = 0; form < TRAN_REFUSED_FORMS; form++) begin
     what = tran_refused_program(form);
+    // The pattern rules accept a two-element loop over solid data, a verify read that
+    // the check does not follow, and solid data at index 1
+    if (form inside {1, 3, 7}) begin
+      if (tran_model_error(0, 1'b1, 1'b1, 1'b0, capable) != 0) begin
+        fail($sformatf("program form %0d, %s: the model refuses it", form, what));
+      end
+      continue;
+    end
     tran_refusal(0, 1'b1, 1'b1, 1'b0, capable, 32'h01, $sformatf("program form %0d, %s", form, what));
   end
 

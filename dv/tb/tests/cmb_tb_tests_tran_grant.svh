@@ -557,12 +557,13 @@ task automatic test_tran_mixed(input int seed);
         if (!group0[m]) continue;
         span       = last_op_cycle[m] - first_op_cycle[m] + 1;
         model_span = cmb_model_cycles_per_memory(int'(type_of(m)));
-        formula    = longint'(MEM_TYPES[type_of(m)].depth) * (15 + 4 * tran_gap(m));
-        $display("%s: mem %0d (L %0d) issued from cycle %0d to %0d, span %0d, model %0d, 15 + 4G per word %0d",
+        formula    = tran_work(prog_sel, type_of(m));
+        $display("%s: mem %0d (L %0d) issued from cycle %0d to %0d, span %0d, model %0d, %0d + %0dG per word %0d",
                  what, m, MEM_TYPES[type_of(m)].latency, first_op_cycle[m], last_op_cycle[m],
-                 span, model_span, formula);
+                 span, model_span, tran_ops_per_word(prog_sel, type_of(m)),
+                 tran_gaps_per_word(prog_sel, type_of(m)), formula);
         if (span != model_span || model_span != formula) begin
-          fail($sformatf("%s: mem %0d span %0d, model %0d, 15 + 4G per word %0d", what, m, span,
+          fail($sformatf("%s: mem %0d span %0d, model %0d, ops and gaps %0d", what, m, span,
                          model_span, formula));
         end
       end
@@ -612,17 +613,40 @@ task automatic test_tran_mixed(input int seed);
   end
 endtask
 
-// Issue efficiency of selects 12 and 13 on each transparent-capable SRAM of 1,024 words or
-// more, one memory at a time: cycles within 0.5% of the ops and gaps plus a fill under 64
+// Issue efficiency of the transparent selects on each transparent-capable SRAM of 1,024 words
+// or more, one memory at a time: cycles within 0.5% of the ops and gaps plus a fill under 64.
+// +SELECTS takes a list of 12, 13 and 14, and +TYPE the name of one type, since a run of
+// select 14 on cache takes about 750,000 cycles.
+function automatic string tran_type_name(input int unsigned type_id);
+  case (type_id)
+    TYPE_SPAD:  return "spad";
+    TYPE_CACHE: return "cache";
+    TYPE_BUF:   return "buf";
+    TYPE_FIFO:  return "fifo";
+    default:    return $sformatf("type %0d", type_id);
+  endcase
+endfunction
+
 task automatic test_tran_efficiency(input int seed);
   string selects;
+  string type_name;
   int    prog_list [$];
+  int    runs;
   power_up();
   if (!$value$plusargs("SELECTS=%s", selects)) selects = "12,13";
-  if (selects == "12" || selects == "12,13") prog_list.push_back(int'(PROG_TRANS_CM));
-  if (selects == "13" || selects == "12,13") prog_list.push_back(int'(PROG_TRANS_LR));
-  if (prog_list.size() == 0) fail($sformatf("SELECTS=%s names neither 12 nor 13", selects));
+  if (!$value$plusargs("TYPE=%s", type_name)) type_name = "";
+  for (int k = 0; k + 1 < selects.len(); k += 3) begin
+    int prog_sel;
+    prog_sel = selects.substr(k, k + 1).atoi();
+    if (prog_sel < int'(PROG_TRANS_CM) || prog_sel > TB_PROG_TRANS_UCF) begin
+      fail($sformatf("SELECTS=%s names select %0d", selects, prog_sel));
+    end else begin
+      prog_list.push_back(prog_sel);
+    end
+  end
+  if (prog_list.size() == 0) fail($sformatf("SELECTS=%s names no transparent select", selects));
 
+  runs = 0;
   foreach (prog_list[p]) begin
     for (int m = 0; m < NUM_MEMS; m++) begin
       logic [NUM_MEMS-1:0] enables;
@@ -632,6 +656,8 @@ task automatic test_tran_efficiency(input int seed);
       longint              allowed;
       string               what;
       if (is_rom(type_of(m)) || !is_transparent(type_of(m)) || MEM_TYPES[type_of(m)].depth < 1024) continue;
+      if (type_name != "" && type_name != tran_type_name(type_of(m))) continue;
+      runs++;
       enables    = '0;
       enables[m] = 1'b1;
       what = $sformatf("select %0d on mem %0d alone", prog_list[p], m);
@@ -660,20 +686,29 @@ task automatic test_tran_efficiency(input int seed);
       cycles = longint'(word);
       reg_read(REG_CYCLES_HI, word);
       cycles += longint'(word[7:0]) << 32;
-      work    = longint'(MEM_TYPES[type_of(m)].depth) * (15 + 4 * tran_gap(m));
+      work    = tran_work(prog_list[p], type_of(m));
       allowed = work + work / 200 + 63;
       if (cmb_model_cycles_per_memory(int'(type_of(m))) != work) begin
-        fail($sformatf("%s: model counts %0d cycles of ops and gaps, 15 + 4G per word gives %0d", what,
-                       cmb_model_cycles_per_memory(int'(type_of(m))), work));
+        fail($sformatf("%s: model counts %0d cycles of ops and gaps, %0d + %0dG per word gives %0d", what,
+                       cmb_model_cycles_per_memory(int'(type_of(m))),
+                       tran_ops_per_word(prog_list[p], type_of(m)),
+                       tran_gaps_per_word(prog_list[p], type_of(m)), work));
       end
-      $display("FIGURE transparent-efficiency select %0d mem %0d depth %0d G %0d: %0d cycles for %0d of ops and gaps, fill %0d (%0.3f%% over), limit %0d: %s",
-               prog_list[p], m, MEM_TYPES[type_of(m)].depth, tran_gap(m), cycles, work,
-               cycles - work, 100.0 * real'(cycles - work) / real'(work), allowed,
+      if (op_seen[m] != int'(MEM_TYPES[type_of(m)].depth) * tran_ops_per_word(prog_list[p], type_of(m))) begin
+        fail($sformatf("%s: %0d ops, %0d per word gives %0d", what, op_seen[m],
+                       tran_ops_per_word(prog_list[p], type_of(m)),
+                       int'(MEM_TYPES[type_of(m)].depth) * tran_ops_per_word(prog_list[p], type_of(m))));
+      end
+      $display("FIGURE transparent-efficiency select %0d mem %0d (%s) depth %0d G %0d: %0d ops and %0d gaps per word, %0d cycles for %0d of ops and gaps, fill %0d (%0.3f%% over), limit %0d: %s",
+               prog_list[p], m, tran_type_name(type_of(m)), MEM_TYPES[type_of(m)].depth, tran_gap(m),
+               tran_ops_per_word(prog_list[p], type_of(m)), tran_gaps_per_word(prog_list[p], type_of(m)),
+               cycles, work, cycles - work, 100.0 * real'(cycles - work) / real'(work), allowed,
                tran_text(cycles <= allowed, "met", "MISSED"));
       if (cycles > allowed) fail($sformatf("%s: issue efficiency missed", what));
       tran_clear();
     end
   end
+  if (runs == 0) fail($sformatf("no memory of the build matches TYPE=%s", type_name));
 endtask
 
 `CMB_TEST("tran_grants",         test_tran_grants(test_seed))

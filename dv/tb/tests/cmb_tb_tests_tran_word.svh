@@ -1,2 +1,390 @@
-// Word-oriented transparent programs: select 14 and select 12's verify reads on tb_tran, tb_deep
-// and tb_mix, against the model
+// Word-oriented transparent programs: select 14 and user programs over the other sets
+
+// Requests seen at the pins since the last clear
+logic [NUM_MEMS-1:0] tran_requests_seen = '0;
+
+always @(posedge clk) begin
+  if (rst_n && tran_watch) tran_requests_seen |= mem_req;
+end
+
+// Ops of each enabled memory against the counts per word of the specification, and the
+// model's cycles of ops and gaps against the same table
+task automatic tran_word_counts(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
+                                input string what);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    int want;
+    if (!enables[m]) continue;
+    if (is_rom(type_of(m))) begin
+      want = 2 * int'(MEM_TYPES[type_of(m)].depth);
+    end else begin
+      want = int'(MEM_TYPES[type_of(m)].depth) * tran_ops_per_word(prog_sel, type_of(m));
+      if (cmb_model_cycles_per_memory(int'(type_of(m))) != tran_work(prog_sel, type_of(m))) begin
+        fail($sformatf("%s: model counts %0d cycles of ops and gaps on mem %0d, %0d + %0dG per word gives %0d",
+                       what, cmb_model_cycles_per_memory(int'(type_of(m))), m,
+                       tran_ops_per_word(prog_sel, type_of(m)), tran_gaps_per_word(prog_sel, type_of(m)),
+                       tran_work(prog_sel, type_of(m))));
+      end
+    end
+    if (op_seen[m] != want) begin
+      fail($sformatf("%s: mem %0d issued %0d ops, %0d expected from the ops per word", what, m,
+                     op_seen[m], want));
+    end
+  end
+endtask
+
+// Select 14 on every transparent-capable SRAM and the ROM, fault-free, from four contents,
+// with and without INFIELD
+task automatic test_tran_word_clean(input int seed);
+  diag_mode_e modes [4];
+  power_up();
+  modes = '{DIAG_FIRST_FAIL, DIAG_FULL_LOG, DIAG_GONOGO, DIAG_FIRST_FAIL};
+  for (int round = 0; round < 4; round++) begin
+    bit    infield;
+    string what;
+    infield = round % 2 == 0;
+    what    = $sformatf("select 14 fault-free, round %0d, %s", round,
+                        tran_text(infield, "INFIELD and TRANSPARENT", "TRANSPARENT alone"));
+    tran_model_setup(TB_PROG_TRANS_UCF, seed * 5 + round, infield);
+    tran_requests_seen = '0;
+    tran_run(TB_PROG_TRANS_UCF, tran_mems(), modes[round], '0, what, infield);
+    tran_word_counts(TB_PROG_TRANS_UCF, tran_mems(), what);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (cmb_model_fail(m) != 0) fail($sformatf("%s: model fails fault-free mem %0d", what, m));
+    end
+    if (infield && tran_requests_seen != tran_mems()) begin
+      fail($sformatf("%s: requests %b, enabled %b", what, tran_requests_seen, tran_mems()));
+    end
+    if (!infield && tran_requests_seen != '0) begin
+      fail($sformatf("%s: requests %b with INFIELD clear", what, tran_requests_seen));
+    end
+  end
+endtask
+
+// Faults of select 14's classes on tf and tg (uCFst and rCFst within a word) and single-cell
+// faults, one word of each SRAM but one, which stays fault-free. Every fault must be caught,
+// since the model's fault simulation finds none of these classes lost from any content.
+localparam int TRAN_WORD_ROUNDS = 4;
+
+function automatic int tran_word_class(input int round, input int mem);
+  int classes [TRAN_WORD_ROUNDS];
+  classes = '{WC_UCFST, WC_RCFST, WC_SAF, WC_TF};
+  // Sub-array types sit the loop out, so they take single-cell faults in every round
+  if (MEM_TYPES[type_of(mem)].org == ORG_SUBARRAY) return round % 2 == 0 ? WC_SAF : WC_TF;
+  return classes[round];
+endfunction
+
+task automatic test_tran_word_faults(input diag_mode_e mode, input int seed);
+  logic [NUM_MEMS-1:0] faulty;
+  int                  good;
+  int                  count;
+  power_up();
+  for (int round = 0; round < TRAN_WORD_ROUNDS; round++) begin
+    string what;
+    tran_model_setup(TB_PROG_TRANS_UCF, seed * 13 + round);
+    void'($urandom(seed * 29 + round + 100 * int'(mode)));
+    faulty = '0;
+    good   = (seed + round) % $countones(tran_srams());
+    count  = 0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      int addr;
+      int fault_class;
+      if (!tran_srams()[m]) continue;
+      count++;
+      if (count == good + 1) continue;
+      addr        = $urandom_range(int'(MEM_TYPES[type_of(m)].depth) - 1);
+      fault_class = tran_word_class(round, m);
+      add_word_fault(TB_PROG_TRANS_UCF, round, m, fault_class, addr);
+      session_word_classes[m][fault_class] = 1'b1;
+      faulty[m] = 1'b1;
+    end
+    what = $sformatf("select 14, round %0d (class %0d on tf and tg), mode %0d", round,
+                     tran_word_class(round, 0), mode);
+    tran_run(TB_PROG_TRANS_UCF, tran_mems(), mode, faulty, what);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (faulty[m] && cmb_model_fail(m) == 0) begin
+        fail($sformatf("%s: the model misses the class %0d fault on mem %0d", what,
+                       tran_word_class(round, m), m));
+      end
+    end
+  end
+endtask
+
+// Program elements
+function automatic elem_t tran_word_elem(input order_e order, input bg_set_e set,
+                                         input bg_mode_e index_mode, input int index,
+                                         input intra_e intra, input bit invert, input int count,
+                                         input op_t op0, input op_t op1 = '0, input op_t op2 = '0,
+                                         input op_t op3 = '0, input op_t op4 = '0);
+  elem_t elem;
+  elem              = march_elem(order, WALK_FAST_COL, 1'b0, set, index, count, op0, op1, op2, op3,
+                                 op4);
+  elem.bg_mode      = index_mode;
+  elem.intra        = intra;
+  elem.intra_invert = invert;
+  return elem;
+endfunction
+
+function automatic elem_t tran_word_loop(input elem_t elem, input bit first, input bit last,
+                                         input loop_mode_e count_mode = LOOP_FIXED,
+                                         input int count = 0);
+  elem.loop_begin = first;
+  elem.loop_end   = last;
+  if (first) begin
+    elem.loop_mode  = count_mode;
+    elem.loop_count = 8'(count);
+  end
+  return elem;
+endfunction
+
+// (rP, w not D, r not D, wD, rD) in loop index mode from level index
+function automatic elem_t tran_word_level(input bg_set_e set, input int index, input intra_e intra,
+                                          input bit invert = 1'b0);
+  return tran_word_elem(ORDER_EITHER, set, BGM_LOOP, index, intra, invert, 5, op_r(SRC_P),
+                        op_w(SRC_ND), op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D));
+endfunction
+
+// Select 12 as a user program, without its END
+function automatic void tran_word_base();
+  program_clear();
+  program_add(tran_sig(ORDER_UP));
+  program_add(tran_sig(ORDER_DOWN));
+  program_add(tran_march(ORDER_UP, 3, op_r(SRC_D), op_w(SRC_ND), op_r(SRC_ND)));
+  program_add(tran_march(ORDER_UP, 2, op_r(SRC_ND), op_w(SRC_D)));
+  program_add(tran_march(ORDER_DOWN, 2, op_r(SRC_D), op_w(SRC_ND)));
+  program_add(tran_march(ORDER_DOWN, 3, op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D)));
+  program_add(tran_march(ORDER_EITHER, 1, op_r(SRC_D)));
+endfunction
+
+// Select 14's loop element
+function automatic elem_t tran_word_ucf_loop();
+  return tran_word_loop(tran_word_level(BG_UCFST, 1, INTRA_UNRESTRICTED), 1'b1, 1'b1, LOOP_LOG2B, 1);
+endfunction
+
+// Program forms that the transparent check must refuse. Each is select 12's elements and
+// then the form, so that the form's own rule is the first one broken.
+localparam int TRAN_WORD_REFUSED = 16;
+
+function automatic string tran_word_refused_program(input int form);
+  tran_word_base();
+  case (form)
+    0: begin
+      program_add(tran_word_elem(ORDER_UP, BG_RCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b0, 2,
+                                 op_r(SRC_P), op_w(SRC_ND)));
+      program_add(tran_march(ORDER_DOWN, 2, op_r(SRC_D), op_w(SRC_D)));
+      program_add(end_elem());
+      return "adjacent types hold not D of set 5 and the next element reads solid D";
+    end
+    1: begin
+      program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b1, 2,
+                                 op_r(SRC_P), op_w(SRC_ND)));
+      program_add(tran_word_elem(ORDER_DOWN, BG_SOLID, BGM_FIXED, 0, INTRA_UNRESTRICTED, 1'b0, 2,
+                                 op_r(SRC_D), op_w(SRC_D)));
+      program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_UNRESTRICTED, 1'b1, 2,
+                                 op_r(SRC_ND), op_w(SRC_P)));
+      program_add(end_elem());
+      return "interleaved types hold not D of set 4 and the next element reads solid D";
+    end
+    2: begin
+      program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_UNRESTRICTED, 1'b1, 2,
+                                 op_r(SRC_P), op_w(SRC_ND)));
+      program_add(tran_march(ORDER_DOWN, 2, op_r(SRC_D), op_w(SRC_D)));
+      program_add(end_elem());
+      return "sub-array types hold not D of set 4 and the next element reads solid D";
+    end
+    3: begin
+      program_add(tran_word_elem(ORDER_UP, BG_CHECKER, BGM_FIXED, 0, INTRA_ALL, 1'b0, 2,
+                                 op_r(SRC_P), op_w(SRC_ND)));
+      program_add(tran_word_elem(ORDER_DOWN, BG_CHECKER, BGM_FIXED, 0, INTRA_ALL, 1'b0, 2,
+                                 op_r(SRC_ND), op_w(SRC_D)));
+      program_add(end_elem());
+      return "checkerboard element pair after solid D";
+    end
+    4: begin
+      program_add(tran_word_loop(tran_word_elem(ORDER_EITHER, BG_UCFST, BGM_LOOP, 0,
+                                                INTRA_UNRESTRICTED, 1'b0, 3, op_r(SRC_D),
+                                                op_w(SRC_ND), op_r(SRC_ND)),
+                                 1'b1, 1'b1, LOOP_LOG2B, 1));
+      program_add(end_elem());
+      return "loop body leaves not D of level i and reads level i + 1 next";
+    end
+    5: begin
+      program_add(tran_word_loop(tran_word_elem(ORDER_UP, BG_UCFST, BGM_LOOP, 1, INTRA_UNRESTRICTED,
+                                                1'b0, 2, op_r(SRC_P), op_w(SRC_ND)),
+                                 1'b1, 1'b0, LOOP_LOG2B, 1));
+      program_add(tran_word_loop(tran_word_elem(ORDER_DOWN, BG_UCFST, BGM_LOOP, 1, INTRA_RESTRICTED,
+                                                1'b0, 2, op_r(SRC_ND), op_w(SRC_D)),
+                                 1'b0, 1'b1));
+      program_add(end_elem());
+      return "loop wrap broken for interleaved types only";
+    end
+    6: begin
+      program_add(tran_word_loop(tran_word_elem(ORDER_EITHER, BG_UCFST, BGM_LOOP, 1,
+                                                INTRA_UNRESTRICTED, 1'b0, 5, op_r(SRC_D),
+                                                op_w(SRC_ND), op_r(SRC_ND), op_w(SRC_D),
+                                                op_r(SRC_D)),
+                                 1'b1, 1'b1, LOOP_LOG2B, 1));
+      program_add(end_elem());
+      return "first loop iteration reads level 1 after solid D";
+    end
+    7: begin
+      program_add(tran_word_loop(tran_word_level(BG_UCFST, 1, INTRA_UNRESTRICTED), 1'b1, 1'b1,
+                                 LOOP_LOG2B, 0));
+      program_add(end_elem());
+      return "set 4 loop ending on level ceil(log2 B), which depends on the type";
+    end
+    8: begin
+      program_add(tran_word_loop(tran_word_level(BG_CCFST, 1, INTRA_UNRESTRICTED), 1'b1, 1'b1,
+                                 LOOP_LOG2B, 1));
+      program_add(end_elem());
+      return "set 7 loop under count mode 1";
+    end
+    9: begin
+      program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_ALL, 1'b0, 2,
+                                 op_r(SRC_P), op_w(SRC_ND)));
+      program_add(end_elem());
+      return "END with every type at not D of set 4";
+    end
+    10: begin
+      program_add(tran_word_elem(ORDER_UP, BG_RCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b0, 3,
+                                 op_r(SRC_P), op_w(SRC_ND), op_r(SRC_ND)));
+      program_add(end_elem());
+      return "END with adjacent types at not D of set 5";
+    end
+    11: begin
+      program_add(tran_word_loop(tran_word_level(BG_CRCFST, 1, INTRA_RESTRICTED), 1'b1, 1'b1,
+                                 LOOP_FIXED, 3));
+      program_add(end_elem());
+      return "END after a count-mode-0 loop on set 6 leaves level 3";
+    end
+    12: begin
+      program_add(tran_word_ucf_loop());
+      program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_LAST, 0, INTRA_UNRESTRICTED, 1'b0, 1,
+                                 op_r(SRC_D)));
+      program_elems[program_length-1].loop_mode  = LOOP_LOG2B;
+      program_elems[program_length-1].loop_count = 8'd1;
+      program_add(end_elem());
+      return "index mode 2 after select 14's loop";
+    end
+    13: begin
+      program_elems[0].loop_begin = 1'b1;
+      program_elems[0].loop_end   = 1'b1;
+      program_elems[0].loop_count = 8'd1;
+      program_add(end_elem());
+      return "signature element in a loop";
+    end
+    14: begin
+      program_elems[1].bg_set = BG_UCFST;
+      program_add(end_elem());
+      return "signature element on set 4";
+    end
+    default: begin
+      program_add(tran_word_ucf_loop());
+      program_elems[program_length-1].complement = 1'b1;
+      program_add(end_elem());
+      return "select 14's loop element with complement";
+    end
+  endcase
+endfunction
+
+// Each refused form through the program RAM: PROG_ERR from the model and at the top, nothing
+// launched, the content untouched. Select 12 and 14 in RAM form must be accepted by the model.
+task automatic test_tran_word_refused(input int seed);
+  string what;
+  power_up();
+  tran_content_seed = seed * 1000 + 7;
+  for (int form = 0; form < TRAN_WORD_REFUSED; form++) begin
+    what = tran_word_refused_program(form);
+    tran_refusal(0, 1'b1, 1'b1, 1'b0, tran_mems(), 32'h01, $sformatf("word form %0d, %s", form, what));
+  end
+
+  tran_word_base();
+  program_add(end_elem());
+  if (tran_model_error(0, 1'b1, 1'b1, 1'b0, tran_mems()) != 0) fail("model refuses select 12 from RAM");
+  tran_word_base();
+  program_add(tran_word_ucf_loop());
+  program_add(end_elem());
+  if (tran_model_error(0, 1'b1, 1'b1, 1'b0, tran_mems()) != 0) fail("model refuses select 14 from RAM");
+endtask
+
+// Word-oriented user programs that the check accepts, each run against the model from
+// fresh content and with the content kept
+localparam int TRAN_WORD_ACCEPTED = 7;
+
+function automatic string tran_word_accepted_program(input int form);
+  tran_word_base();
+  case (form)
+    0: begin
+      program_add(tran_word_ucf_loop());
+      program_add(end_elem());
+      return "select 14 from the program RAM";
+    end
+    1: begin
+      program_add(tran_word_elem(ORDER_UP, BG_RCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b0, 3,
+                                 op_r(SRC_P), op_w(SRC_ND), op_r(SRC_ND)));
+      program_add(tran_word_elem(ORDER_DOWN, BG_RCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b0, 3,
+                                 op_r(SRC_ND), op_w(SRC_P), op_r(SRC_P)));
+      program_add(end_elem());
+      return "fixed-index pair on set 5 (bits alternating within the word), adjacent types";
+    end
+    2: begin
+      program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_ALL, 1'b0, 3,
+                                 op_r(SRC_P), op_w(SRC_D), op_r(SRC_D)));
+      program_add(tran_word_elem(ORDER_DOWN, BG_UCFST, BGM_FIXED, 1, INTRA_ALL, 1'b0, 5,
+                                 op_r(SRC_D), op_w(SRC_ND), op_r(SRC_ND), op_w(SRC_P), op_r(SRC_P)));
+      program_add(end_elem());
+      return "fixed-index pair on set 4, every type";
+    end
+    3: begin
+      program_add(tran_word_loop(tran_word_level(BG_CRCFST, 1, INTRA_RESTRICTED), 1'b1, 1'b1,
+                                 LOOP_FIXED, 4));
+      program_add(end_elem());
+      return "loop over set 6, count mode 0, count 4, adjacent types";
+    end
+    4: begin
+      program_add(tran_word_loop(tran_word_level(BG_CRCFST, 1, INTRA_RESTRICTED), 1'b1, 1'b1,
+                                 LOOP_FIXED, 3));
+      program_add(tran_word_elem(ORDER_EITHER, BG_CRCFST, BGM_FIXED, 4, INTRA_RESTRICTED, 1'b0, 3,
+                                 op_r(SRC_P), op_w(SRC_D), op_r(SRC_D)));
+      program_add(end_elem());
+      return "loop over set 6, count mode 0, count 3, then level 3 back to solid";
+    end
+    5: begin
+      program_add(tran_word_loop(tran_word_level(BG_CCFST, 1, INTRA_UNRESTRICTED), 1'b1, 1'b1,
+                                 LOOP_B, 1));
+      program_add(end_elem());
+      return "loop over set 7, count mode 2, count 1";
+    end
+    default: begin
+      program_elems[2].bg_index = BG_INDEX_W'(1);
+      program_elems[3].loop_begin = 1'b1;
+      program_elems[4].loop_end   = 1'b1;
+      program_elems[3].loop_count = 8'd2;
+      program_add(end_elem());
+      return "solid index 1 and a two-element loop over solid data";
+    end
+  endcase
+endfunction
+
+task automatic test_tran_word_accepted(input int seed);
+  power_up();
+  for (int form = 0; form < TRAN_WORD_ACCEPTED; form++) begin
+    string what;
+    what = tran_word_accepted_program(form);
+    if (tran_model_error(0, 1'b0, 1'b0, 1'b0, tran_srams()) != 0) begin
+      fail($sformatf("accepted form %0d: model refuses it with TRANSPARENT clear", form));
+    end
+    tran_model_setup(0, seed * 17 + form);
+    tran_run(0, tran_mems(), diag_mode_e'(form % 3), '0, $sformatf("accepted form %0d, %s", form, what));
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (cmb_model_fail(m) != 0) fail($sformatf("accepted form %0d: model fails fault-free mem %0d", form, m));
+    end
+  end
+endtask
+
+`CMB_TEST("tran_word_clean",         test_tran_word_clean(test_seed))
+`CMB_TEST("tran_word_faults_gonogo", test_tran_word_faults(DIAG_GONOGO, test_seed))
+`CMB_TEST("tran_word_faults_first",  test_tran_word_faults(DIAG_FIRST_FAIL, test_seed))
+`CMB_TEST("tran_word_faults_full",   test_tran_word_faults(DIAG_FULL_LOG, test_seed))
+`CMB_TEST("tran_word_stuck",         test_tran_stuck_addresses(TB_PROG_TRANS_UCF, test_seed))
+`CMB_TEST("tran_word_refused",       test_tran_word_refused(test_seed))
+`CMB_TEST("tran_word_accepted",      test_tran_word_accepted(test_seed))
