@@ -17,6 +17,11 @@ function automatic logic [31:0] tran_mode(input diag_mode_e mode, input bit infi
   return 32'h0000_0300 | (32'h1 << MODE_TRANSPARENT) | (32'(infield) << MODE_INFIELD) | 32'(mode);
 endfunction
 
+// Writing elements of selects 12 and 14 that end with a verify read (the two up elements)
+function automatic bit tran_cm_verify(input int elem);
+  return elem inside {2, 3};
+endfunction
+
 // Iterations of select 14's loop on a type, none on sub-array types
 function automatic int tran_loop_levels(input int unsigned type_id);
   if (MEM_TYPES[type_id].org == ORG_SUBARRAY) return 0;
@@ -246,10 +251,10 @@ task automatic test_tran_log_full(input int prog_sel, input int seed);
   end
 endtask
 
-// Whether a record names a verify read of select 12 or 14: op 2 of elements 2 and 5, and
-// ops 2 and 4 of select 14's loop element
+// Whether a record names a verify read of select 12 or 14: op 2 of a writing element that has
+// one, and ops 2 and 4 of select 14's loop element
 function automatic bit tran_verify_record(input int prog_sel, input bit [95:0] record);
-  if (record[50:48] == 3'd2 && record[37:32] inside {6'd2, 6'd5}) return 1'b1;
+  if (record[50:48] == 3'd2 && tran_cm_verify(int'(record[37:32]))) return 1'b1;
   return prog_sel == TB_PROG_TRANS_UCF && record[37:32] == 6'd7 && record[50:48] inside {3'd2, 3'd4};
 endfunction
 

@@ -285,9 +285,10 @@ endtask
 function automatic int tran_elem_ops(input int prog_sel, input int elem);
   int cm [8];
   int lr [8];
-  cm = '{1, 1, 3, 2, 2, 3, 1, 5};
+  cm = '{1, 1, 2, 2, 2, 2, 1, 5};
   lr = '{1, 1, 2, 4, 2, 4, 1, 0};
-  return prog_sel == int'(PROG_TRANS_LR) ? lr[elem] : cm[elem];
+  if (prog_sel == int'(PROG_TRANS_LR)) return lr[elem];
+  return cm[elem] + int'(tran_cm_verify(elem));
 endfunction
 
 function automatic int tran_elem_start(input int prog_sel, input int elem, input int depth);

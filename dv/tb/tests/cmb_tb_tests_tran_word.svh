@@ -148,10 +148,10 @@ function automatic void tran_word_base();
   program_clear();
   program_add(tran_sig(ORDER_UP));
   program_add(tran_sig(ORDER_DOWN));
-  program_add(tran_march(ORDER_UP, 3, op_r(SRC_D), op_w(SRC_ND), op_r(SRC_ND)));
-  program_add(tran_march(ORDER_UP, 2, op_r(SRC_ND), op_w(SRC_D)));
-  program_add(tran_march(ORDER_DOWN, 2, op_r(SRC_D), op_w(SRC_ND)));
-  program_add(tran_march(ORDER_DOWN, 3, op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D)));
+  program_add(tran_march(ORDER_UP, 2 + int'(tran_cm_verify(2)), op_r(SRC_D), op_w(SRC_ND), op_r(SRC_ND)));
+  program_add(tran_march(ORDER_UP, 2 + int'(tran_cm_verify(3)), op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D)));
+  program_add(tran_march(ORDER_DOWN, 2 + int'(tran_cm_verify(4)), op_r(SRC_D), op_w(SRC_ND), op_r(SRC_ND)));
+  program_add(tran_march(ORDER_DOWN, 2 + int'(tran_cm_verify(5)), op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D)));
   program_add(tran_march(ORDER_EITHER, 1, op_r(SRC_D)));
 endfunction
 
