@@ -122,9 +122,6 @@ endfunction
 logic [NUM_MEMS-1:0][15:0] session_fault_kinds = '0;
 logic [NUM_MEMS-1:0][15:0] session_word_classes = '0;
 
-// Transparent March C- with its uCFst loop
-localparam int TB_PROG_TRANS_UCF = 14;
-
 // Program of the last host set-up, for the launch rule
 int launch_prog_sel = 2;
 
@@ -136,7 +133,7 @@ function automatic bit mem_takes_part(input int mem);
   if (launch_prog_sel == int'(PROG_ROM_SIG)) return is_rom(type_id);
   if (launch_prog_sel > 0 && launch_prog_sel < int'(PROG_ROM_SIG)) return !is_rom(type_id);
   if (launch_prog_sel == int'(PROG_TWO_PORT)) return !is_rom(type_id);
-  if (launch_prog_sel >= int'(PROG_TRANS_CM) && launch_prog_sel <= TB_PROG_TRANS_UCF) return 1'b1;
+  if (launch_prog_sel >= int'(PROG_TRANS_CM) && launch_prog_sel <= int'(PROG_TRANS_UCF)) return 1'b1;
   if (launch_prog_sel != 0) return 1'b0;
   for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
     elem_t elem;

@@ -31,12 +31,12 @@ endfunction
 // Ops and write gaps per word of selects 12 to 14 on a transparent-capable SRAM type
 function automatic int tran_ops_per_word(input int prog_sel, input int unsigned type_id);
   if (prog_sel == int'(PROG_TRANS_LR)) return 15;
-  if (prog_sel == TB_PROG_TRANS_UCF) return 13 + 5 * tran_loop_levels(type_id);
+  if (prog_sel == int'(PROG_TRANS_UCF)) return 13 + 5 * tran_loop_levels(type_id);
   return 13;
 endfunction
 
 function automatic int tran_gaps_per_word(input int prog_sel, input int unsigned type_id);
-  if (prog_sel == TB_PROG_TRANS_UCF) return 4 + tran_loop_levels(type_id);
+  if (prog_sel == int'(PROG_TRANS_UCF)) return 4 + tran_loop_levels(type_id);
   return 4;
 endfunction
 
@@ -255,7 +255,7 @@ endtask
 // one, and ops 2 and 4 of select 14's loop element
 function automatic bit tran_verify_record(input int prog_sel, input bit [95:0] record);
   if (record[50:48] == 3'd2 && tran_cm_verify(int'(record[37:32]))) return 1'b1;
-  return prog_sel == TB_PROG_TRANS_UCF && record[37:32] == 6'd7 && record[50:48] inside {3'd2, 3'd4};
+  return prog_sel == int'(PROG_TRANS_UCF) && record[37:32] == 6'd7 && record[50:48] inside {3'd2, 3'd4};
 endfunction
 
 // Transparent March C- (or select 14) with one stuck bit: its verify reads give read records

@@ -638,7 +638,7 @@ task automatic test_tran_efficiency(input int seed);
   for (int k = 0; k + 1 < selects.len(); k += 3) begin
     int prog_sel;
     prog_sel = selects.substr(k, k + 1).atoi();
-    if (prog_sel < int'(PROG_TRANS_CM) || prog_sel > TB_PROG_TRANS_UCF) begin
+    if (prog_sel < int'(PROG_TRANS_CM) || prog_sel > int'(PROG_TRANS_UCF)) begin
       fail($sformatf("SELECTS=%s names select %0d", selects, prog_sel));
     end else begin
       prog_list.push_back(prog_sel);

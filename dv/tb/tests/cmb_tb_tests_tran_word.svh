@@ -44,10 +44,10 @@ task automatic test_tran_word_clean(input int seed);
     infield = round % 2 == 0;
     what    = $sformatf("select 14 fault-free, round %0d, %s", round,
                         tran_text(infield, "INFIELD and TRANSPARENT", "TRANSPARENT alone"));
-    tran_model_setup(TB_PROG_TRANS_UCF, seed * 5 + round, infield);
+    tran_model_setup(int'(PROG_TRANS_UCF), seed * 5 + round, infield);
     tran_requests_seen = '0;
-    tran_run(TB_PROG_TRANS_UCF, tran_mems(), modes[round], '0, what, infield);
-    tran_word_counts(TB_PROG_TRANS_UCF, tran_mems(), what);
+    tran_run(int'(PROG_TRANS_UCF), tran_mems(), modes[round], '0, what, infield);
+    tran_word_counts(int'(PROG_TRANS_UCF), tran_mems(), what);
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (cmb_model_fail(m) != 0) fail($sformatf("%s: model fails fault-free mem %0d", what, m));
     end
@@ -80,7 +80,7 @@ task automatic test_tran_word_faults(input diag_mode_e mode, input int seed);
   power_up();
   for (int round = 0; round < TRAN_WORD_ROUNDS; round++) begin
     string what;
-    tran_model_setup(TB_PROG_TRANS_UCF, seed * 13 + round);
+    tran_model_setup(int'(PROG_TRANS_UCF), seed * 13 + round);
     void'($urandom(seed * 29 + round + 100 * int'(mode)));
     faulty = '0;
     good   = (seed + round) % $countones(tran_srams());
@@ -93,13 +93,13 @@ task automatic test_tran_word_faults(input diag_mode_e mode, input int seed);
       if (count == good + 1) continue;
       addr        = $urandom_range(int'(MEM_TYPES[type_of(m)].depth) - 1);
       fault_class = tran_word_class(round, m);
-      add_word_fault(TB_PROG_TRANS_UCF, round, m, fault_class, addr);
+      add_word_fault(int'(PROG_TRANS_UCF), round, m, fault_class, addr);
       session_word_classes[m][fault_class] = 1'b1;
       faulty[m] = 1'b1;
     end
     what = $sformatf("select 14, round %0d (class %0d on tf and tg), mode %0d", round,
                      tran_word_class(round, 0), mode);
-    tran_run(TB_PROG_TRANS_UCF, tran_mems(), mode, faulty, what);
+    tran_run(int'(PROG_TRANS_UCF), tran_mems(), mode, faulty, what);
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (faulty[m] && cmb_model_fail(m) == 0) begin
         fail($sformatf("%s: the model misses the class %0d fault on mem %0d", what,
@@ -385,6 +385,6 @@ endtask
 `CMB_TEST("tran_word_faults_gonogo", test_tran_word_faults(DIAG_GONOGO, test_seed))
 `CMB_TEST("tran_word_faults_first",  test_tran_word_faults(DIAG_FIRST_FAIL, test_seed))
 `CMB_TEST("tran_word_faults_full",   test_tran_word_faults(DIAG_FULL_LOG, test_seed))
-`CMB_TEST("tran_word_stuck",         test_tran_stuck_addresses(TB_PROG_TRANS_UCF, test_seed))
+`CMB_TEST("tran_word_stuck",         test_tran_stuck_addresses(int'(PROG_TRANS_UCF), test_seed))
 `CMB_TEST("tran_word_refused",       test_tran_word_refused(test_seed))
 `CMB_TEST("tran_word_accepted",      test_tran_word_accepted(test_seed))
