@@ -1031,13 +1031,14 @@ of a memory must be as many as its failing compared reads at the pins.
      -
    * - ``tran_cm_log_full``, ``tran_lr_log_full``
      - a bit stuck at 0 in every word of every transparent SRAM in full-log
-       mode, so that every verify read of not D fails: the log fills at least
-       twice, each fill takes CONTINUE, and every record matches the model's
+       mode, so that every verify read of a word whose content bit is 1 (or
+       of not D where it is 0) fails: the log fills at least twice, each fill
+       takes CONTINUE, and every record matches the model's
      -
    * - ``tran_stuck_addresses``
      - select 12 with one stuck bit in one memory, in first-fail and full-log
        mode: FAIL with exactly that column-fail bit, and read records naming
-       the stuck word
+       the stuck word and a verify read (op 2 of element 2 or 3)
      - T8
 
 The host tasks that the tests share are ``grant_set``, ``grant_set_all`` and
@@ -1092,7 +1093,10 @@ after it.
      - each refused program form and mode combination: PROG_ERR, MODE_ERR or
        both as the model and the specification give them, IRQ_STATUS.ERROR
        and ``irq``, no request, macro take-over or op, content unchanged;
-       then the base program and INFIELD alone with March C- run
+       then the base program and INFIELD alone with March C- run. Three
+       forms of the solid-only check (a two-element loop, a verify read of
+       not P, solid data at index 1) pass the pattern rules and must be
+       accepted by the model
      - T3, T5
    * - ``tran_reset``
      - system reset in mid-run of select 12 and 13, a STATUS read in the first
@@ -1126,13 +1130,78 @@ after it.
      - T1
    * - ``tran_mixed``
      - group 0 (tf, tg, th) under both programs at budgets 65,535, 2 and 1:
-       each memory's issue span against the model and 15 + 4G per word, the
-       cycles against the model's bound; then latency-1 and latency-3 fails in
-       the same cycle
+       each memory's issue span against the model and 13 + 4G (select 12) or
+       15 + 4G (select 13) per word, the cycles against the model's bound;
+       then latency-1 and latency-3 fails in the same cycle
      - T9
    * - ``tran_efficiency``
-     - selects 12 and 13 on each transparent-capable SRAM of 1,024 words or
-       more, one at a time: cycles within 0.5% of ops and gaps plus 63
+     - the selects of ``+SELECTS`` (12, 13, 14) on each transparent-capable
+       SRAM of 1,024 words or more, or on those of the type ``+TYPE``, one at
+       a time: ops per word and cycles of ops and gaps from the
+       specification's table, cycles within 0.5% of ops and gaps plus 63
+     -
+
+Word-oriented transparent tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``tran_word_*`` tests run select 14 and word-oriented user programs on
+``tb_tran`` with the same model, monitors and content checks as the
+transparent tests above. Every fault-free run also checks each memory's op
+count against the specification's ops per word (13 plus 5 per loop
+iteration, ceil(log2 B) + 1 iterations, none on th, and 2 on the ROM) and the
+model's cycles of ops and gaps against the same table. The fault tests
+expect the model to fail every memory that holds a fault, since its fault
+simulation loses none of these classes to the content.
+
+User programs are built from select 12's elements in the program RAM
+followed by the form under test, so that a refused form breaks its own rule
+first. A refused form must give PROG_ERR in the model and at the top, with
+no request, macro take-over or op at any memory and the content unchanged
+(``tran_refusal``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``tran_word_clean``
+     - select 14 without faults from four contents, twice with INFIELD and
+       twice with TRANSPARENT alone, in each diagnosis mode: every op and gap
+       against the model, ops per word, PASS, no record, requests only with
+       INFIELD, every SRAM back at its start content
+     -
+   * - ``tran_word_faults_*``
+     - select 14 in go/no-go, first-fail and full-log mode, with one fault
+       from the model's intra-word list in one word of every transparent SRAM
+       but one: uCFst, rCFst, stuck-at and transition rounds on tf and tg,
+       stuck-at and transition on th. FAIL, column fails, read and signature
+       records against the model, the fault-free memory's content unchanged
+     - W4
+   * - ``tran_word_stuck``
+     - select 14 with one stuck bit in one memory: FAIL with exactly that
+       column-fail bit, read records naming the stuck word and a verify read
+       of elements 2, 3 or of the loop
+     - T8
+   * - ``tran_word_refused``
+     - sixteen refused forms: a first read that misses the pattern kept by
+       adjacent, interleaved or sub-array types only, a checkerboard pair, a
+       loop body that reads the wrong level in its first iteration or across
+       the wrap (for every organization, and for interleaved types only), a
+       set-4 loop ending on a level that depends on the width, a set-7 loop
+       under count mode 1, END with every type or with adjacent types off
+       solid data, END after a set-6 loop that leaves level 3, index mode 2,
+       a signature element in a loop or on set 4, complement on the loop
+       element; selects 12 and 14 written to the RAM must be accepted
+     -
+   * - ``tran_word_accepted``
+     - seven accepted user programs run against the model with the content
+       kept: select 14 from the RAM, fixed-index pairs on sets 5 (adjacent
+       types) and 4, loops over set 6 under count mode 0 (count 4, and count
+       3 followed by an element that returns level 3 to solid data), a set-7
+       loop under count mode 2, and solid data at index 1 with a two-element
+       loop
      -
 
 Requests that meet
