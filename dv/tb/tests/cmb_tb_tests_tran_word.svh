@@ -49,7 +49,9 @@ task automatic test_tran_word_clean(input int seed);
     tran_run(int'(PROG_TRANS_UCF), tran_mems(), modes[round], '0, what, infield);
     tran_word_counts(int'(PROG_TRANS_UCF), tran_mems(), what);
     for (int m = 0; m < NUM_MEMS; m++) begin
-      if (cmb_model_fail(m) != 0) fail($sformatf("%s: model fails fault-free mem %0d", what, m));
+      if (tran_mems()[m] && cmb_model_fail(m) != 0) begin
+        fail($sformatf("%s: model fails fault-free mem %0d", what, m));
+      end
     end
     if (infield && tran_requests_seen != tran_mems()) begin
       fail($sformatf("%s: requests %b, enabled %b", what, tran_requests_seen, tran_mems()));
@@ -161,13 +163,16 @@ function automatic elem_t tran_word_ucf_loop();
 endfunction
 
 // Program forms that the transparent check must refuse. Each is select 12's elements and
-// then the form, so that the form's own rule is the first one broken.
+// then the form, so that the form's own rule is the first one broken, at the element given.
+// A loop rule is broken at the loop's end, and an END rule at the END.
 localparam int TRAN_WORD_REFUSED = 16;
 
-function automatic string tran_word_refused_program(input int form);
+function automatic string tran_word_refused_program(input int form, output int element);
   tran_word_base();
+  element = 7;
   case (form)
     0: begin
+      element = 8;
       program_add(tran_word_elem(ORDER_UP, BG_RCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b0, 2,
                                  op_r(SRC_P), op_w(SRC_ND)));
       program_add(tran_march(ORDER_DOWN, 2, op_r(SRC_D), op_w(SRC_D)));
@@ -175,6 +180,7 @@ function automatic string tran_word_refused_program(input int form);
       return "adjacent types hold not D of set 5 and the next element reads solid D";
     end
     1: begin
+      element = 8;
       program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b1, 2,
                                  op_r(SRC_P), op_w(SRC_ND)));
       program_add(tran_word_elem(ORDER_DOWN, BG_SOLID, BGM_FIXED, 0, INTRA_UNRESTRICTED, 1'b0, 2,
@@ -185,6 +191,7 @@ function automatic string tran_word_refused_program(input int form);
       return "interleaved types hold not D of set 4 and the next element reads solid D";
     end
     2: begin
+      element = 8;
       program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_UNRESTRICTED, 1'b1, 2,
                                  op_r(SRC_P), op_w(SRC_ND)));
       program_add(tran_march(ORDER_DOWN, 2, op_r(SRC_D), op_w(SRC_D)));
@@ -208,6 +215,7 @@ function automatic string tran_word_refused_program(input int form);
       return "loop body leaves not D of level i and reads level i + 1 next";
     end
     5: begin
+      element = 8;
       program_add(tran_word_loop(tran_word_elem(ORDER_UP, BG_UCFST, BGM_LOOP, 1, INTRA_UNRESTRICTED,
                                                 1'b0, 2, op_r(SRC_P), op_w(SRC_ND)),
                                  1'b1, 1'b0, LOOP_LOG2B, 1));
@@ -239,24 +247,28 @@ function automatic string tran_word_refused_program(input int form);
       return "set 7 loop under count mode 1";
     end
     9: begin
+      element = 8;
       program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_FIXED, 1, INTRA_ALL, 1'b0, 2,
                                  op_r(SRC_P), op_w(SRC_ND)));
       program_add(end_elem());
       return "END with every type at not D of set 4";
     end
     10: begin
+      element = 8;
       program_add(tran_word_elem(ORDER_UP, BG_RCFST, BGM_FIXED, 1, INTRA_RESTRICTED, 1'b0, 3,
                                  op_r(SRC_P), op_w(SRC_ND), op_r(SRC_ND)));
       program_add(end_elem());
       return "END with adjacent types at not D of set 5";
     end
     11: begin
+      element = 8;
       program_add(tran_word_loop(tran_word_level(BG_CRCFST, 1, INTRA_RESTRICTED), 1'b1, 1'b1,
                                  LOOP_FIXED, 3));
       program_add(end_elem());
       return "END after a count-mode-0 loop on set 6 leaves level 3";
     end
     12: begin
+      element = 8;
       program_add(tran_word_ucf_loop());
       program_add(tran_word_elem(ORDER_UP, BG_UCFST, BGM_LAST, 0, INTRA_UNRESTRICTED, 1'b0, 1,
                                  op_r(SRC_D)));
@@ -266,6 +278,7 @@ function automatic string tran_word_refused_program(input int form);
       return "index mode 2 after select 14's loop";
     end
     13: begin
+      element = 0;
       program_elems[0].loop_begin = 1'b1;
       program_elems[0].loop_end   = 1'b1;
       program_elems[0].loop_count = 8'd1;
@@ -273,6 +286,7 @@ function automatic string tran_word_refused_program(input int form);
       return "signature element in a loop";
     end
     14: begin
+      element = 1;
       program_elems[1].bg_set = BG_UCFST;
       program_add(end_elem());
       return "signature element on set 4";
@@ -293,8 +307,14 @@ task automatic test_tran_word_refused(input int seed);
   power_up();
   tran_content_seed = seed * 1000 + 7;
   for (int form = 0; form < TRAN_WORD_REFUSED; form++) begin
-    what = tran_word_refused_program(form);
+    int element;
+    what = tran_word_refused_program(form, element);
     tran_refusal(0, 1'b1, 1'b1, 1'b0, tran_mems(), 32'h01, $sformatf("word form %0d, %s", form, what));
+    void'(tran_model_error(0, 1'b1, 1'b1, 1'b0, tran_mems()));
+    if (cmb_model_refused_element() != element) begin
+      fail($sformatf("word form %0d, %s: the model refuses element %0d, the form breaks its rule at %0d",
+                     form, what, cmb_model_refused_element(), element));
+    end
   end
 
   tran_word_base();
@@ -376,7 +396,9 @@ task automatic test_tran_word_accepted(input int seed);
     tran_model_setup(0, seed * 17 + form);
     tran_run(0, tran_mems(), diag_mode_e'(form % 3), '0, $sformatf("accepted form %0d, %s", form, what));
     for (int m = 0; m < NUM_MEMS; m++) begin
-      if (cmb_model_fail(m) != 0) fail($sformatf("accepted form %0d: model fails fault-free mem %0d", form, m));
+      if (tran_mems()[m] && cmb_model_fail(m) != 0) begin
+        fail($sformatf("accepted form %0d: model fails fault-free mem %0d", form, m));
+      end
     end
   end
 endtask
