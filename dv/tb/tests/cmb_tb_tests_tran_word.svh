@@ -79,7 +79,11 @@ task automatic test_tran_word_faults(input diag_mode_e mode, input int seed);
   logic [NUM_MEMS-1:0] faulty;
   int                  good;
   int                  count;
+  int                  signatures;
+  int                  reads;
   power_up();
+  signatures = 0;
+  reads      = 0;
   for (int round = 0; round < TRAN_WORD_ROUNDS; round++) begin
     string what;
     tran_model_setup(int'(PROG_TRANS_UCF), seed * 13 + round);
@@ -107,7 +111,19 @@ task automatic test_tran_word_faults(input diag_mode_e mode, input int seed);
         fail($sformatf("%s: the model misses the class %0d fault on mem %0d", what,
                        tran_word_class(round, m), m));
       end
+      foreach (diag_seen[m][r]) begin
+        if (record_is_signature(diag_seen[m][r])) signatures++;
+        else reads++;
+      end
     end
+  end
+
+  // Both kinds of record must have come up, or the comparisons above proved little
+  $display("select 14 faults, mode %0d: %0d signature records and %0d read records", mode,
+           signatures, reads);
+  if (mode != DIAG_GONOGO && (signatures == 0 || reads == 0)) begin
+    fail($sformatf("mode %0d: %0d signature records and %0d read records, both kinds expected", mode,
+                   signatures, reads));
   end
 endtask
 
