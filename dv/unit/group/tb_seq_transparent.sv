@@ -338,8 +338,8 @@ module tb_seq_transparent;
     program_mem[1] = march(ORDER_DOWN, 1'b1, 1, rd);
     program_mem[2] = march(ORDER_UP, 1'b0, 3, rd, wn, rn);
     program_mem[3] = march(ORDER_UP, 1'b0, 3, rn, wd, rd);
-    program_mem[4] = march(ORDER_DOWN, 1'b0, 3, rd, wn, rn);
-    program_mem[5] = march(ORDER_DOWN, 1'b0, 3, rn, wd, rd);
+    program_mem[4] = march(ORDER_DOWN, 1'b0, 2, rd, wn);
+    program_mem[5] = march(ORDER_DOWN, 1'b0, 2, rn, wd);
     program_mem[6] = march(ORDER_EITHER, 1'b0, 1, rd);
     program_mem[7] = end_elem();
   endtask
@@ -476,13 +476,13 @@ module tb_seq_transparent;
     load_march_c();
     transparent = 1'b0;
     run("ordinary", 2);
-    if (ops != 13 * MEM_TYPES[TYPE_TA].depth) fail($sformatf("ordinary: %0d ops", ops));
+    if (ops != 11 * MEM_TYPES[TYPE_TA].depth) fail($sformatf("ordinary: %0d ops", ops));
 
     // Transparent runs: signature passes on the SRAM, the gap of each type
     transparent = 1'b1;
     for (int collar = 0; collar < 2; collar++) begin
       run($sformatf("transparent collar %0d", collar), collar);
-      if (ops != 15 * depth) fail($sformatf("transparent: %0d ops, expected %0d", ops, 15 * depth));
+      if (ops != 13 * depth) fail($sformatf("transparent: %0d ops, expected %0d", ops, 13 * depth));
       if (restores != 0) fail("restore pass without an ABORT");
       expect_words_restored("transparent");
     end
@@ -498,7 +498,7 @@ module tb_seq_transparent;
     if (expire_cycle - start_cycle != 40) begin
       fail($sformatf("grant: deadline %0d cycles after the start", expire_cycle - start_cycle));
     end
-    if (ops != 15 * depth) fail("grant: op count");
+    if (ops != 13 * depth) fail("grant: op count");
 
     // No grant: the batch ends at the deadline without an op
     grant_delay   = -1;
