@@ -276,9 +276,9 @@ module tb_collar_tran #(
       end
       default: begin
         program_elements.push_back(element(ORDER_UP, 1'b0, "rDwNrN"));
-        program_elements.push_back(element(ORDER_UP, 1'b0, "rNwD"));
+        program_elements.push_back(element(ORDER_UP, 1'b0, "rNwDrD"));
         program_elements.push_back(element(ORDER_DOWN, 1'b0, "rDwN"));
-        program_elements.push_back(element(ORDER_DOWN, 1'b0, "rNwDrD"));
+        program_elements.push_back(element(ORDER_DOWN, 1'b0, "rNwD"));
         program_elements.push_back(element(ORDER_UP, 1'b0, "rD"));
         // Select 14's uCFst loop, which sub-array types sit out
         if (select == 14 && MT.org != ORG_SUBARRAY) begin
