@@ -1185,23 +1185,25 @@ no request, macro take-over or op at any memory and the content unchanged
        of elements 2, 3 or of the loop
      - T8
    * - ``tran_word_refused``
-     - sixteen refused forms: a first read that misses the pattern kept by
-       adjacent, interleaved or sub-array types only, a checkerboard pair, a
-       loop body that reads the wrong level in its first iteration or across
-       the wrap (for every organization, and for interleaved types only), a
-       set-4 loop ending on a level that depends on the width, a set-7 loop
-       under count mode 1, END with every type or with adjacent types off
-       solid data, END after a set-6 loop that leaves level 3, index mode 2,
-       a signature element in a loop or on set 4, complement on the loop
-       element; selects 12 and 14 written to the RAM must be accepted
+     - eighteen refused forms, each at the element that the model names: a
+       first read that misses the pattern kept by adjacent, interleaved or
+       sub-array types only, a checkerboard pair, a loop body that reads the
+       wrong level in its first iteration or across the wrap (for every
+       organization, and for interleaved types only), a set-4 loop ending on
+       a level that depends on the width, a set-7 loop under count mode 1 or
+       under count mode 2 with index plus count 1, a set-5 loop under count
+       mode 1, END with every type or with adjacent types off solid data, END
+       after a set-6 loop that leaves level 3, index mode 2, a signature
+       element in a loop or on set 4, complement on the loop element;
+       selects 12 and 14 written to the RAM must be accepted
      -
    * - ``tran_word_accepted``
-     - seven accepted user programs run against the model with the content
-       kept: select 14 from the RAM, fixed-index pairs on sets 5 (adjacent
-       types) and 4, loops over set 6 under count mode 0 (count 4, and count
-       3 followed by an element that returns level 3 to solid data), a set-7
-       loop under count mode 2, and solid data at index 1 with a two-element
-       loop
+     - eight accepted user programs run against the model with the content
+       kept: select 14 from the RAM and with its loop over set 8, fixed-index
+       pairs on sets 5 (adjacent types) and 4, loops over set 6 under count
+       mode 0 (count 4, and count 3 followed by an element that returns level
+       3 to solid data), a set-7 loop under count mode 2, and solid data at
+       index 1 with a two-element loop
      -
 
 Requests that meet

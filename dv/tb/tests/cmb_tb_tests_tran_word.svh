@@ -181,7 +181,7 @@ endfunction
 // Program forms that the transparent check must refuse. Each is select 12's elements and
 // then the form, so that the form's own rule is the first one broken, at the element given.
 // A loop rule is broken at the loop's end, and an END rule at the END.
-localparam int TRAN_WORD_REFUSED = 16;
+localparam int TRAN_WORD_REFUSED = 18;
 
 function automatic string tran_word_refused_program(input int form, output int element);
   tran_word_base();
@@ -307,11 +307,23 @@ function automatic string tran_word_refused_program(input int form, output int e
       program_add(end_elem());
       return "signature element on set 4";
     end
-    default: begin
+    15: begin
       program_add(tran_word_ucf_loop());
       program_elems[program_length-1].complement = 1'b1;
       program_add(end_elem());
       return "select 14's loop element with complement";
+    end
+    16: begin
+      program_add(tran_word_loop(tran_word_level(BG_RCFST, 1, INTRA_RESTRICTED), 1'b1, 1'b1,
+                                 LOOP_LOG2B, 2));
+      program_add(end_elem());
+      return "set 5 loop under count mode 1, past the set's range on every width";
+    end
+    default: begin
+      program_add(tran_word_loop(tran_word_level(BG_CCFST, 1, INTRA_UNRESTRICTED), 1'b1, 1'b1,
+                                 LOOP_B, 0));
+      program_add(end_elem());
+      return "set 7 loop under count mode 2 with index plus count 1";
     end
   endcase
 endfunction
@@ -344,7 +356,7 @@ endtask
 
 // Word-oriented user programs that the check accepts, each run against the model from
 // fresh content and with the content kept
-localparam int TRAN_WORD_ACCEPTED = 7;
+localparam int TRAN_WORD_ACCEPTED = 8;
 
 function automatic string tran_word_accepted_program(input int form);
   tran_word_base();
@@ -389,6 +401,12 @@ function automatic string tran_word_accepted_program(input int form);
                                  LOOP_B, 1));
       program_add(end_elem());
       return "loop over set 7, count mode 2, count 1";
+    end
+    6: begin
+      program_add(tran_word_loop(tran_word_level(BG_UCFDST, 1, INTRA_UNRESTRICTED), 1'b1, 1'b1,
+                                 LOOP_LOG2B, 1));
+      program_add(end_elem());
+      return "select 14's loop over set 8";
     end
     default: begin
       program_elems[2].bg_index = BG_INDEX_W'(1);
