@@ -1129,10 +1129,11 @@ after it.
        stay readable; a run once the host has cleared all three
      - T1
    * - ``tran_mixed``
-     - group 0 (tf, tg, th) under both programs at budgets 65,535, 2 and 1:
-       each memory's issue span against the model and 13 + 4G (select 12) or
-       15 + 4G (select 13) per word, the cycles against the model's bound;
-       then latency-1 and latency-3 fails in the same cycle
+     - group 0 (tf, tg, th) under selects 12 to 14 at budgets 65,535, 2 and
+       1: each memory's issue span against the model and the ops and gaps per
+       word of the specification's table at its own G (13 + 4G, 15 + 4G, and
+       under select 14 its own loop count), the cycles against the model's
+       bound; then latency-1 and latency-3 fails in the same cycle
      - T9
    * - ``tran_efficiency``
      - the selects of ``+SELECTS`` (12, 13, 14) on each transparent-capable
@@ -1179,6 +1180,11 @@ no request, macro take-over or op at any memory and the content unchanged
        stuck-at and transition on th. FAIL, column fails, read and signature
        records against the model, the fault-free memory's content unchanged
      - W4
+   * - ``tran_word_log_full``
+     - select 14 with a bit stuck at 0 in every word of every transparent
+       SRAM in full-log mode: the log fills at least twice, also inside the
+       loop, each fill takes CONTINUE, and every record matches the model's
+     -
    * - ``tran_word_stuck``
      - select 14 with one stuck bit in one memory: FAIL with exactly that
        column-fail bit, read records naming the stuck word and a verify read

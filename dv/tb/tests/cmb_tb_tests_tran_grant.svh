@@ -514,8 +514,9 @@ function automatic longint tran_best_split(input logic [NUM_MEMS-1:0] enables, i
   return best;
 endfunction
 
-// Mixed latencies in group 0 (tf, tg, th: L 1, 2, 3): each memory's issue span is its own
-// type's ops and gaps at its own G, and the run keeps to the model's bound at each budget
+// Mixed latencies in group 0 (tf, tg, th: L 1, 2, 3) under selects 12 to 14: each memory's
+// issue span is its own type's ops and gaps at its own G (and under select 14 its own loop
+// count), and the run keeps to the model's bound at each budget
 task automatic test_tran_mixed(input int seed);
   logic [NUM_MEMS-1:0] group0;
   logic [NUM_MEMS-1:0] faulty;
@@ -528,9 +529,9 @@ task automatic test_tran_mixed(input int seed);
   for (int m = 0; m < NUM_COLLARS; m++) if (is_transparent(type_of(m)) && !is_rom(type_of(m))) group0[m] = 1'b1;
   budgets = '{16'hFFFF, 2, 1};
 
-  for (int prog = 0; prog < 2; prog++) begin
+  for (int prog = 0; prog < 3; prog++) begin
     int prog_sel;
-    prog_sel = prog == 0 ? int'(PROG_TRANS_CM) : int'(PROG_TRANS_LR);
+    prog_sel = int'(PROG_TRANS_CM) + prog;
     foreach (budgets[b]) begin
       string what;
       what = $sformatf("select %0d on group 0 at budget %0d", prog_sel, budgets[b]);

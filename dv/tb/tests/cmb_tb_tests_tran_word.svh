@@ -442,5 +442,6 @@ endtask
 `CMB_TEST("tran_word_faults_first",  test_tran_word_faults(DIAG_FIRST_FAIL, test_seed))
 `CMB_TEST("tran_word_faults_full",   test_tran_word_faults(DIAG_FULL_LOG, test_seed))
 `CMB_TEST("tran_word_stuck",         test_tran_stuck_addresses(int'(PROG_TRANS_UCF), test_seed))
+`CMB_TEST("tran_word_log_full",      test_tran_log_full(int'(PROG_TRANS_UCF), test_seed))
 `CMB_TEST("tran_word_refused",       test_tran_word_refused(test_seed))
 `CMB_TEST("tran_word_accepted",      test_tran_word_accepted(test_seed))
