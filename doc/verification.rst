@@ -1182,8 +1182,8 @@ no request, macro take-over or op at any memory and the content unchanged
      - W4
    * - ``tran_word_log_full``
      - select 14 with a bit stuck at 0 in every word of every transparent
-       SRAM in full-log mode: the log fills at least twice, also inside the
-       loop, each fill takes CONTINUE, and every record matches the model's
+       SRAM in full-log mode: the log fills at least twice, each fill takes
+       CONTINUE, and every record matches the model's
      -
    * - ``tran_word_stuck``
      - select 14 with one stuck bit in one memory: FAIL with exactly that
