@@ -169,10 +169,11 @@ endtask
 // content: the snapshot for a fault-free memory, the model's final content for a faulty one.
 task automatic tran_run(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
                         input diag_mode_e mode, input logic [NUM_MEMS-1:0] faulty,
-                        input string what, input bit infield = 1'b1);
+                        input string what, input bit infield = 1'b1,
+                        input bit exact_gaps = 1'b1);
   longint limit;
   predict_and_arm(enables, faulty != '0);
-  monitor_exact_gaps = faulty == '0 || mode == DIAG_GONOGO;
+  monitor_exact_gaps = exact_gaps && (faulty == '0 || mode == DIAG_GONOGO);
   grant_set_all(GRANT_PROMPT);
   grant_arm();
   host_setup(prog_sel, enables);

@@ -437,6 +437,173 @@ task automatic test_tran_word_accepted(input int seed);
   end
 endtask
 
+// Random word-oriented programs: blocks that leave solid data for a level of a set and come
+// back, as element pairs or loops, and now and then one field changed so that the check sees
+// a near miss. The top must give the model's verdict, and every accepted program runs.
+function automatic order_e tran_random_order();
+  return order_e'($urandom_range(2));
+endfunction
+
+function automatic bg_set_e tran_random_set();
+  bg_set_e sets [6];
+  sets = '{BG_UCFST, BG_RCFST, BG_CRCFST, BG_CCFST, BG_UCFDST, BG_CRCFDST};
+  return sets[$urandom_range(5)];
+endfunction
+
+// Highest level of a set whose pattern is not all zero at every width of tb_tran, for the
+// count-mode-0 loops
+function automatic int tran_set_range(input bg_set_e set);
+  case (set)
+    BG_RCFST:             return 1;
+    BG_CRCFST, BG_CRCFDST: return 3;
+    default:              return 0;
+  endcase
+endfunction
+
+// One block: a fixed-index pair, a loop with one or two body elements, or a solid pair
+function automatic void tran_random_block();
+  bg_set_e set;
+  intra_e  intra;
+  bit      invert;
+  bit      verify;
+  src_e    level;
+  intra  = intra_e'($urandom_range(2));
+  invert = intra != INTRA_ALL && $urandom_range(3) == 0;
+  verify = $urandom_range(1);
+  set    = tran_random_set();
+  level  = $urandom_range(1) ? SRC_D : SRC_ND;
+  case ($urandom_range(3))
+    0: begin
+      program_add(tran_word_elem(tran_random_order(), set, BGM_FIXED, 1, intra, invert, 2 + verify,
+                                 op_r(SRC_P), op_w(level), op_r(level)));
+      program_add(tran_word_elem(tran_random_order(), set, BGM_FIXED, 1, intra, invert, 2 + verify,
+                                 op_r(level), op_w(SRC_P), op_r(SRC_P)));
+    end
+    1, 2: begin
+      loop_mode_e mode;
+      int         count;
+      bit         closing;
+      closing = 1'b0;
+      case (set)
+        BG_UCFST, BG_UCFDST: begin
+          mode  = LOOP_LOG2B;
+          count = 1 + $urandom_range(1);
+        end
+        BG_CCFST: begin
+          mode  = LOOP_B;
+          count = 1;
+        end
+        default: begin
+          mode    = LOOP_FIXED;
+          count   = 1 + $urandom_range(tran_set_range(set) + 1);
+          closing = count <= tran_set_range(set);
+        end
+      endcase
+      if ($urandom_range(1)) begin
+        program_add(tran_word_loop(tran_word_level(set, 1, intra, invert), 1'b1, 1'b1, mode, count));
+      end else begin
+        program_add(tran_word_loop(tran_word_elem(tran_random_order(), set, BGM_LOOP, 1, intra, invert,
+                                                  2, op_r(SRC_P), op_w(SRC_ND)),
+                                   1'b1, 1'b0, mode, count));
+        program_add(tran_word_loop(tran_word_elem(tran_random_order(), set, BGM_LOOP, 1, intra, invert,
+                                                  2 + verify, op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D)),
+                                   1'b0, 1'b1));
+      end
+      // A count-mode-0 loop that stops inside the set's range leaves its last level, which
+      // elements at the next fixed indices walk up past the range and so back to solid data
+      if (closing) begin
+        for (int index = 1 + count; index <= tran_set_range(set) + 1; index++) begin
+          program_add(tran_word_elem(tran_random_order(), set, BGM_FIXED, index, intra, invert,
+                                     2 + verify, op_r(SRC_P), op_w(SRC_D), op_r(SRC_D)));
+        end
+      end
+    end
+    default: begin
+      program_add(tran_march(tran_random_order(), 2 + verify, op_r(SRC_D), op_w(SRC_ND), op_r(SRC_ND)));
+      program_add(tran_march(tran_random_order(), 2, op_r(SRC_ND), op_w(SRC_D)));
+    end
+  endcase
+endfunction
+
+// Changes one field of one march element after the signature elements
+function automatic string tran_random_mutation();
+  int element;
+  int op;
+  element = 2 + $urandom_range(program_length - 3);
+  case ($urandom_range(4))
+    0: begin
+      program_elems[element].ops[0].src = src_e'($urandom_range(3));
+      return $sformatf("element %0d first op source %0d", element, program_elems[element].ops[0].src);
+    end
+    1: begin
+      op = $urandom_range(int'(program_elems[element].op_count) - 1);
+      program_elems[element].ops[op].src = src_e'($urandom_range(3));
+      return $sformatf("element %0d op %0d source %0d", element, op, program_elems[element].ops[op].src);
+    end
+    2: begin
+      program_elems[element].bg_index = program_elems[element].bg_index + BG_INDEX_W'(1);
+      return $sformatf("element %0d index %0d", element, program_elems[element].bg_index);
+    end
+    3: begin
+      program_elems[element].intra = intra_e'($urandom_range(2));
+      return $sformatf("element %0d class %0d", element, program_elems[element].intra);
+    end
+    default: begin
+      program_elems[element].bg_set = tran_random_set();
+      return $sformatf("element %0d set %0d", element, program_elems[element].bg_set);
+    end
+  endcase
+endfunction
+
+task automatic test_tran_word_random(input int seed);
+  int trials;
+  int accepted;
+  int refused;
+  if (!$value$plusargs("TRIALS=%d", trials)) trials = 24;
+  power_up();
+  void'($urandom(seed * 7919));
+  tran_content_seed = seed * 1000 + 500;
+  accepted = 0;
+  refused  = 0;
+  for (int trial = 0; trial < trials; trial++) begin
+    string what;
+    string change;
+    int    model_errors;
+    program_clear();
+    program_add(tran_sig(ORDER_UP));
+    program_add(tran_sig(ORDER_DOWN));
+    for (int block = 1 + $urandom_range(2); block > 0; block--) tran_random_block();
+    change = "";
+    if ($urandom_range(2) == 0) change = tran_random_mutation();
+    program_add(end_elem());
+    what = $sformatf("random program %0d, %0d elements", trial, program_length);
+    if (change != "") what = {what, ", ", change};
+
+    // Unchanged programs keep to the pattern rules, so both verdicts come only from changes
+    model_errors = tran_model_error(0, 1'b1, 1'b1, 1'b0, tran_mems());
+    if (model_errors != 0 && change == "") begin
+      fail($sformatf("%s: the model refuses an unchanged program at element %0d", what,
+                     cmb_model_refused_element()));
+    end
+    if (model_errors != 0) begin
+      refused++;
+      $display("%s: refused at element %0d", what, cmb_model_refused_element());
+      tran_refusal(0, 1'b1, 1'b1, 1'b0, tran_mems(), 32'(model_errors), what);
+    end else begin
+      accepted++;
+      // A changed source can make a compared read of a fault-free memory fail, which the
+      // monitors take only from a memory marked faulty. Gaps are checked as minimums, since a
+      // run of passes that a small type sits out costs fetch cycles that the model leaves out
+      // (doc/known_issues.rst).
+      tran_model_setup(0, seed * 31 + trial);
+      if (change == "") tran_run(0, tran_mems(), diag_mode_e'(trial % 3), '0, what, 1'b1, 1'b0);
+      else tran_run(0, tran_mems(), DIAG_GONOGO, tran_srams(), what, 1'b1, 1'b0);
+    end
+  end
+  $display("random programs: %0d accepted, %0d refused", accepted, refused);
+  if (accepted == 0 || refused == 0) fail("random programs: both verdicts expected");
+endtask
+
 `CMB_TEST("tran_word_clean",         test_tran_word_clean(test_seed))
 `CMB_TEST("tran_word_faults_gonogo", test_tran_word_faults(DIAG_GONOGO, test_seed))
 `CMB_TEST("tran_word_faults_first",  test_tran_word_faults(DIAG_FIRST_FAIL, test_seed))
@@ -444,4 +611,5 @@ endtask
 `CMB_TEST("tran_word_stuck",         test_tran_stuck_addresses(int'(PROG_TRANS_UCF), test_seed))
 `CMB_TEST("tran_word_log_full",      test_tran_log_full(int'(PROG_TRANS_UCF), test_seed))
 `CMB_TEST("tran_word_refused",       test_tran_word_refused(test_seed))
+`CMB_TEST("tran_word_random",        test_tran_word_random(test_seed))
 `CMB_TEST("tran_word_accepted",      test_tran_word_accepted(test_seed))
