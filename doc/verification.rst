@@ -1203,6 +1203,19 @@ no request, macro take-over or op at any memory and the content unchanged
        element in a loop or on set 4, complement on the loop element;
        selects 12 and 14 written to the RAM must be accepted
      -
+   * - ``tran_word_random``
+     - 24 random programs (``+TRIALS``) of one to three blocks after the
+       signature elements, each block a fixed-index pair, a loop with one or
+       two body elements (followed, for a count-mode-0 loop that stops inside
+       its set's range, by the elements that take the level past it) or a
+       solid pair, on a random set, class and order. One program in three has
+       one field changed (an op's source, the index, the class or the set).
+       An unchanged program must be accepted by the model. The top must give
+       the model's verdict, and every accepted program runs against the
+       model with the content kept. Gaps are checked as minimums here, since
+       a run of passes that a small type sits out costs fetch cycles that the
+       model leaves out (doc/known_issues.rst)
+     -
    * - ``tran_word_accepted``
      - eight accepted user programs run against the model with the content
        kept: select 14 from the RAM and with its loop over set 8, fixed-index
