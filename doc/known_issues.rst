@@ -65,7 +65,10 @@ Scheduling
        type leaves a gap
      - only with the small test types and user programs (3 cycles after a
        32-cycle pass followed by 6 skipped elements); on chip depths no ROM
-       program leaves a gap (doc/group.rst)
+       program leaves a gap (doc/group.rst). Transparent user programs with
+       intra-word classes meet it on th (8 idle cycles after 6 skipped
+       read-only passes, 40 after 12). The model leaves these cycles out, so
+       ``tran_word_random`` checks gaps as minimums
 
 Proofs
 ------
