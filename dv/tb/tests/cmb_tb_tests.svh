@@ -49,6 +49,7 @@
 `include "tests/cmb_tb_tests_pair_control.svh"
 `include "tests/cmb_tb_tests_tran.svh"
 `include "tests/cmb_tb_tests_tran_control.svh"
+`include "tests/cmb_tb_tests_tran_refused.svh"
 `include "tests/cmb_tb_tests_tran_grant.svh"
 `include "tests/cmb_tb_tests_tran_word.svh"
 `include "tests/cmb_tb_tests_tran_restore.svh"
