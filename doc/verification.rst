@@ -1135,6 +1135,73 @@ after it.
        more, one at a time: cycles within 0.5% of ops and gaps plus 63
      -
 
+Transparent ABORT and restore by pattern
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cut select 14 and transparent user programs with non-solid
+patterns and check the restore from the specification's rules, since the
+model has no restore pass. Before each run the testbench plans every SRAM's
+passes from the program's elements (take part by class, each memory's own
+loop count, the pattern each pass leaves), and the plan's op count must equal
+the model's. An ABORT is aimed with the model's issue cycles so that the
+trigger memory has issued exactly the chosen number of ops at the ABORT's
+edge, and a run that lands elsewhere fails.
+
+Besides the checks of the transparent control tests, each SRAM's ops after
+the ABORT are recorded at the pins and must fit one stop: the model's next ops
+up to the end of a step (any op boundary in a pass without a write), then
+either nothing, where every word of the memory holds solid D by the plan, or
+one restore pass. The restore pass reads and writes each word once, in the
+pass's own order (either order where the memory stands between passes), with
+exactly G idle cycles between the read and the write, and the write drives
+the word's start content.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``tran_restore_loop_tf``, ``tran_restore_loop_tg``
+     - select 14 on tf (interleaved, B = 16, five iterations) or tg (adjacent,
+       B = 8, four): ABORT before the first op of an iteration, in the gap of
+       its first step, between the writes of a middle step, in the gap of its
+       last step and right after it, in the first, a middle and the last
+       iteration
+     - T2
+   * - ``tran_restore_levels``
+     - ABORT in tf's last iteration (level 5, which tg does not have), with
+       the tg batches held back by their grants so that they stand in their
+       own last iteration, in a down element or in the loop, and th in its
+       elements or done (it sits the loop out); once after PAUSE
+     - W1
+   * - ``tran_restore_classes``
+     - a user program in which tf and tg leave level 1 of set 4, tg alone runs
+       two class-2 elements while tf waits in a delay, and th runs only the
+       signature element and a last read: ABORT inside tg's passes (tf
+       restores under the level it left, th takes no part), right after tf's
+       element, inside an element that writes P, and after PAUSE
+     - W1
+   * - ``tran_restore_delay``
+     - level 1 of set 4 left by an up element, inverted and restored by two
+       down elements, then a delay: ABORT in the delay (a read and a write of
+       every word, nothing else), after PAUSE in it, between passes and in the
+       gap of a step of a down element
+     - T7
+   * - ``tran_restore_full``
+     - full-log mode with two bits stuck in every word of the second tf, so
+       that every compared read of a non-solid level or its inverse fails
+       there: the log drained until that tf is in the loop, then ABORT once it
+       is full, and after PAUSE
+     - T2
+   * - ``tran_restore_pause``
+     - PAUSE inside the loop of select 14 on tf and tg (between the writes of
+       a step, in a write gap, at a step boundary): no op for 300 cycles with
+       the macro kept, then RESUME, and the run ends as the model predicts with
+       the content kept
+     -
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
