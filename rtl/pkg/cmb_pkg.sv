@@ -674,6 +674,8 @@ package cmb_pkg;
     src_e       src;
     logic       mask;
     logic [2:0] op_index;
+    // Restore read of a step that the aborted pass has written
+    logic       written;
   } op_word_t;
 
   // Element descriptor: sent ahead of every element pass
@@ -775,7 +777,18 @@ package cmb_pkg;
   localparam logic [PROG_SEL_W-1:0] PROG_TWO_PORT = 4'd11;
   localparam logic [PROG_SEL_W-1:0] PROG_TRANS_CM = 4'd12;
   localparam logic [PROG_SEL_W-1:0] PROG_TRANS_LR = 4'd13;
-  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TRANS_LR;
+  localparam logic [PROG_SEL_W-1:0] PROG_TRANS_UCF = 4'd14;
+  localparam logic [PROG_SEL_W-1:0] PROG_SEL_MAX = PROG_TRANS_UCF;
+
+  // Pattern that the transparent program check keeps for one organization. Set 8 is stored as
+  // set 4, sets 1 to 3 carry no level, and every all-zero pattern is set 0. A relative level
+  // stands for level + i in iteration i and may be -1 (P at loop index 0).
+  typedef struct packed {
+    bg_set_e                    set;
+    logic                       relative;
+    logic signed [BG_INDEX_W:0] level;
+    logic                       inverse;
+  } pattern_t;
 
   // A ROM's signature record carries an element index that no program reaches
   localparam logic [ELEM_IDX_W-1:0] SIG_RECORD_ELEM = '1;
