@@ -133,7 +133,7 @@ function automatic bit mem_takes_part(input int mem);
   if (launch_prog_sel == int'(PROG_ROM_SIG)) return is_rom(type_id);
   if (launch_prog_sel > 0 && launch_prog_sel < int'(PROG_ROM_SIG)) return !is_rom(type_id);
   if (launch_prog_sel == int'(PROG_TWO_PORT)) return !is_rom(type_id);
-  if (launch_prog_sel >= int'(PROG_TRANS_CM) && launch_prog_sel <= 14) return 1'b1;
+  if (launch_prog_sel >= int'(PROG_TRANS_CM) && launch_prog_sel <= int'(PROG_TRANS_UCF)) return 1'b1;
   if (launch_prog_sel != 0) return 1'b0;
   for (int e = 0; e < PROG_RAM_ELEMS; e++) begin
     elem_t elem;

@@ -1,7 +1,5 @@
 // Transparent ABORT and restore by pattern on tb_tran: plan, pin record and restore checks
 
-localparam int RESTORE_SEL = 14;
-
 // Passes of one memory's op stream, planned from the program's elements
 typedef struct {
   int elem;
@@ -73,9 +71,9 @@ function automatic void restore_select14();
   restore_program.push_back(tran_sig(ORDER_UP));
   restore_program.push_back(tran_sig(ORDER_DOWN));
   restore_program.push_back(tran_march(ORDER_UP, 3, op_r(SRC_D), op_w(SRC_ND), op_r(SRC_ND)));
-  restore_program.push_back(tran_march(ORDER_UP, 2, op_r(SRC_ND), op_w(SRC_D)));
+  restore_program.push_back(tran_march(ORDER_UP, 3, op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D)));
   restore_program.push_back(tran_march(ORDER_DOWN, 2, op_r(SRC_D), op_w(SRC_ND)));
-  restore_program.push_back(tran_march(ORDER_DOWN, 3, op_r(SRC_ND), op_w(SRC_D), op_r(SRC_D)));
+  restore_program.push_back(tran_march(ORDER_DOWN, 2, op_r(SRC_ND), op_w(SRC_D)));
   restore_program.push_back(tran_march(ORDER_EITHER, 1, op_r(SRC_D)));
   restore_program.push_back(restore_ucf_loop());
   restore_program.push_back(end_elem());

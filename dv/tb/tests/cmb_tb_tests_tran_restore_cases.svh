@@ -26,9 +26,9 @@ task automatic test_tran_restore_loop(input int trigger, input int seed);
       int    targets [5];
       what = $sformatf("select 14, mem %0d, iteration %0d of %0d, ABORT %s", trigger, levels[l],
                        count, names[point]);
-      tran_model_setup(RESTORE_SEL, seed * 101 + round);
+      tran_model_setup(int'(PROG_TRANS_UCF), seed * 101 + round);
       grant_set_all(GRANT_PROMPT);
-      restore_start(RESTORE_SEL, tran_mems(), diag_mode_e'(round % 3), '0, what);
+      restore_start(int'(PROG_TRANS_UCF), tran_mems(), diag_mode_e'(round % 3), '0, what);
       base    = restore_first(trigger, 7, levels[l]);
       targets = '{base, base + 1, base + 5 * (depth / 2) + 2, base + 5 * (depth - 1) + 1,
                   base + 5 * depth};
@@ -76,7 +76,7 @@ task automatic test_tran_restore_levels(input int seed);
                      tran_text(th_elem[round] < 0, "done",
                                $sformatf("in element %0d", th_elem[round])),
                      tran_text(round == 3, ", PAUSE first", ""));
-    tran_model_setup(RESTORE_SEL, seed * 211 + round);
+    tran_model_setup(int'(PROG_TRANS_UCF), seed * 211 + round);
 
     // Grant delays from the model's issue cycles: tg and th reach the middle of their
     // element when tf reaches the ABORT
@@ -108,7 +108,7 @@ task automatic test_tran_restore_levels(input int seed);
       if (type_of(m) == TYPE_TH) grant_set(m, GRANT_PROMPT, th_delay);
     end
 
-    restore_start(RESTORE_SEL, tran_mems(), diag_mode_e'(round % 3), '0, what);
+    restore_start(int'(PROG_TRANS_UCF), tran_mems(), diag_mode_e'(round % 3), '0, what);
     restore_abort_at(tf, target - (round == 3 ? 2 : 0), 0, round == 3, what);
     if (tg_elem[round] >= 0) begin
       int p;
@@ -284,7 +284,7 @@ task automatic test_tran_restore_full(input int seed);
     string what;
     what = $sformatf("select 14, full log, mem %0d failing every non-solid compare%s", mem,
                      tran_text(round == 1, ", PAUSE first", ""));
-    tran_model_setup(RESTORE_SEL, seed * 13 + round);
+    tran_model_setup(int'(PROG_TRANS_UCF), seed * 13 + round);
     faulty      = '0;
     faulty[mem] = 1'b1;
     low         = (seed + round) % width;
@@ -294,7 +294,7 @@ task automatic test_tran_restore_full(input int seed);
     end
     session_fault_kinds[mem][FAULT_STUCK_AT] = 1'b1;
     grant_set_all(GRANT_PROMPT);
-    restore_start(RESTORE_SEL, tran_mems(), DIAG_FULL_LOG, faulty, what);
+    restore_start(int'(PROG_TRANS_UCF), tran_mems(), DIAG_FULL_LOG, faulty, what);
 
     // Drain and CONTINUE until the faulty memory is in iteration 2
     loop_op = restore_first(mem, 7, 2);
@@ -359,9 +359,9 @@ task automatic test_tran_restore_pause(input int seed);
     depth   = int'(MEM_TYPES[type_of(trigger)].depth);
     mode    = diag_mode_e'(round % 3);
     what    = $sformatf("select 14, PAUSE with mem %0d in iteration %0d", trigger, iterations[round]);
-    tran_model_setup(RESTORE_SEL, seed * 53 + round);
+    tran_model_setup(int'(PROG_TRANS_UCF), seed * 53 + round);
     grant_set_all(GRANT_PROMPT);
-    restore_start(RESTORE_SEL, tran_mems(), mode, '0, what);
+    restore_start(int'(PROG_TRANS_UCF), tran_mems(), mode, '0, what);
     monitor_exact_gaps = 1'b0;
     target = restore_first(trigger, 7, iterations[round]) + 5 * (depth / 2) + points[round];
     restore_wait_first(trigger, what);
