@@ -323,7 +323,7 @@ function automatic void restore_check(input int mem, input bit faulty, input str
   ops   = restore_seen[mem].size();
   found = 1'b0;
   tried = "";
-  for (int k = 0; k <= ops && k <= 10 && !found; k++) begin
+  for (int k = 0; k <= ops && k <= 2 * MAX_OPS && !found; k++) begin
     bit need;
     bit down;
     bit either;
@@ -385,7 +385,8 @@ task automatic restore_start(input int prog_sel, input logic [NUM_MEMS-1:0] enab
 endtask
 
 // Edges from a host call to the edge at which its CTRL write is accepted
-int restore_lag = 3;
+// (measured on the APB, and taken again from every ABORT)
+int restore_lag = 7;
 
 task automatic restore_command_at(input longint at, input logic [31:0] command);
   longint called;
@@ -395,6 +396,7 @@ task automatic restore_command_at(input longint at, input logic [31:0] command);
   if (command == CMD_ABORT && tran_abort_cycle >= 0 && tran_abort_cycle - called != restore_lag) begin
     $display("ABORT accepted %0d edges after the call, %0d expected", tran_abort_cycle - called,
              restore_lag);
+    restore_lag = int'(tran_abort_cycle - called);
   end
 endtask
 
@@ -406,6 +408,12 @@ task automatic restore_wait_first(input int mem, input string what);
     waited++;
   end
   if (first_op_cycle[mem] < 0) fail($sformatf("%s: mem %0d issued no op", what, mem));
+endtask
+
+// The op counts at the ABORT's edge are taken at the falling edge after it
+task automatic restore_taken(input string what);
+  repeat (2) @(negedge clk);
+  if (!tran_abort_taken) fail($sformatf("%s: no ABORT seen at the APB", what));
 endtask
 
 // ABORT in the cycle in which the trigger has issued exactly target ops, extra cycles after
@@ -424,7 +432,7 @@ task automatic restore_abort_at(input int trigger, input int target, input int e
   end else begin
     restore_command_at(at, CMD_ABORT);
   end
-  @(negedge clk);
+  restore_taken(what);
   if (!pause_first && tran_abort_seen[trigger] != target) begin
     fail($sformatf("%s: ABORT found mem %0d at op %0d (%s), aimed at op %0d (%s)", what, trigger,
                    tran_abort_seen[trigger], restore_where(trigger, tran_abort_seen[trigger]),

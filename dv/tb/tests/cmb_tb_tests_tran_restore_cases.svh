@@ -245,7 +245,7 @@ task automatic test_tran_restore_delay(input int seed);
           wait_status(ST_PAUSED, 1'b1, 5000, status, 2);
         end
         reg_write(REG_CTRL, CMD_ABORT);
-        @(negedge clk);
+        restore_taken(what);
         for (int m = 0; m < NUM_MEMS; m++) begin
           if (tran_srams()[m] && tran_abort_seen[m] != restore_first(m, 6)) begin
             fail($sformatf("%s: mem %0d stood %s at the ABORT, not in the delay", what, m,
@@ -321,7 +321,7 @@ task automatic test_tran_restore_full(input int seed);
       repeat (20) @(posedge clk);
     end
     reg_write(REG_CTRL, CMD_ABORT);
-    @(negedge clk);
+    restore_taken(what);
     $display("%s: %0d fills drained before, ABORT with mem %0d %s", what, fills, mem,
              restore_where(mem, tran_abort_seen[mem]));
     if (restore_pass_of(mem, tran_abort_seen[mem] - 1) < 0 ||
