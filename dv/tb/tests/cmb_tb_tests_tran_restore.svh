@@ -311,6 +311,20 @@ function automatic string restore_pass_fault(input int mem, input int from, inpu
   return "";
 endfunction
 
+// Whether the model has any word of a memory away from solid D after its first ops
+function automatic bit restore_model_need(input int mem, input int ops);
+  bit [DATA_W-1:0] pattern;
+  bit [DATA_W-1:0] mask;
+  mask = (DATA_W'(1) << MEM_TYPES[type_of(mem)].width) - 1;
+  for (int addr = 0; addr < int'(MEM_TYPES[type_of(mem)].depth); addr++) begin
+    if (cmb_model_held_pattern(mem, ops, addr, pattern) != 0) begin
+      fail($sformatf("mem %0d: the model gives no held pattern at word %0d", mem, addr));
+    end
+    if ((pattern & mask) != '0) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // Ops after the ABORT on one SRAM: the rest of the step its context stood in (the model's
 // next ops), then one restore pass or nothing, as the words' patterns require
 function automatic void restore_check(input int mem, input bit faulty, input string what);
@@ -344,6 +358,11 @@ function automatic void restore_check(input int mem, input bit faulty, input str
     end else begin
       fault = restore_pass_fault(mem, k, down, !faulty);
       if (fault != "" && either) fault = restore_pass_fault(mem, k, !down, !faulty);
+    end
+    if (fault == "" && need != restore_model_need(mem, seen + k)) begin
+      fail($sformatf("%s: mem %0d after %0d ops: the plan %s a restore, the model's held patterns %s",
+                     what, mem, seen + k, tran_text(need, "needs", "needs no"),
+                     tran_text(need, "are all zero", "are not")));
     end
     if (fault == "") begin
       found = 1'b1;
