@@ -217,6 +217,14 @@ function automatic int restore_first(input int mem, input int elem, input int it
   return 0;
 endfunction
 
+// Ops a memory issues before a given element, by the plan
+function automatic int restore_ops_before(input int mem, input int elem);
+  for (int p = 0; p < restore_passes[mem].size(); p++) begin
+    if (restore_passes[mem][p].elem >= elem) return restore_passes[mem][p].first;
+  end
+  return op_expected[mem];
+endfunction
+
 function automatic string restore_where(input int mem, input int seen);
   int p;
   int depth;
@@ -456,6 +464,34 @@ task automatic restore_abort_at(input int trigger, input int target, input int e
     fail($sformatf("%s: ABORT found mem %0d at op %0d (%s), aimed at op %0d (%s)", what, trigger,
                    tran_abort_seen[trigger], restore_where(trigger, tran_abort_seen[trigger]),
                    target, restore_where(trigger, target)));
+  end
+endtask
+
+// ABORT once every SRAM waits in the delay before element after, optionally after PAUSE
+task automatic restore_abort_in_delay(input int after, input bit pause_first, input string what);
+  bit in_delay;
+  in_delay = 1'b0;
+  for (int tries = 0; tries < 20000 && !in_delay; tries++) begin
+    @(posedge clk);
+    in_delay = 1'b1;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (tran_srams()[m] && op_seen[m] != restore_ops_before(m, after)) in_delay = 1'b0;
+    end
+  end
+  if (!in_delay) fail({what, ": the SRAMs never waited in the delay together"});
+  repeat (100) @(posedge clk);
+  if (pause_first) begin
+    logic [31:0] status;
+    reg_write(REG_CTRL, CMD_PAUSE);
+    wait_status(ST_PAUSED, 1'b1, 5000, status, 2);
+  end
+  reg_write(REG_CTRL, CMD_ABORT);
+  restore_taken(what);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (tran_srams()[m] && tran_abort_seen[m] != restore_ops_before(m, after)) begin
+      fail($sformatf("%s: mem %0d stood %s at the ABORT, not in the delay", what, m,
+                     restore_where(m, tran_abort_seen[m])));
+    end
   end
 endtask
 

@@ -147,6 +147,29 @@ function automatic void restore_class_program();
   restore_user(elems);
 endfunction
 
+// tg alone moves from level 1 of set 4 to level 1 of set 6 before the delay, while tf
+// holds set 4's level in it, so the two SRAMs wait under patterns of different sets
+function automatic void restore_set_program();
+  elem_t elems [$];
+  elems.push_back(tran_sig(ORDER_UP));
+  elems.push_back(restore_elem(ORDER_UP, BG_UCFST, 1, INTRA_UNRESTRICTED, 4, op_r(SRC_P),
+                               op_w(SRC_ND), op_r(SRC_ND), op_w(SRC_D)));
+  elems.push_back(restore_elem(ORDER_UP, BG_UCFST, 1, INTRA_RESTRICTED, 2, op_r(SRC_D),
+                               op_w(SRC_P)));
+  elems.push_back(restore_elem(ORDER_UP, BG_CRCFST, 1, INTRA_RESTRICTED, 4, op_r(SRC_P),
+                               op_w(SRC_ND), op_r(SRC_ND), op_w(SRC_D)));
+  elems.push_back(delay_elem(250, 2));
+  elems.push_back(restore_elem(ORDER_UP, BG_CRCFST, 1, INTRA_RESTRICTED, 2, op_r(SRC_D),
+                               op_w(SRC_P)));
+  elems.push_back(restore_elem(ORDER_UP, BG_UCFST, 1, INTRA_RESTRICTED, 2, op_r(SRC_P),
+                               op_w(SRC_D)));
+  elems.push_back(restore_elem(ORDER_UP, BG_UCFST, 1, INTRA_UNRESTRICTED, 3, op_r(SRC_D),
+                               op_w(SRC_P), op_r(SRC_P)));
+  elems.push_back(tran_march(ORDER_UP, 1, op_r(SRC_D)));
+  elems.push_back(end_elem());
+  restore_user(elems);
+endfunction
+
 task automatic test_tran_restore_classes(input int seed);
   int    tf;
   int    tg;
@@ -190,6 +213,18 @@ task automatic test_tran_restore_classes(input int seed);
     end
     restore_finish(tran_mems(), '0, what);
   end
+
+  // Patterns of two sets held in the delay
+  begin
+    string what;
+    what = "set program, ABORT with tf under set 4 and tg under set 6 in the delay";
+    restore_set_program();
+    tran_model_setup(0, seed * 307 + 5);
+    grant_set_all(GRANT_PROMPT);
+    restore_start(0, tran_mems(), DIAG_FULL_LOG, '0, what);
+    restore_abort_in_delay(5, 1'b0, what);
+    restore_finish(tran_mems(), '0, what);
+  end
 endtask
 
 // Set 4's level 1 left by an up element, inverted and restored by two down elements, then a
@@ -227,32 +262,7 @@ task automatic test_tran_restore_delay(input int seed);
     grant_set_all(GRANT_PROMPT);
     restore_start(0, tran_mems(), diag_mode_e'(round % 3), '0, what);
     case (round)
-      0, 1: begin
-        bit in_delay;
-        in_delay = 1'b0;
-        for (int tries = 0; tries < 20000 && !in_delay; tries++) begin
-          @(posedge clk);
-          in_delay = 1'b1;
-          for (int m = 0; m < NUM_MEMS; m++) begin
-            if (tran_srams()[m] && op_seen[m] != restore_first(m, 6)) in_delay = 1'b0;
-          end
-        end
-        if (!in_delay) fail({what, ": the SRAMs never reached the delay together"});
-        repeat (100) @(posedge clk);
-        if (round == 1) begin
-          logic [31:0] status;
-          reg_write(REG_CTRL, CMD_PAUSE);
-          wait_status(ST_PAUSED, 1'b1, 5000, status, 2);
-        end
-        reg_write(REG_CTRL, CMD_ABORT);
-        restore_taken(what);
-        for (int m = 0; m < NUM_MEMS; m++) begin
-          if (tran_srams()[m] && tran_abort_seen[m] != restore_first(m, 6)) begin
-            fail($sformatf("%s: mem %0d stood %s at the ABORT, not in the delay", what, m,
-                           restore_where(m, tran_abort_seen[m])));
-          end
-        end
-      end
+      0, 1: restore_abort_in_delay(6, round == 1, what);
       2: restore_abort_at(tf, restore_first(tf, 3), 0, 1'b0, what);
       3: restore_abort_at(tg, restore_first(tg, 4), 0, 1'b0, what);
       default: restore_abort_at(tf, restore_first(tf, 4) + 2 * 20 + 1, 1, 1'b0, what);
