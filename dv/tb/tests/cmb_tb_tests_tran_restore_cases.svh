@@ -170,6 +170,21 @@ function automatic void restore_set_program();
   restore_user(elems);
 endfunction
 
+// Select 14's loop, then level 1 of set 7 written and cleared: the loop leaves each type
+// at its own last level, which is the zero pattern
+function automatic void restore_after_loop_program();
+  elem_t elems [$];
+  elems.push_back(tran_sig(ORDER_UP));
+  elems.push_back(restore_ucf_loop());
+  elems.push_back(restore_elem(ORDER_UP, BG_CCFST, 1, INTRA_UNRESTRICTED, 4, op_r(SRC_P),
+                               op_w(SRC_ND), op_r(SRC_ND), op_w(SRC_D)));
+  elems.push_back(restore_elem(ORDER_UP, BG_CCFST, 1, INTRA_UNRESTRICTED, 3, op_r(SRC_D),
+                               op_w(SRC_P), op_r(SRC_P)));
+  elems.push_back(tran_march(ORDER_UP, 1, op_r(SRC_D)));
+  elems.push_back(end_elem());
+  restore_user(elems);
+endfunction
+
 task automatic test_tran_restore_classes(input int seed);
   int    tf;
   int    tg;
@@ -223,6 +238,28 @@ task automatic test_tran_restore_classes(input int seed);
     grant_set_all(GRANT_PROMPT);
     restore_start(0, tran_mems(), DIAG_FULL_LOG, '0, what);
     restore_abort_in_delay(5, 1'b0, what);
+    restore_finish(tran_mems(), '0, what);
+  end
+
+  // Set 7 after the loop, cut between its writes on tf and in a write gap on tg
+  for (int round = 0; round < 2; round++) begin
+    string what;
+    int    trigger;
+    int    target;
+    trigger = round == 0 ? tf : tg;
+    what    = $sformatf("set 7 after the loop, ABORT on mem %0d", trigger);
+    restore_after_loop_program();
+    tran_model_setup(0, seed * 307 + 6 + round);
+    grant_set_all(GRANT_PROMPT);
+    restore_start(0, tran_mems(), diag_mode_e'(round + 1), '0, what);
+
+    // th skips the loop and both set-7 elements right after its 16-cycle signature pass,
+    // which leaves the element-fetch gap listed in doc/known_issues.rst, so its gaps are
+    // checked as minimums here
+    monitor_exact_gaps = 1'b0;
+    target = restore_first(trigger, 2) + 4 * (int'(MEM_TYPES[type_of(trigger)].depth) / 2) +
+             2 - round;
+    restore_abort_at(trigger, target, round, 1'b0, what);
     restore_finish(tran_mems(), '0, what);
   end
 endtask
