@@ -1181,7 +1181,9 @@ the word's start content.
        two class-2 elements while tf waits in a delay, and th runs only the
        signature element and a last read: ABORT inside tg's passes (tf
        restores under the level it left, th takes no part), right after tf's
-       element, inside an element that writes P, and after PAUSE
+       element, inside an element that writes P, and after PAUSE; then tf
+       under set 4 and tg under set 6 in one delay, and a set-7 element after
+       select 14's loop cut on tf and on tg
      - W1
    * - ``tran_restore_delay``
      - level 1 of set 4 left by an up element, inverted and restored by two
