@@ -354,6 +354,14 @@ Transparent in-field test
    * - The context checker does not check the order of a restore pass
      - the restore's reads and writes, its gap and the content after it are
        checked by the context's own unit test and the top-level ABORT tests
+   * - The top-level restore tests cannot see a collar that takes part in a
+       restore pass its own memory does not need while another memory of
+       its batch needs one. Mutant M410, which makes every collar take the
+       restore pass, passes ``tran_restore_loop_tg``,
+       ``tran_restore_classes`` and ``tran_restore_delay`` (the other
+       restore tests were not run against it)
+     - each group of ``tb_tran`` holds a type at most once, so every batch
+       there holds one memory; the row's own test is the collar bench
    * - Mutant rows M27 and M151 name the same fault on one line of
        ``cmb_collar_front.sv``
      - both rows moved there when the collars' shared front end was split

@@ -333,8 +333,9 @@ function automatic bit restore_model_need(input int mem, input int ops);
   return 1'b0;
 endfunction
 
-// Ops after the ABORT on one SRAM: the rest of the step its context stood in (the model's
-// next ops), then one restore pass or nothing, as the words' patterns require
+// Ops after the ABORT on one SRAM: the model's next ops up to the end of a step, then one
+// restore pass or nothing, as the words' patterns require. The pins lag the context, so the
+// step that the context finishes can be the one after the step seen at the ABORT's edge.
 function automatic void restore_check(input int mem, input bit faulty, input string what);
   int    seen;
   int    ops;
