@@ -154,11 +154,21 @@ against a next read of level 2 relative, and the loop end would refuse it.
 
 The state is 127 flops: per organization the kept pattern, the
 next-iteration read and a flag for having taken part in the current body,
-and the loop count, count mode and thresholds of the open loop. The queue
-holds about 100 more bits per entry. The head check is one stage: a 4:1
-queue mux, a 2:1 choice of form, 17-bit equalities and small compares, ORed
-into the error, which sets the state's enable. Every sum that needs an adder
-is decoded on arrival or feeds only a register.
+and the loop count, count mode and thresholds of the open loop. START clears
+only the kept patterns, since the rest is read inside a loop after its begin
+element has loaded it. The queue
+holds about 100 more bits per entry. The pattern verdict takes two
+cycles. In the first the head record leaves the 4:1 queue mux, picks its
+form, and goes through the 17-bit equalities and the small compares into a
+register. In the second the registered verdict joins the other rules in the
+error, which sets the enables of the state. In transparent mode the plan
+therefore takes an element from the queue only after it has been at the head
+for a cycle (``head_ready``), which adds at most one cycle per element to the
+pass. In one cycle the path missed the 2,353 ps clock by 25.5 ps in
+synthesis of ``cmb_scheduler`` alone (``make synth-unit SYN_LIST=rtl/chip.f
+UNIT=cmb_scheduler``). Every sum that needs an adder is decoded on arrival or
+feeds only a register. With TRANSPARENT clear the plan does not wait, and the
+pass runs as before.
 
 Each element that passes adds its cost to one accumulator per type present
 in the build:
@@ -707,7 +717,9 @@ launch in every test is checked against the charged weight.
 14 and a RAM copy of select 12 with a hammer op and a delay in transparent
 mode, on the ROMs and transparent-capable SRAMs of the build, and check every
 type's T[t] against the testbench's own count with G, and that count against
-the specification's table of cycles per word for the types it lists. They
+the specification's table of cycles per word for the types it lists
+(``sched_chip_word_cycles`` does the same for the chip types, aborting each
+run once the pass is done). They
 check each mode error alone and together with a program or budget error, and
 check that signature elements alone launch the transparent-capable SRAMs and
 count in the budget check in transparent mode only. The tb_one build has no
@@ -716,9 +728,9 @@ check the cycles and the refusals alone. In every test the testbench's groups
 report random grant-event counts, and it checks the registered sum and the
 mode bits on every launch port.
 
-The ``sched_*_pattern`` tests run 36 programs, 9 that the specification
+The ``sched_*_pattern`` tests run 38 programs, 11 that the specification
 accepts (among them select 14, a fixed-index pair on set 4 and loops of count
-mode 0 over sets 5 and 6) and one or more for each refusal of "Transparent
+mode 0 over sets 4, 5 and 6) and one or more for each refusal of "Transparent
 programs", then random one-field changes to the accepted ones. Each program
 runs with TRANSPARENT set and clear. The expected verdict comes from the
 testbench's own reference of the rules (``ref_refused`` in

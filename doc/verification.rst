@@ -1592,6 +1592,22 @@ scheduling bound is over N cycles.
      - every scenario with ``+control_prog=3``, and random programs whose
        bound is at most 2,000,000 cycles (one draw of 15.7 million cycles
        was taken out): about 12 million cycles instead of 35 million
+   * - ``sched_tran_transparent``
+     - tb_tran
+     - selects 12 to 14 in transparent mode with their cycles against the
+       specification's table of cycles per word (tf, tg, th), the mode
+       errors and signature elements on SRAMs
+   * - ``sched_chip_word_cycles``
+     - chip
+     - the cycle pass of selects 12 to 14 in transparent mode against the
+       same table (spad, cache, buf, fifo), each run aborted after the pass
+   * - ``sched_tran_pattern``, ``sched_tran_pattern_vl``,
+       ``sched_mix_pattern``, ``sched_one_pattern``
+     - tb_tran, mix, one
+     - the program check's transparent pattern rules: 11 accepted and 27
+       refused programs in both modes, then 20 to 60 random one-field changes
+       of the accepted ones, each verdict against the testbench's own
+       reference of the rules
 
 Fuse tests
 ~~~~~~~~~~
@@ -1807,10 +1823,18 @@ reached it in any test of the coverage run.
      - a collar launched in INFIELD mode waits with its request low while a
        stale grant is high, times out, and sees its grant fall while it holds
        the macro
-   * - ``c_restore_pass``, ``c_restore_split``
-     - a context loads the restore pass of a transparent ABORT, and one
-       restore pass switches from the passed to the unreached polarity at
-       the stop step
+   * - ``c_tran_write_pattern``, ``c_tran_lead_previous``
+     - a transparent write under a pattern other than solid, and a lead read
+       of a march pass under a P or not P source
+   * - ``c_tran_restore_latest``, ``c_tran_restore_resting``,
+       ``c_tran_restore_sit_out``
+     - a collar reads a restore word under the aborted pass's last write
+       pattern, reads one under its resting pattern, and sits out a restore
+       pass because its restore flag is low
+   * - ``c_restore_pass``, ``c_restore_split``, ``c_restore_split_loop``
+     - a context loads the restore pass of a transparent ABORT, one restore
+       pass drops the ``written`` mark at the stop step, and one does so in a
+       pass of a loop element
    * - ``c_timer_run``, ``c_timer_overrun``
      - a PERIOD expiry starts a run, and one is an overrun
    * - ``c_down_complement_buf``, ``c_down_complement_tb``
