@@ -383,9 +383,13 @@ Transparent in-field test
        its batch needs one. Mutant M410, which makes every collar take the
        restore pass, passes ``tran_restore_loop_tg``,
        ``tran_restore_classes`` and ``tran_restore_delay`` (the other
-       restore tests were not run against it)
-     - each group of ``tb_tran`` holds a type at most once, so every batch
-       there holds one memory; the row's own test is the collar bench
+       restore tests were not run against it), and the cover point
+       ``c_tran_restore_sit_out`` is not reached by them
+     - each group of ``tb_tran``, ``tb_deep`` and ``tb_mix`` holds a type at
+       most once, so every batch there holds one memory; only the chip build
+       has batches of several transparent-capable memories, and no
+       transparent ABORT was run on it. The mutant row's own test is the
+       collar bench
    * - Mutant rows M27 and M151 name the same fault on one line of
        ``cmb_collar_front.sv``
      - both rows moved there when the collars' shared front end was split

@@ -52,7 +52,7 @@ function automatic elem_t restore_elem(input order_e order, input bg_set_e set, 
   return elem;
 endfunction
 
-// ⇕(rP, w¬D, r¬D, wD, rD) over set 4 in loop mode, index 1, count ceil(log2 B) + 1
+// either(r P, w not D, r not D, w D, r D) on set 4, loop index 1, ceil(log2 B) + 1 iterations
 function automatic elem_t restore_ucf_loop();
   elem_t elem;
   elem = restore_elem(ORDER_EITHER, BG_UCFST, 1, INTRA_UNRESTRICTED, 5, op_r(SRC_P), op_w(SRC_ND),
@@ -215,6 +215,14 @@ function automatic int restore_first(input int mem, input int elem, input int it
   end
   fail($sformatf("mem %0d runs no pass of element %0d in iteration %0d", mem, elem, iteration));
   return 0;
+endfunction
+
+// First op of a step of a pass
+function automatic int restore_step(input int mem, input int elem, input int step,
+                                    input int iteration = 0);
+  int first;
+  first = restore_first(mem, elem, iteration);
+  return first + step * restore_passes[mem][restore_pass_of(mem, first)].ops;
 endfunction
 
 // Ops a memory issues before a given element, by the plan

@@ -89,18 +89,12 @@ task automatic test_tran_restore_levels(input int seed);
     tg_delay = 2;
     th_delay = 2;
     if (tg_elem[round] >= 0) begin
-      int first;
-      int words;
-      first    = restore_first(tg, tg_elem[round], tg_iteration[round]);
-      words    = int'(MEM_TYPES[type_of(tg)].depth);
-      tg_delay = 2 + offset - tran_issue_offset(tg, first + (words / 2) * restore_passes[tg][restore_pass_of(tg, first)].ops);
+      tg_delay = 2 + offset - tran_issue_offset(tg, restore_step(tg, tg_elem[round],
+                 int'(MEM_TYPES[type_of(tg)].depth) / 2, tg_iteration[round]));
     end
     if (th_elem[round] >= 0) begin
-      int first;
-      int words;
-      first    = restore_first(th, th_elem[round]);
-      words    = int'(MEM_TYPES[type_of(th)].depth);
-      th_delay = 2 + offset - tran_issue_offset(th, first + (words / 2) * restore_passes[th][restore_pass_of(th, first)].ops);
+      th_delay = 2 + offset - tran_issue_offset(th, restore_step(th, th_elem[round],
+                 int'(MEM_TYPES[type_of(th)].depth) / 2));
     end
     grant_set_all(GRANT_PROMPT);
     for (int m = 0; m < NUM_MEMS; m++) begin
@@ -216,9 +210,7 @@ task automatic test_tran_restore_classes(input int seed);
     tran_model_setup(0, seed * 307 + round);
     grant_set_all(GRANT_PROMPT);
     restore_start(0, tran_mems(), diag_mode_e'(round % 3), '0, what);
-    target = restore_first(triggers[round], elems[round]) +
-             steps[round] * restore_passes[triggers[round]][restore_pass_of(triggers[round], restore_first(triggers[round], elems[round]))].ops +
-             ops[round];
+    target = restore_step(triggers[round], elems[round], steps[round]) + ops[round];
     restore_abort_at(triggers[round], target, extras[round], round == 4, what);
 
     // tf sat elements 2 and 3 out and waits in the delay under level 1 of set 4
@@ -416,16 +408,21 @@ task automatic test_tran_restore_pause(input int seed);
                        extras[round], CMD_PAUSE);
     wait_status(ST_PAUSED, 1'b1, 5000, status, 2);
     $display("%s: PAUSED with mem %0d %s", what, trigger, restore_where(trigger, op_seen[trigger]));
-    if (restore_pass_of(trigger, op_seen[trigger] - 1) < 0 ||
-        restore_passes[trigger][restore_pass_of(trigger, op_seen[trigger] - 1)].iteration != iterations[round]) begin
+    if (op_seen[trigger] < restore_first(trigger, 7, iterations[round]) ||
+        op_seen[trigger] > restore_step(trigger, 7, depth, iterations[round])) begin
       fail($sformatf("%s: held %s", what, restore_where(trigger, op_seen[trigger])));
     end
     for (int m = 0; m < NUM_MEMS; m++) held[m] = op_seen[m];
     repeat (300) @(posedge clk);
     for (int m = 0; m < NUM_MEMS; m++) begin
-      if (op_seen[m] != held[m]) fail($sformatf("%s: mem %0d moved from op %0d to %0d while paused", what, m, held[m], op_seen[m]));
+      if (op_seen[m] != held[m]) begin
+        fail($sformatf("%s: mem %0d moved from op %0d to %0d while paused", what, m, held[m],
+                       op_seen[m]));
+      end
     end
-    if (mem_test[trigger] !== 1'b1) fail($sformatf("%s: mem %0d left test mode while paused", what, trigger));
+    if (mem_test[trigger] !== 1'b1) begin
+      fail($sformatf("%s: mem %0d left test mode while paused", what, trigger));
+    end
     reg_write(REG_CTRL, CMD_RESUME);
 
     limit = 4 * model_total_ops(tran_mems()) + 40000;
