@@ -1,15 +1,33 @@
 // Test bodies and helpers, included in tb_top
 
+// Tests built into this model, space-separated, or all when empty. The test
+// runner gives each Verilator model the tests of its own build only, because
+// every test body adds to the model's C++ compile.
+parameter string BUILT_TESTS = "";
+
+function automatic bit test_built(input string name);
+  string listed, wanted;
+  if (BUILT_TESTS == "") return 1'b1;
+  listed = {" ", BUILT_TESTS, " "};
+  wanted = {" ", name, " "};
+  for (int i = 0; i + wanted.len() <= listed.len(); i++) begin
+    if (listed.substr(i, i + wanted.len() - 1) == wanted) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // Dispatch, also used by the files below that register their own tests
 // Each test gets a process of its own. Verilator inlines every task into its
 // caller, and one process holding all the tests outgrew its C++ compile.
 `define CMB_TEST(NAME, CALL) \
-  initial begin \
-    if (plusarg_test() == NAME) begin \
-      test_claims++; \
-      wait (test_go); \
-      CALL; \
-      finish_test(); \
+  if (test_built(NAME)) begin \
+    initial begin \
+      if (plusarg_test() == NAME) begin \
+        test_claims++; \
+        wait (test_go); \
+        CALL; \
+        finish_test(); \
+      end \
     end \
   end
 
