@@ -2111,14 +2111,16 @@ Continuous integration
 mutants``, and prints the wall, user and system seconds of each target (lines
 starting ``ci time``). It calls ``make test`` with ``TEST_PROOFS`` empty,
 because every quick proof that ``make test`` runs for a developer is also a
-task of ``make formal``. On two cores the targets run one after the other
-and the run stops at the first failure. On more cores ``make lint`` and
-``make formal`` start first and run beside the others, each with its own log
-in ``build/ci``. The other targets still stop at the first failure, the two
-logs are printed once they are done, and a failure in any target fails the
-run. CI must end within 120 minutes on an 8-core machine and within 100
-minutes on a 2-core machine with 24 GiB (``taskset -c 0,1``), and aims at 30
-minutes on 8 cores.
+task of ``make formal``. ``make lint`` starts first and runs beside the
+other targets with its own log (``build/ci/lint.log``), with one job on two
+cores and two on more. ``make elab``, ``make test``, ``make coverage`` and
+``make mutants`` follow one after the other and stop at the first failure.
+``make formal`` comes last, because its task limits are wall-clock ones and
+beside other work the solvers get too little of the machine. On two cores it
+also waits for lint to end. The lint log is printed at the end, and a failure
+in any target fails the run. CI must end within 120 minutes on an 8-core
+machine and within 100 minutes on a 2-core machine with 24 GiB (``taskset -c
+0,1``), and aims at 30 minutes on 8 cores.
 
 ``make lint`` has one target for each build's Verilator lint and for each
 slang run, and CI calls it with ``-j 2``. The chip build's Verilator lint is
@@ -2141,19 +2143,42 @@ How the test runner spends its time
 ``build/tests/times.tsv``, longest CPU time first, together with each
 Verilator model build and each batch, and the runner prints the sum.
 
-Four-state tests of the same file list, top and seed share one compile. The
-runner hands them to the simulator as a batch of at most six, which runs them
-one after the other and writes each test's output to its own
-``build/tests/<name>/run.log``. Tests started from a random two-state state
-run alone, because the simulator compiles again for every such run anyway.
-The 155 four-state tests make 80 jobs this way. Every simulator run stops at
-its hundredth error. A run that logs that many has already failed, and a
-mutant that floods the log with assertion errors (M60) now ends in seconds
-instead of reaching the time limit.
+Four-state tests of the same file list and top share one compile, whatever
+their seeds. The runner hands them to the simulator as a batch of at most
+six, which runs them one after the other, each with its own seed, and writes
+each test's output to its own ``build/tests/<name>/run.log``. A test prints
+the same in a batch as alone (the 28 ``access_`` tests of ``tb_access`` and
+``tb_regs`` were compared line by line). Tests started from a random
+two-state state run alone, because the simulator compiles again for every
+such run anyway. The 295 four-state tests make 82 jobs this way, against 139
+when the seed also split the batches. Every simulator run stops at its
+hundredth error. A run that logs that many has already failed, and a mutant
+that floods the log with assertion errors (M60) now ends in seconds instead
+of reaching the time limit.
 
 A Verilator model is converted once per run and shared by all its tests.
 One model converts at a time, and two models can be in flight, one
-converting while the other compiles. The per-cycle code is compiled at
+converting while the other compiles.
+
+Each top-level model holds the bodies of its own build's Verilator tests
+only. Every ``CMB_TEST`` body is a generate block that is built when its
+name is in the testbench parameter ``BUILT_TESTS``, and the runner sets that
+parameter to the ``+TEST=`` names of the model's rows in the test lists. The
+parameter is empty in the simulator, which builds every body and compiles
+in seconds. Before this, each of the six top-level models carried all the
+test bodies, although ``tb_quad`` runs one of them and ``tb_pair`` three.
+A model whose tests change is converted again. The runner also gives
+Verilator ``--unroll-count 8``, because the fully unrolled loops of the
+testbench's per-cycle budget check in ``tb_top.sv`` came to one function
+of 10 MB of C++ in every top-level model. The testbench files carry no line
+or branch counters (``coverage_off`` in a configuration file that the
+runner writes beside each model), since the coverage report counts those of
+``rtl/`` only. Cover properties are user points and stay. On ``tb_quad``
+and ``tb_pair`` the RTL line and branch points of the Verilator tests were
+the same points, hit and missed alike, before and after these changes, and
+the tests printed the same results.
+
+The per-cycle code is compiled at
 ``-O1`` and the start-up code at ``-O0``. The testbench's initial blocks,
 which hold the test bodies, run once and also stay at ``-O0``: the runner
 finds the files that hold them and writes ``opt.mk`` beside the model's
@@ -2182,6 +2207,16 @@ them into every later model whose command is the same. The unit testbench
 with the kept objects (``build`` rows of ``dv/bin/run_tests
 addr_gen_small_vl --exact -j 2`` on the earlier tree, and of ``make coverage
 COVERAGE_JOBS=2`` on this one).
+
+The mutant runner (``dv/mutants/run``) copies ``rtl/``, ``dv/`` and
+``tools/`` for each row of its table, changes the row's one line in the copy
+and runs the row's test there with ``dv/bin/run_tests``. The copies link to
+the tree's ``build/vl/runtime``, so a Verilator test in a copy would not
+compile the run-time objects again. The simulator stops at a mutant's first
+error (``SIM_ERROR_LIMIT``, tools/README.rst), because one error already
+fails the test and so kills the mutant. The cycle watchdog of the testbench
+reports its end as an error too. The table's tests are all four-state ones,
+and most of a mutant's time is the compile of its own copy.
 
 .. list-table:: Top-level model builds, CPU seconds
    :header-rows: 1
@@ -2557,5 +2592,4 @@ model builds took 112 CPU minutes, with ``make lint`` (2,407 s) and ``make
 formal`` beside it. Two scheduler proofs ran out of their wall-clock limits
 there with a tenth of their time on a CPU, so ``.ci/run`` now runs the proofs
 after the tests. ``make coverage`` then passed on that run's records. No
-two-core run was made (doc/known_issues.rst).
-
+two-core run was made then.
