@@ -197,10 +197,9 @@ Tests and coverage
      - this Verilator runs every conversion pass for ``--lint-only``
        (data-flow about 130 s, name linking about 85 s, emit 46 s in a
        ``--stats`` run), and ``-fno-dfg`` adds an UNOPTFLAT warning in
-       ``cmb_bg_gen.sv`` that the normal lint does not give; ``make lint
-       -j 2`` runs it beside the other lints (566 s of wall time on two
-       cores), and ``.ci/run`` on more than two cores runs lint beside
-       ``make test``
+       ``cmb_bg_gen.sv`` that the normal lint does not give; ``make lint``
+       runs it beside the other lints, and ``.ci/run`` runs lint beside the
+       other targets, with one job on two cores
 
 ROM signature test
 ------------------
@@ -323,15 +322,11 @@ Transparent in-field test
        cause, in the timer's start path or in the testbench's timing under
        Verilator, has not been found. Until it is, the timer is verified in
        the four-state simulator only
-   * - CI time with the transparent tests: on eight cores, with other jobs
-       of the machine beside it, ``make test`` took 58 minutes of wall time
-       and 368 CPU minutes (the Verilator model builds 112 of them), where
-       release 1.1 needed 107 CPU minutes for the whole run; a two-core run
-       was not made, and at these figures it would exceed the 100 minutes
-       of the requirements
-     - the run shared the machine with this tree's other checks, which
-       inflates CPU time, so the idle figure is not known; the model builds,
-       which every test file enlarges, are the first place to cut
+   * - CI time on eight cores is known only from the shared machine:
+       ``.ci/run`` took 34.4 minutes there (121 CPU minutes) at load
+       averages between 13 and 88, against the aim of 30 minutes
+     - no idle eight-core machine was available; on two cores the same
+       tree took 53.4 minutes (doc/verification.rst)
    * - The ECC parts of review rows T4 and T8 (records with ECC_LOG set, ECC
        classes of a transparent run)
      - ECC-aware testing is not built yet

@@ -2593,3 +2593,160 @@ formal`` beside it. Two scheduler proofs ran out of their wall-clock limits
 there with a tenth of their time on a CPU, so ``.ci/run`` now runs the proofs
 after the tests. ``make coverage`` then passed on that run's records. No
 two-core run was made then.
+
+CI time after the transparent tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured ``make test TEST_PROOFS=`` on the tree of that run (main at
+``f3ff56c``) on the shared eight-core machine, at a load average of 25 to
+40. It took 34.6 minutes of wall time and 145 CPU minutes (7,929 s user and
+778 s system, ``/usr/bin/time``). Of the 144 CPU minutes that the runner
+counted in ``build/tests/times.tsv``, the 20 Verilator model builds took 79,
+the four-state batches 42, the single four-state runs 10 and the Verilator
+tests 13. Each of the six top-level models took 480 to 660 CPU seconds and
+155 to 235 MB of C++, although ``tb_quad`` runs one Verilator test and
+``tb_pair`` three. Most of that C++ held the bodies of all the top-level
+tests, which every model carried, and the rest held the unrolled per-cycle
+budget check of ``tb_top.sv``, one function of 10 MB in each model.
+
+These changes followed, each described above where the runner is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - effect
+   * - A top-level model holds the test bodies of its own Verilator tests
+       only (``BUILT_TESTS``)
+     - ``tb_quad`` 235 MB of C++ to 96 MB
+   * - Loops of more than eight passes stay loops (``--unroll-count 8``)
+     - ``tb_quad`` 96 MB to 64 MB; the three ``tb_sched`` builds about 205
+       CPU seconds each to about 50
+   * - No line or branch counters in testbench files
+     - ``tb_quad`` 64 MB to 58 MB
+   * - Four-state tests of one build share a compile whatever their seeds
+     - 139 simulator jobs to 82
+   * - A mutant's simulation ends at its first error, which decides the
+       verdict
+     - ten rows (M01, M17, M50, M84, M94, M109, M144, M159, M174, M189)
+       took 31.9 CPU seconds before and 27.5 after, run one at a time on one
+       core, so most of a mutant's time is its own compile
+   * - Lint beside the other targets on two cores, and the proofs last
+     - lint no longer holds a core of its own while its longest part, the
+       chip build's Verilator lint (about 420 CPU seconds), runs alone
+
+With the first three together, the model builds take 29 CPU minutes instead
+of 79, and the smaller models also run faster. The Verilator tests of
+``tb_pair`` went from 36 to 26 CPU seconds (``top_pair_faults_full_vl``) and
+from 11 to 7 (``top_pair_program_vl``) and printed the same results.
+
+.. list-table:: Verilator model builds, CPU seconds
+   :header-rows: 1
+
+   * - model
+     - before
+     - after
+   * - ``tb_top``, ``tb_one.f``
+     - 560
+     - 164
+   * - ``tb_top``, ``tb_mix.f``
+     - 661
+     - 174
+   * - ``tb_top``, ``tb_tran.f``
+     - 572
+     - 189
+   * - ``tb_top``, ``tb_rom.f``
+     - 551
+     - 170
+   * - ``tb_top``, ``tb_pair.f``
+     - 482
+     - 134
+   * - ``tb_top``, ``tb_quad.f``
+     - 638
+     - 213
+   * - ``tb_sched``, three file lists
+     - 616
+     - 143
+   * - ``tb_ra``, ``tb_ra_random.f``
+     - 240
+     - 192
+   * - the ten other unit models
+     - 423
+     - 380
+
+Both columns come from ``build/tests/times.tsv`` on the loaded machine, the
+first from the run above and the second from the eight-core CI run below.
+In that run the Verilator tests took 10.9 CPU minutes and the four-state
+runs 53 (49 in batches), about what they took before (13 and 52), since the
+load of the machine moves CPU time by more than the compiles that the new
+batches save. ``make coverage`` gave the same figures as before (99.6% of
+line and 99.9% of branch points, 230 of 232 cover points), and every test
+that passed before passed.
+
+The four unit testbenches of ``tb_collar.f`` (``tb_collar_take_part``,
+``tb_collar_pair``, ``tb_collar_tran`` and ``tb_collar_grant``) are still
+four Verilator models of about 20 CPU seconds each. They are separate top
+modules, and one model of all four would run all their tests at once. The
+longest four-state tests were left as they are. The longest, the JTAG run of
+``top_one_diag_volume_jtag_10k``, measures the diagnosis figure of the
+requirements, and the long ``tb_mix`` tests compare every op with the
+reference model.
+
+.. list-table:: ``.ci/run`` on a clean clone of ``ci`` at ``3cfcc02``
+   :header-rows: 1
+
+   * - target
+     - 8 cores, wall (s)
+     - 8 cores, user + system (s)
+     - 2 cores, wall (s)
+     - 2 cores, user + system (s)
+   * - ``make lint`` (beside the others)
+     - 1,006
+     - 474
+     - 1,234
+     - 536
+   * - ``make elab``
+     - 15
+     - 8
+     - 26
+     - 15
+   * - ``make test``
+     - 1,545
+     - 6,118
+     - 2,736
+     - 5,451
+   * - ``make coverage``
+     - 4
+     - 4
+     - 3
+     - 3
+   * - ``make mutants``
+     - 204
+     - 759
+     - 301
+     - 597
+   * - ``make formal``
+     - 289
+     - 391
+     - 133
+     - 250
+   * - whole run
+     - 2,061 (34.4 minutes)
+     - 7,285 (121 minutes)
+     - 3,202 (53.4 minutes)
+     - 6,321 (105 minutes)
+
+The eight-core run (``CI=true bash .ci/run``) shared the machine with the
+other jobs on it, at load averages between 13 and 88, so its wall time is
+not that of an idle machine. The two-core run (``CI=true taskset -c 0,1 bash
+.ci/run``) followed it on the same machine, while the load average fell
+from about 17 to 2. When sampled, the two cores held only the run's own
+processes. Both runs passed every target, with 426 tests passed and none
+failed (the seven listed in ``dv/known_failing.list`` failing as known), all
+147 mutant rows killed or waived and every proof passed. The total is
+``/usr/bin/time`` of the whole ``.ci/run``. The two-core run took 53.4
+minutes, within the 100 minutes of the requirements. Before these changes
+``make test`` alone took 145 CPU minutes (above), which two cores need at
+least 72 minutes of wall time for. The eight-core aim of 30 minutes was not
+measured on an idle machine.
+
