@@ -365,10 +365,10 @@
 
   // Programs of the pattern test. Every case starts from the predictions. Cases 0 to 8 and 36
   // to 38 are accepted by the specification, the others refused.
-  localparam int unsigned PATTERN_CASES = 39;
+  localparam int unsigned PATTERN_CASES = 40;
 
   function automatic bit pattern_accepted(int unsigned k);
-    return k < 9 || k >= 36;
+    return k < 9 || (k >= 36 && k <= 38);
   endfunction
 
   function automatic int unsigned pick_accepted();
@@ -615,6 +615,13 @@
         ram_prog[3] = looping(word_elem(ORDER_EITHER, 1, r0, '0), 1, 1, LOOP_LOG2B, 0);
         ram_prog[4] = word_elem(ORDER_DOWN, 2, r0, wp);
         ram_prog[5] = mk_end();
+      end
+      39: begin
+        label = "loop body that ends inverted, solid D restored after it";
+        ram_prog[2] = looping(word_elem(ORDER_EITHER, 3, rp, w1, r1, '0, '0, BG_UCFST, BGM_LOOP, 1),
+                              1, 1, LOOP_LOG2B, 1);
+        ram_prog[3] = word_elem(ORDER_UP, 2, r1, w0, '0, '0, '0, BG_SOLID, BGM_FIXED, 0);
+        ram_prog[4] = mk_end();
       end
       default: ;
     endcase
