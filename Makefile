@@ -1,6 +1,6 @@
 # Chengde-MBIST: lint, test and elaboration of every shipped build.
 
-BUILDS ?= chip tb_one tb_mix tb_deep tb_quad tb_rom tb_pair tb_tran pnr
+BUILDS ?= chip tb_one tb_mix tb_deep tb_quad tb_rom tb_pair tb_tran tb_ecc pnr
 
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= addr_gen bg_gen access sched regs group collar rom diag fuse ra top

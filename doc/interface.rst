@@ -331,10 +331,40 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
      - no
      - no
      - yes
+   * - ea
+     - 21
+     - 32 x 26
+     - 1RW
+     - 2
+     - 16
+     - 1 / 1
+     - 1
+     - interleaved
+     - 1
+     - 2 x 13
+     - no
+     - yes
+     - no
+   * - eb
+     - 22
+     - 48 x 22
+     - 1R1W
+     - 4
+     - 12
+     - 1 / 1
+     - 3
+     - adjacent
+     - 1
+     - none
+     - yes
+     - no
+     - yes
 
-Types ta to td, te and tf to th exist for tests. Types spad, cache, buf,
-fifo, tf, tg and th are transparent-capable (see "Transparent in-field
-test"). Type te is a two-port type with both
+Types ta to td, te, tf to th, ea and eb exist for tests. Types spad, cache,
+buf, fifo, tf, tg, th, ea and eb are transparent-capable (see "Transparent
+in-field test"). Types spad, fifo, lb, ea and eb carry a SECDED code (see
+"ECC-aware testing"); ea (two codewords, latency 1) and eb (one codeword,
+two-port, latency 3) exist for its tests. Type te is a two-port type with both
 scrambles and a row count that is not a power of two, for the paired-read
 tests. Type fa (8 x 4, 1RW, mux 1, 8 rows, one
 spare row and one spare column, latency 1, adjacent) exists only for the
@@ -384,6 +414,10 @@ types have no spares. The builds are:
      - ``rtl/tb_tran.f``
      - 2 x 4
      - tf, tg, th, ta, tf, ra, td, tg
+   * - tb_ecc
+     - ``rtl/tb_ecc.f``
+     - 2 x 4
+     - ea, eb, spad, tf, eb, ea, fifo, rf
 
 Memory number m belongs to group ``m / NUM_COLLARS`` at collar
 ``m % NUM_COLLARS``.
@@ -784,8 +818,10 @@ busy" means refused while STATUS.BUSY is set.
      - 0x0000_0300
      - [1:0] DIAG_MODE (0 go/no-go, 1 first fail, 2 full log), [4]
        REPAIR_MODE (soft repair and re-test), [5] TRANSPARENT, [6] INFIELD
-       (see "Transparent in-field test"), [11:8] MAX_PASSES (passes per
-       memory in repair mode, counting the first; 0 acts as 1)
+       (see "Transparent in-field test"), [7] ECC_LOG (records of types with
+       a code carry syndromes and classes, see "ECC-aware testing"), [11:8]
+       MAX_PASSES (passes per memory in repair mode, counting the first; 0
+       acts as 1)
    * - 0x014
      - BUDGET
      - RW, refused while busy
@@ -895,8 +931,8 @@ busy" means refused while STATUS.BUSY is set.
      - 0
      - [7:0] memory number; a write fetches that memory's results and
        completes once they are in RESULT_STATUS, RESULT_REPAIR_ROW,
-       RESULT_REPAIR_COL and RESULT_COLFAIL; a number beyond the table is
-       refused
+       RESULT_REPAIR_COL, RESULT_ECC and RESULT_COLFAIL; a number beyond the
+       table is refused
    * - 0x084
      - RESULT_STATUS
      - RO
@@ -915,6 +951,17 @@ busy" means refused while STATUS.BUSY is set.
      - 0
      - spare columns 0 (bits 9:0) and 1 (bits 25:16), each [7:0] IO,
        [8] enable, [9] retired
+   * - 0x094
+     - RESULT_ECC[0]
+     - RO
+     - 0
+     - [15:0] CE, [31:16] DUE: failing codeword reads by class (see
+       "ECC-aware testing"), 0 on a type without a code
+   * - 0x098
+     - RESULT_ECC[1]
+     - RO
+     - 0
+     - [15:0] MISCORRECTED, [31:16] UNDETECTED, as RESULT_ECC[0]
    * - 0x0A0 + 4w, w = 0 to 7
      - RESULT_COLFAIL[w]
      - RO
@@ -996,8 +1043,8 @@ value is refused and sets ERROR.CMD_ERR.
 Write-one-to-clear bits (ERROR, IRQ_STATUS) are set by every event, also when
 already set, and an event wins over a clearing write in the same cycle. A
 STATUS, ERROR or IRQ_STATUS read includes the events of its own cycle. The
-results window (RESULT_STATUS, RESULT_REPAIR_ROW, RESULT_REPAIR_COL and
-RESULT_COLFAIL) holds the results of the last RESULT_SEL fetch, as they stood
+results window (RESULT_STATUS, RESULT_REPAIR_ROW, RESULT_REPAIR_COL,
+RESULT_ECC and RESULT_COLFAIL) holds the results of the last RESULT_SEL fetch, as they stood
 when the fetch completed, and reads 0 after an accepted START until the next
 fetch.
 
@@ -1917,7 +1964,8 @@ failed in any of its passes), SESSION (the session number of its last batch),
 PASSES (the number of times it was launched, saturating at 15), the
 column-fail vector (bit i set when data bit i failed on any read), in
 repair mode REPAIRED and UNREPAIRABLE, and in INFIELD mode GRANT_TIMEOUT
-and GRANT_LOST (see "Request and grant"). The session number counts launches
+and GRANT_LOST (see "Request and grant"), and on a type with a code the four
+ECC class counters (see "ECC-aware testing"). The session number counts launches
 from 0 at START. RESULT_REPAIR_ROW and RESULT_REPAIR_COL show the memory's
 repair register as it stood at the last RESULT_SEL fetch (all 0 for a type
 without spares). STATUS.FAIL
@@ -2147,7 +2195,9 @@ A record is 96 bits, read as three words:
      - 19:16
      - failing bit count, saturating at 15
 
-Bits not listed read 0. The record of a failing paired read carries the
+Bits not listed read 0. With MODE.ECC_LOG set, word 2 bits 19:0 of a read
+record of a type with a code hold the codewords' syndromes and classes
+instead (see "ECC-aware testing", "Records"). The record of a failing paired read carries the
 neighbour's logical address and the op index of the write it was paired with.
 The session is captured with the read when it is
 issued, so a record still queued when its memory is launched again keeps the
@@ -2661,9 +2711,20 @@ Shift Registers, LFSR Counters, and Long Pseudo-Random Sequence Generators
      - x^12 + x^6 + x^4 + x + 1
      - 3
      - 4
+   * - ea
+     - 26
+     - x^26 + x^6 + x^2 + x + 1
+     - 1
+     - 2
+   * - eb
+     - 22
+     - x^22 + x^21 + 1
+     - 3
+     - 4
 
 Every other type, rf included, is not transparent-capable. Types tf, tg
-(a depth of 24, not a power of two) and th (two-port) exist for tests.
+(a depth of 24, not a power of two) and th (two-port) exist for tests, and
+ea and eb for the transparent tests of ECC-aware testing.
 
 Transparent programs
 ~~~~~~~~~~~~~~~~~~~~
@@ -3055,6 +3116,210 @@ the transparent-capable types:
 
 The issue-efficiency target is measured against these sums.
 
+ECC-aware testing
+-----------------
+
+Some arrays carry a SECDED code in the functional path, outside the macro.
+The test still drives the raw array, check bits included, with its usual
+backgrounds, so the coverage of every cell is the same as without a code.
+For every failing read of a type with a code, the collar also works out what
+the functional decoder would have made of the error, counts it by class and,
+with MODE.ECC_LOG set, logs the code's syndrome and the class of each
+codeword instead of the compressed syndrome.
+
+Organization
+~~~~~~~~~~~~
+
+A type has no code, or E codewords of n bits with k data bits each
+(``ecc_words``, ``ecc_n`` and ``ecc_k`` in the memory-type table). Codeword w
+is logical bits w*n to w*n+n-1 of the word; its bits 0 to k-1 are data and
+bits k to n-1 check bits. Bits above E*n belong to no codeword.
+
+.. list-table:: ECC organizations
+   :header-rows: 1
+
+   * - type
+     - width
+     - codewords
+     - code
+     - check bits r
+   * - spad
+     - 144
+     - 2
+     - (72, 64)
+     - 8
+   * - fifo
+     - 72
+     - 1
+     - (72, 64)
+     - 8
+   * - lb
+     - 39
+     - 1
+     - (39, 32)
+     - 7
+   * - ea
+     - 26
+     - 2
+     - (13, 8)
+     - 5
+   * - eb
+     - 22
+     - 1
+     - (22, 16)
+     - 6
+
+Every other type, cache, buf and rf included, has no code. The code is
+Hsiao's odd-weight-column SECDED code, with the parity-check matrix H of r =
+n-k rows built as follows. A column is an r-bit value whose bit j is row j.
+The column of check bit j (codeword bit k+j) is the unit column with only row
+j set. The column of data bit i (0 to k-1) is the i-th value, counting from
+0, of this list: every r-bit value with exactly three ones, in increasing
+order, followed by every r-bit value with exactly five ones, in increasing
+order. ``cmb_pkg::ecc_column`` computes it. Every column is nonzero, odd in
+weight and distinct, so the code corrects one bit and detects two. The data
+columns, in hexadecimal for data bits 0, 1, 2 and on, are:
+
+.. list-table:: Data columns of H
+   :header-rows: 1
+
+   * - code
+     - columns of data bits 0 to k-1
+   * - (13, 8)
+     - 07 0b 0d 0e 13 15 16 19
+   * - (22, 16)
+     - 07 0b 0d 0e 13 15 16 19 1a 1c 23 25 26 29 2a 2c
+   * - (39, 32)
+     - the 32 first of the (72, 64) list, 07 to 62
+   * - (72, 64)
+     - 07 0b 0d 0e 13 15 16 19 1a 1c 23 25 26 29 2a 2c 31 32 34 38 43 45
+       46 49 4a 4c 51 52 54 58 61 62 64 68 70 83 85 86 89 8a 8c 91 92 94
+       98 a1 a2 a4 a8 b0 c1 c2 c4 c8 d0 e0 1f 2f 37 3b 3d 3e 4f 57
+
+Classification
+~~~~~~~~~~~~~~
+
+A compared read fails when its fail vector e = read data XOR expected data
+is nonzero (see "Diagnosis records"). Since the code is linear, the
+functional decoder's reaction to the stored word depends on e alone, not on
+the data written. For each codeword w the collar takes e_w, the codeword's n
+bits of e, and computes the syndrome s = H e_w (bit j of s is the XOR of the
+bits of e_w whose column has row j set) and the weight of e_w (the number
+of ones, 0, 1, 2, or 3 and more). The class of the codeword is:
+
+.. list-table:: ECC classes
+   :header-rows: 1
+
+   * - weight of e_w
+     - syndrome
+     - class
+     - code
+   * - 0
+     - 0
+     - clean (the codeword did not fail)
+     - 0
+   * - 1
+     - the column of the failing bit
+     - CE, corrected
+     - 1
+   * - 2
+     - even and nonzero
+     - DUE, detected and not corrected
+     - 2
+   * - 3 or more
+     - neither 0 nor a column of H
+     - DUE
+     - 2
+   * - 3 or more
+     - a column of H
+     - miscorrected (the decoder flips a good bit and reports a correction)
+     - 3
+   * - 3 or more
+     - 0
+     - undetected (the decoder passes a wrong word)
+     - 3
+
+Miscorrected and undetected errors are the silent classes. They share class
+code 3, and the syndrome tells them apart: it is nonzero for a miscorrected
+codeword and 0 for an undetected one. A read that fails only outside its
+codewords (bits above E*n) has every codeword clean. Every compared read is
+classified: ordinary reads, paired reads, and the verify reads of a
+transparent run. A lead read of a transparent run is not compared, so it has
+no class, and the signature records of transparent element compares and of
+ROMs carry no class either.
+
+Records
+~~~~~~~
+
+MODE.ECC_LOG (bit 7) chooses the content of the syndrome field, record word 2
+bits 19:0 (see "Diagnosis records"), in the read records of a type with a
+code:
+
+.. list-table:: Syndrome field with ECC_LOG set, types with a code
+   :header-rows: 1
+
+   * - word 2 bits
+     - field
+   * - 7:0
+     - codeword 0: syndrome s, bit j of s in bit j, zero above r
+   * - 9:8
+     - codeword 0: class code
+   * - 17:10
+     - codeword 1: syndrome, as for codeword 0 (0 for a type with one codeword)
+   * - 19:18
+     - codeword 1: class code (0 for a type with one codeword)
+
+So on spad, word 2 holds {class 1, s1, class 0, s0} with 8-bit syndromes;
+on fifo and eb bits 19:10 are 0 and s0 has 8 and 6 significant bits; on ea
+the two syndromes have 5 significant bits each (bits 7:5 and 17:15 are 0); on
+lb s0 has 7. With ECC_LOG clear, and on every type without a code whatever
+ECC_LOG says, the field holds the compressed syndrome (lowest failing bit,
+highest failing bit, failing-bit count). Signature records keep their format
+in both cases. ECC_LOG does not change which reads make a record, the order of
+records or any other field.
+
+Counters
+~~~~~~~~
+
+Each memory of a type with a code has four saturating counters of
+ECC_COUNT_W = 16 bits: CE, DUE, MISCORRECTED and UNDETECTED. A failing
+compared read adds one to the counter of each of its codewords' classes, so a
+read counts once per failing codeword (a spad read with both codewords
+correctable adds 2 to CE). A codeword of class 3 counts as MISCORRECTED when
+its syndrome is nonzero and as UNDETECTED when it is 0. A counter stops at
+65,535. The counters clear at START, count in every diagnosis mode, in every
+pass of a repair run (the re-tests included) and in transparent runs, the
+reads of an ABORT's restore pass included, and do not depend on ECC_LOG. The
+results window shows them in RESULT_ECC[0] and RESULT_ECC[1]; they read 0 on
+a type without a code.
+
+Repair
+~~~~~~
+
+Repair is unchanged: every failing read goes to the analyzer whatever its
+class, and ECC_LOG changes no repair solution. A repair that left
+single-bit fails to the code would need, for every word, the union of its
+failing bits over the whole test, since two reads of one word can fail in
+different bits that together exceed what the code corrects. The block keeps
+no such per-word state, so that repair is not built.
+
+Pipeline
+~~~~~~~~
+
+The classification sits after the fail vector (stage 5) in the collar's
+compare pipeline. In a collar of a type with a code, stage 6 computes, next to
+the compressed syndrome, the syndrome of each codeword (one XOR tree per
+syndrome bit) and its weight saturating at 3 (one adder tree). Stage 7
+compares each syndrome with every column of H (one compare against the
+columns) and gives the class. The read result with its log tag moves to stage
+7 with the classes, so such a collar pushes its fail queue and counts at
+stage 7, one cycle later than a collar without a code, and its signature
+record of a transparent element compare moves one cycle later with it. The
+queue depth grows by one entry (doc/diag.rst), and the collar's ``busy``
+covers stage 6 as well. The analyzer still takes the fail vector from stage
+5, so repair timing does not change. Types without a code have none of these
+stages or flops.
+
 Internal formats
 ----------------
 
@@ -3167,6 +3432,14 @@ new signals are these:
 
 ``result_t`` gains ``grant_timeout`` and ``grant_lost``, which the results
 window shows in RESULT_STATUS.
+
+MODE.ECC_LOG goes from the register block to the central log as ``ecc_log``
+on ``cmb_diag_if``, from the log to the groups on ``cmb_log_if`` and from each
+group's collector to its collars on ``cmb_fail_if``, registered at each hop
+exactly as ``diag_mode`` is. ``result_t`` gains ``ecc`` (``ecc_count_t``: the
+CE, DUE, miscorrected and undetected counters), which the results window shows
+in RESULT_ECC[0] and RESULT_ECC[1]; a ROM collar and a collar of a type
+without a code drive it 0.
 
 Fail queue, collector and log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

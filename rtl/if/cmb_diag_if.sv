@@ -5,6 +5,7 @@ interface cmb_diag_if;
   localparam int unsigned COUNT_W = 6;
 
   diag_mode_e                diag_mode;
+  logic                      ecc_log;
   logic                      start;
   logic                      pop;
   logic                      cont;
@@ -18,6 +19,7 @@ interface cmb_diag_if;
 
   modport regs(
       output diag_mode,
+      output ecc_log,
       output start,
       output pop,
       output cont,
@@ -31,6 +33,7 @@ interface cmb_diag_if;
 
   modport log(
       input diag_mode,
+      input ecc_log,
       input start,
       input pop,
       input cont,

@@ -3,6 +3,7 @@ interface cmb_fail_if;
   import cmb_pkg::*;
 
   diag_mode_e  diag_mode;
+  logic        ecc_log;
   logic        valid;
   logic        more;
   fail_entry_t entry;
@@ -11,6 +12,7 @@ interface cmb_fail_if;
 
   modport collar(
       input diag_mode,
+      input ecc_log,
       output valid,
       output more,
       output entry,
@@ -18,5 +20,12 @@ interface cmb_fail_if;
       output threshold
   );
 
-  modport collect(output diag_mode, input valid, input more, input entry, output pop);
+  modport collect(
+      output diag_mode,
+      output ecc_log,
+      input valid,
+      input more,
+      input entry,
+      output pop
+  );
 endinterface

@@ -3,6 +3,7 @@ interface cmb_log_if;
   import cmb_pkg::*;
 
   diag_mode_e  diag_mode;
+  logic        ecc_log;
   logic        hold;
   logic        valid;
   logic        more;
@@ -12,6 +13,7 @@ interface cmb_log_if;
 
   modport log(
       output diag_mode,
+      output ecc_log,
       output hold,
       input valid,
       input more,
@@ -22,6 +24,7 @@ interface cmb_log_if;
 
   modport group(
       input diag_mode,
+      input ecc_log,
       input hold,
       output valid,
       output more,

@@ -74,6 +74,9 @@ package cmb_pkg;
     int unsigned odd_mirror;
     int unsigned sig_taps;
     int unsigned transparent;
+    int unsigned ecc_words;
+    int unsigned ecc_n;
+    int unsigned ecc_k;
   } mem_type_t;
 
   // Type numbers
@@ -98,22 +101,25 @@ package cmb_pkg;
   localparam int unsigned TYPE_TF = 18;
   localparam int unsigned TYPE_TG = 19;
   localparam int unsigned TYPE_TH = 20;
-  localparam int unsigned NUM_TYPES = 21;
+  localparam int unsigned TYPE_EA = 21;
+  localparam int unsigned TYPE_EB = 22;
+  localparam int unsigned NUM_TYPES = 23;
   localparam int unsigned TYPE_W = 5;
 
   // Type fa is read only by the analysis proofs. It lies past NUM_TYPES, so no build
   // and no per-type table of the scheduler or fuse walk counts it.
-  localparam int unsigned TYPE_FA = 21;
+  localparam int unsigned TYPE_FA = 23;
   localparam int unsigned NUM_FORMAL_TYPES = 1;
 
   // Memory-type table (chip types, small test types, the layout build's
   // types, whose shapes are those of the ASAP7 platform macros, the ROM types,
-  // the scrambled two-port test type, the transparent test types, then type
-  // fa). A two-port type's pair_weight is charged instead of its weight in a
+  // the scrambled two-port test type, the transparent test types, the ECC
+  // test types, then type fa). A two-port type's pair_weight is charged instead of its weight in a
   // program with paired writes. sig_taps holds the three middle taps of the
   // signature polynomial of a ROM or a transparent-capable type,
   // x^width + x^a + x^b + x^c + 1, as {a, b, c} in bytes 2 to 0; a
-  // polynomial with one middle tap repeats it.
+  // polynomial with one middle tap repeats it. A type with ECC holds ecc_words
+  // codewords of ecc_n bits with ecc_k data bits each (see the ECC section below).
   localparam mem_type_t MEM_TYPES[NUM_TYPES+NUM_FORMAL_TYPES] = '{
       '{
           depth: 4096,
@@ -133,7 +139,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 1,
           sig_taps: 32'h8F4B4A,
-          transparent: 1
+          transparent: 1,
+          ecc_words: 2,
+          ecc_n: 72,
+          ecc_k: 64
       },
       '{
           depth: 8192,
@@ -153,7 +162,10 @@ package cmb_pkg;
           col_reverse: 1,
           odd_mirror: 0,
           sig_taps: 32'h3F3D3C,
-          transparent: 1
+          transparent: 1,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 1536,
@@ -173,7 +185,10 @@ package cmb_pkg;
           col_reverse: 1,
           odd_mirror: 0,
           sig_taps: 32'h7E6563,
-          transparent: 1
+          transparent: 1,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 2048,
@@ -193,7 +208,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 1,
           sig_taps: 32'h421913,
-          transparent: 1
+          transparent: 1,
+          ecc_words: 1,
+          ecc_n: 72,
+          ecc_k: 64
       },
       '{
           depth: 256,
@@ -213,7 +231,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 64,
@@ -233,7 +254,10 @@ package cmb_pkg;
           col_reverse: 1,
           odd_mirror: 1,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 40,
@@ -253,7 +277,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 32,
@@ -273,7 +300,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 1,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 16,
@@ -293,7 +323,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 256,
@@ -313,7 +346,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 2048,
@@ -333,7 +369,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 1,
+          ecc_n: 39,
+          ecc_k: 32
       },
       '{
           depth: 256,
@@ -353,7 +392,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 128,
@@ -373,7 +415,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 8192,
@@ -393,7 +438,10 @@ package cmb_pkg;
           col_reverse: 1,
           odd_mirror: 0,
           sig_taps: 32'h160201,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 1536,
@@ -413,7 +461,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 32'h4F2B2A,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 48,
@@ -433,7 +484,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 32'h171611,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 48,
@@ -453,7 +507,10 @@ package cmb_pkg;
           col_reverse: 1,
           odd_mirror: 0,
           sig_taps: 32'h261513,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 48,
@@ -473,7 +530,10 @@ package cmb_pkg;
           col_reverse: 1,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 32,
@@ -493,7 +553,10 @@ package cmb_pkg;
           col_reverse: 1,
           odd_mirror: 0,
           sig_taps: 32'h0F0D04,
-          transparent: 1
+          transparent: 1,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 24,
@@ -513,7 +576,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 32'h060504,
-          transparent: 1
+          transparent: 1,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       },
       '{
           depth: 16,
@@ -533,7 +599,56 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 1,
           sig_taps: 32'h060401,
-          transparent: 1
+          transparent: 1,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
+      },
+      '{
+          depth: 32,
+          width: 26,
+          kind: MEM_1RW,
+          mux: 2,
+          rows: 16,
+          spare_rows: 1,
+          spare_cols: 1,
+          latency: 1,
+          org: ORG_INTERLEAVED,
+          weight: 1,
+          pair_weight: 1,
+          mask_bytes: 2,
+          byte_bits: 13,
+          row_twist: 0,
+          col_reverse: 1,
+          odd_mirror: 0,
+          sig_taps: 32'h060201,
+          transparent: 1,
+          ecc_words: 2,
+          ecc_n: 13,
+          ecc_k: 8
+      },
+      '{
+          depth: 48,
+          width: 22,
+          kind: MEM_1R1W,
+          mux: 4,
+          rows: 12,
+          spare_rows: 1,
+          spare_cols: 1,
+          latency: 3,
+          org: ORG_ADJACENT,
+          weight: 1,
+          pair_weight: 2,
+          mask_bytes: 0,
+          byte_bits: 0,
+          row_twist: 1,
+          col_reverse: 0,
+          odd_mirror: 1,
+          sig_taps: 32'h151515,
+          transparent: 1,
+          ecc_words: 1,
+          ecc_n: 22,
+          ecc_k: 16
       },
       '{
           depth: 8,
@@ -553,7 +668,10 @@ package cmb_pkg;
           col_reverse: 0,
           odd_mirror: 0,
           sig_taps: 0,
-          transparent: 0
+          transparent: 0,
+          ecc_words: 0,
+          ecc_n: 0,
+          ecc_k: 0
       }
   };
 
@@ -748,6 +866,27 @@ package cmb_pkg;
     spare_col_t [MAX_SPARE_COLS-1:0] cols;
   } repair_t;
 
+  // ECC class of one codeword of a failing read; ECC_SILENT is miscorrected with a nonzero
+  // syndrome and undetected with a zero syndrome
+  typedef enum logic [1:0] {
+    ECC_CLEAN  = 2'd0,
+    ECC_CE     = 2'd1,
+    ECC_DUE    = 2'd2,
+    ECC_SILENT = 2'd3
+  } ecc_class_e;
+
+  localparam int unsigned ECC_MAX_WORDS = 2;
+  localparam int unsigned ECC_MAX_R = 8;
+  localparam int unsigned ECC_COUNT_W = 16;
+
+  // Failing codeword reads of one memory by class, each saturating
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0] ce;
+    logic [ECC_COUNT_W-1:0] due;
+    logic [ECC_COUNT_W-1:0] mis;
+    logic [ECC_COUNT_W-1:0] und;
+  } ecc_count_t;
+
   // Per-memory results, brought to the register block by the readback bus
   typedef struct packed {
     logic                 tested;
@@ -760,6 +899,7 @@ package cmb_pkg;
     repair_t              repair;
     logic                 grant_timeout;
     logic                 grant_lost;
+    ecc_count_t           ecc;
   } result_t;
 
   // Program select values
@@ -913,6 +1053,63 @@ package cmb_pkg;
 
   function automatic logic [DATA_W-1:0] sig_seed(input int unsigned type_id);
     return DATA_W'((257'd1 << MEM_TYPES[type_id].width) - 257'd1);
+  endfunction
+
+  // ECC organization. Codeword w of a type with ECC is logical bits w*n to w*n+n-1; its
+  // bits 0 to k-1 are data and k to n-1 check bits. H has r = n-k rows; the column of
+  // check bit j is the unit column with row j set. The column of data bit i is the i-th
+  // of the r-bit values of weight 3 in increasing order, followed by those of weight 5
+  // in increasing order (Hsiao's odd-weight-column code; doc/interface.rst, "ECC-aware
+  // testing").
+  function automatic logic has_ecc(input int unsigned type_id);
+    return MEM_TYPES[type_id].ecc_words != 0;
+  endfunction
+
+  function automatic int unsigned ecc_r(input int unsigned type_id);
+    return MEM_TYPES[type_id].ecc_n - MEM_TYPES[type_id].ecc_k;
+  endfunction
+
+  function automatic int unsigned ones_of(input int unsigned value);
+    int unsigned count;
+    count = 0;
+    for (int unsigned b = 0; b < 32; b++) begin
+      count += (value >> b) & 1;
+    end
+    return count;
+  endfunction
+
+  // Column j (0 to n-1) of the H of a code with r check bits and k data bits
+  function automatic logic [ECC_MAX_R-1:0] ecc_column(input int unsigned r, input int unsigned k,
+                                                      input int unsigned j);
+    int unsigned seen;
+    logic [ECC_MAX_R-1:0] column;
+    column = '0;
+    if (j >= k) begin
+      column[j-k] = 1'b1;
+    end else begin
+      seen = 0;
+      for (int unsigned weight = 3; weight <= 5; weight += 2) begin
+        for (int unsigned value = 1; value < (1 << r); value++) begin
+          if (ones_of(value) == weight) begin
+            if (seen == j) begin
+              column = ECC_MAX_R'(value);
+            end
+            seen++;
+          end
+        end
+      end
+    end
+    return column;
+  endfunction
+
+  // Record syndrome field of an ECC record: codeword w's syndrome in field bits 10w+7 to 10w
+  // and its class in bits 10w+9 to 10w+8, where field bit b is record word 2 bit b
+  function automatic syndrome_t ecc_record_field(input logic [19:0] field);
+    syndrome_t syndrome;
+    syndrome.low_bit  = field[7:0];
+    syndrome.high_bit = field[15:8];
+    syndrome.count    = field[19:16];
+    return syndrome;
   endfunction
 
 endpackage
