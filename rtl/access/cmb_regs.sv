@@ -87,6 +87,7 @@ module cmb_regs
   logic repair_mode;
   logic transparent;
   logic infield;
+  logic ecc_log;
   logic [3:0] max_passes;
   logic [GRANT_TIMEOUT_W-1:0] grant_timeout;
   logic [BUDGET_W-1:0] budget;
@@ -230,6 +231,7 @@ module cmb_regs
         read_value[4] = repair_mode;
         read_value[5] = transparent;
         read_value[6] = infield;
+        read_value[7] = ecc_log;
         read_value[11:8] = max_passes;
       end
       REG_BUDGET: read_value[BUDGET_W-1:0] = budget;
@@ -283,6 +285,14 @@ module cmb_regs
       REG_RESULT_COL: begin
         read_value[0+:SPARE_COL_W]  = result.repair.cols[0];
         read_value[16+:SPARE_COL_W] = result.repair.cols[1];
+      end
+      REG_RESULT_ECC0: begin
+        read_value[0+:ECC_COUNT_W]  = result.ecc.ce;
+        read_value[16+:ECC_COUNT_W] = result.ecc.due;
+      end
+      REG_RESULT_ECC1: begin
+        read_value[0+:ECC_COUNT_W]  = result.ecc.mis;
+        read_value[16+:ECC_COUNT_W] = result.ecc.und;
       end
       REG_RESULT_COLFAIL: read_value = col_fail_padded[bank_word];
       REG_FUSE_PULSE: read_value[PULSE_W-1:0] = fuse_pulse;
@@ -366,6 +376,7 @@ module cmb_regs
       repair_mode <= MODE_RESET[4];
       transparent <= MODE_RESET[5];
       infield <= MODE_RESET[6];
+      ecc_log <= MODE_RESET[7];
       max_passes <= MODE_RESET[11:8];
       grant_timeout <= GRANT_TIMEOUT_RESET;
       budget <= BUDGET_RESET;
@@ -381,6 +392,7 @@ module cmb_regs
           repair_mode <= access_wdata[4];
           transparent <= access_wdata[5];
           infield     <= access_wdata[6];
+          ecc_log     <= access_wdata[7];
           max_passes  <= access_wdata[11:8];
         end
         REG_GRANT_TIMEOUT: grant_timeout <= access_wdata[GRANT_TIMEOUT_W-1:0];
@@ -460,6 +472,7 @@ module cmb_regs
 
   // Diagnosis log
   assign diag.diag_mode = diag_mode_e'(diag_mode);
+  assign diag.ecc_log = ecc_log;
   assign diag.start = command_pulse[CMD_START];
   assign diag.cont = command_pulse[CMD_CONTINUE];
   assign diag.pop = log_pop;

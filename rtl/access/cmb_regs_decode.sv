@@ -46,6 +46,8 @@ module cmb_regs_decode
   localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW01 = WORD_W'('h088 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_ROW23 = WORD_W'('h08C >> 2);
   localparam logic [WORD_W-1:0] OFFSET_RESULT_COL = WORD_W'('h090 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_RESULT_ECC0 = WORD_W'('h094 >> 2);
+  localparam logic [WORD_W-1:0] OFFSET_RESULT_ECC1 = WORD_W'('h098 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_FUSE_PULSE = WORD_W'('h0C0 >> 2);
   localparam logic [WORD_W-1:0] OFFSET_FUSE_STATUS = WORD_W'('h0C4 >> 2);
 
@@ -98,6 +100,8 @@ module cmb_regs_decode
         OFFSET_RESULT_ROW01: target = REG_RESULT_ROW01;
         OFFSET_RESULT_ROW23: target = REG_RESULT_ROW23;
         OFFSET_RESULT_COL: target = REG_RESULT_COL;
+        OFFSET_RESULT_ECC0: target = REG_RESULT_ECC0;
+        OFFSET_RESULT_ECC1: target = REG_RESULT_ECC1;
         OFFSET_FUSE_PULSE: target = REG_FUSE_PULSE;
         OFFSET_FUSE_STATUS: target = REG_FUSE_STATUS;
         default: target = REG_NONE;
@@ -111,7 +115,7 @@ module cmb_regs_decode
       REG_TIMER_RUNS, REG_TIMER_OVERRUNS, REG_GRANT_ERRS,
       REG_LOG_DATA0, REG_LOG_DATA1, REG_LOG_DATA2, REG_LOG_STATUS,
       REG_RESULT_STATUS, REG_RESULT_COLFAIL, REG_RESULT_ROW01, REG_RESULT_ROW23, REG_RESULT_COL,
-      REG_FUSE_STATUS:
+      REG_RESULT_ECC0, REG_RESULT_ECC1, REG_FUSE_STATUS:
       read_only = 1'b1;
       default: read_only = 1'b0;
     endcase

@@ -20,6 +20,7 @@ module cmb_diag_log
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(LOG_DEPTH);
 
   diag_mode_e                mode;
+  logic                      ecc_log;
   logic        [        1:0] start_delay;
   logic                      clear;
 
@@ -56,6 +57,7 @@ module cmb_diag_log
     assign group[g].ready     = ready_q[g];
     assign group[g].hold      = full;
     assign group[g].diag_mode = mode;
+    assign group[g].ecc_log   = ecc_log;
   end
 
   // START reaches the collars' queues and the collectors two registers after
@@ -64,9 +66,11 @@ module cmb_diag_log
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode        <= DIAG_GONOGO;
+      ecc_log     <= 1'b0;
       start_delay <= '0;
     end else begin
       mode        <= host.diag_mode;
+      ecc_log     <= host.ecc_log;
       start_delay <= {start_delay[0], host.start};
     end
   end

@@ -23,6 +23,7 @@ module cmb_fail_collect
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   diag_mode_e                    mode;
+  logic                          ecc_log;
   logic        [         NC-1:0] valid;
   logic        [         NC-1:0] more;
   fail_entry_t [         NC-1:0] entry;
@@ -46,15 +47,18 @@ module cmb_fail_collect
     assign entry[c]          = fail[c].entry;
     assign fail[c].pop       = pop_q[c];
     assign fail[c].diag_mode = mode;
+    assign fail[c].ecc_log   = ecc_log;
   end
 
   // Registers at the group end of the log's broadcast
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode     <= DIAG_GONOGO;
+      ecc_log  <= 1'b0;
       log_hold <= '0;
     end else begin
       mode     <= log.diag_mode;
+      ecc_log  <= log.ecc_log;
       log_hold <= log.hold;
     end
   end
