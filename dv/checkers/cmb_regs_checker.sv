@@ -17,7 +17,11 @@ module cmb_regs_checker
   input logic                       access_start,
   input logic [NUM_CMDS-1:0]        command_pulse,
   input logic                       fetch,
-  input logic                       fetched
+  input logic                       fetched,
+  input logic                       busy_view,
+  input logic [11:0]                mode,
+  input logic                       window_clear,
+  input result_t                    result
 );
 
   localparam int unsigned PORT_APB = 0;
@@ -96,6 +100,13 @@ module cmb_regs_checker
   fetched_without_fetch :
   assert property (@(posedge clk) disable iff (!rst_n) fetched |-> fetch_open);
 
+  window_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) window_clear |=> result == '0);
+
+  // MODE, ECC_LOG included
+  mode_held_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_view |=> $stable(mode));
+
 endmodule
 
 bind cmb_regs cmb_regs_checker u_checker (
@@ -112,7 +123,11 @@ bind cmb_regs cmb_regs_checker u_checker (
   .access_start (access_start),
   .command_pulse(command_pulse),
   .fetch        (fetch),
-  .fetched      (fetched)
+  .fetched      (fetched),
+  .busy_view    (busy_view),
+  .mode         ({max_passes, ecc_log, infield, transparent, repair_mode, 2'b00, diag_mode}),
+  .window_clear (window_clear),
+  .result       (result)
 );
 
 // Log snapshots: a pop goes to the log only on the popping master's live

@@ -29,6 +29,10 @@ module tb_regs;
   localparam logic [REG_ADDR_W-1:0] A_GRANT_ERRS = 12'h078;
   localparam logic [REG_ADDR_W-1:0] A_RESULT_SEL = 12'h080;
   localparam logic [REG_ADDR_W-1:0] A_RESULT_STATUS = 12'h084;
+  localparam logic [REG_ADDR_W-1:0] A_RESULT_COL = 12'h090;
+  localparam logic [REG_ADDR_W-1:0] A_RESULT_ECC0 = 12'h094;
+  localparam logic [REG_ADDR_W-1:0] A_RESULT_ECC1 = 12'h098;
+  localparam logic [REG_ADDR_W-1:0] A_UNMAPPED = 12'h09C;
 
   localparam logic [REG_DATA_W-1:0] START = 32'h01;
   localparam logic [REG_DATA_W-1:0] ABORT = 32'h02;
@@ -39,6 +43,7 @@ module tb_regs;
   localparam int unsigned STATUS_DONE = 1;
   localparam int unsigned STATUS_PASS = 4;
   localparam int unsigned STATUS_ERROR = 9;
+  localparam int unsigned MODE_ECC_LOG = 7;
 
   typedef enum {
     OUTCOME_RUN,
@@ -538,6 +543,141 @@ module tb_regs;
     clear_status();
   endtask
 
+  // MODE.ECC_LOG: reset, write and read back, its own bit only, held while busy
+  task automatic check_ecc_log(input bit expected, input string what);
+    if (diag.ecc_log !== expected) begin
+      fail($sformatf("%s: diag.ecc_log %b, expected %0b", what, diag.ecc_log, expected));
+    end
+  endtask
+
+  task automatic test_mode_ecc_log();
+    check_reg(A_MODE, 32'h0000_0300, "MODE reset");
+    check_ecc_log(1'b0, "after reset");
+
+    write_reg(A_MODE, 32'h0000_0080);
+    check_reg(A_MODE, 32'h0000_0080, "MODE with ECC_LOG alone");
+    check_ecc_log(1'b1, "ECC_LOG set");
+    if (ctrl.diag_mode !== DIAG_GONOGO || ctrl.repair_mode !== 1'b0 || ctrl.transparent !== 1'b0 ||
+        ctrl.infield !== 1'b0 || ctrl.max_passes !== 4'h0) begin
+      fail("ECC_LOG write moved another MODE field");
+    end
+    write_reg(A_MODE, 32'hFFFF_FF7F);
+    check_reg(A_MODE, 32'h0000_0F73, "MODE with every field but ECC_LOG");
+    check_ecc_log(1'b0, "ECC_LOG cleared by a write of the other fields");
+    write_reg(A_MODE, 32'hFFFF_FFFF);
+    check_reg(A_MODE, 32'h0000_0FF3, "MODE with every field");
+    check_ecc_log(1'b1, "every MODE bit written");
+    write_reg(A_MODE, 32'h0000_0082);
+    check_reg(A_MODE, 32'h0000_0082, "MODE with full log and ECC_LOG");
+    if (ctrl.diag_mode !== DIAG_FULL_LOG || diag.diag_mode !== DIAG_FULL_LOG) begin
+      fail("diagnosis mode wrong beside ECC_LOG");
+    end
+
+    // Refused while busy in both directions, then free again after the run
+    hold_run = 1'b1;
+    write_reg(A_CTRL, START);
+    write_reg(A_MODE, 32'h0000_0002, 1'b1);
+    check_reg(A_MODE, 32'h0000_0082, "MODE after a refused clear of ECC_LOG");
+    check_ecc_log(1'b1, "refused clear while busy");
+    hold_run = 1'b0;
+    wait_idle();
+    write_reg(A_MODE, 32'h0000_0002);
+    check_reg(A_MODE, 32'h0000_0002, "MODE after the run");
+    check_ecc_log(1'b0, "cleared after the run");
+    write_reg(A_IRQ_STATUS, 32'h1);
+
+    hold_run = 1'b1;
+    write_reg(A_CTRL, START);
+    write_reg(A_MODE, 32'h0000_0082, 1'b1);
+    check_reg(A_MODE, 32'h0000_0002, "MODE after a refused set of ECC_LOG");
+    check_ecc_log(1'b0, "refused set while busy");
+    hold_run = 1'b0;
+    wait_idle();
+    clear_status();
+  endtask
+
+  // RESULT_ECC[0] and [1] of fetched results, beside the other window words,
+  // read-only, and 0 from an accepted START to the next fetch
+  task automatic test_results_ecc();
+    for (int c = 0; c < NUM_COLLARS; c++) begin
+      stub_result[c] = '0;
+      stub_result[c].tested = 1'b1;
+      stub_result[c].ecc.ce = ECC_COUNT_W'(16'h0101 * (c + 1));
+      stub_result[c].ecc.due = ECC_COUNT_W'(16'h1010 * (c + 1));
+      stub_result[c].ecc.mis = ECC_COUNT_W'(16'h0202 * (c + 1));
+      stub_result[c].ecc.und = ECC_COUNT_W'(16'h2020 * (c + 1));
+    end
+    stub_result[3].ecc = '1;
+    stub_result[3].repair.cols[0].io = 8'h5A;
+
+    check_reg(A_RESULT_ECC0, 0, "RESULT_ECC[0] before a fetch");
+    check_reg(A_RESULT_ECC1, 0, "RESULT_ECC[1] before a fetch");
+    for (int c = 0; c < 3; c++) begin
+      write_reg(A_RESULT_SEL, c);
+      check_reg(A_RESULT_ECC0, {16'h1010 * 16'(c + 1), 16'h0101 * 16'(c + 1)},
+                $sformatf("RESULT_ECC[0] of memory %0d", c));
+      check_reg(A_RESULT_ECC1, {16'h2020 * 16'(c + 1), 16'h0202 * 16'(c + 1)},
+                $sformatf("RESULT_ECC[1] of memory %0d", c));
+      check_reg(A_RESULT_STATUS, 32'h0000_0001, $sformatf("RESULT_STATUS of memory %0d", c));
+    end
+    write_reg(A_RESULT_SEL, 3);
+    check_reg(A_RESULT_ECC0, 32'hFFFF_FFFF, "RESULT_ECC[0] at the counters' limit");
+    check_reg(A_RESULT_ECC1, 32'hFFFF_FFFF, "RESULT_ECC[1] at the counters' limit");
+    check_reg(A_RESULT_COL, 32'h0000_005A, "RESULT_REPAIR_COL beside RESULT_ECC");
+    check_reg(A_RESULT_STATUS, 32'h0000_0001, "RESULT_STATUS beside saturated counters");
+
+    // One class at a time, so a swapped half shows
+    stub_result[0].ecc = '0;
+    stub_result[0].ecc.und = 16'h0001;
+    write_reg(A_RESULT_SEL, 0);
+    check_reg(A_RESULT_ECC0, 32'h0000_0000, "RESULT_ECC[0] with UNDETECTED only");
+    check_reg(A_RESULT_ECC1, 32'h0001_0000, "RESULT_ECC[1] with UNDETECTED only");
+    stub_result[0].ecc = '0;
+    stub_result[0].ecc.mis = 16'h0002;
+    write_reg(A_RESULT_SEL, 0);
+    check_reg(A_RESULT_ECC0, 32'h0000_0000, "RESULT_ECC[0] with MISCORRECTED only");
+    check_reg(A_RESULT_ECC1, 32'h0000_0002, "RESULT_ECC[1] with MISCORRECTED only");
+    stub_result[0].ecc = '0;
+    stub_result[0].ecc.due = 16'h0003;
+    write_reg(A_RESULT_SEL, 0);
+    check_reg(A_RESULT_ECC0, 32'h0003_0000, "RESULT_ECC[0] with DUE only");
+    check_reg(A_RESULT_ECC1, 32'h0000_0000, "RESULT_ECC[1] with DUE only");
+    stub_result[0].ecc = '0;
+    stub_result[0].ecc.ce = 16'h0004;
+    write_reg(A_RESULT_SEL, 0);
+    check_reg(A_RESULT_ECC0, 32'h0000_0004, "RESULT_ECC[0] with CE only");
+    check_reg(A_RESULT_ECC1, 32'h0000_0000, "RESULT_ECC[1] with CE only");
+
+    // Read-only, and the word after them is still outside the map
+    write_reg(A_RESULT_ECC0, 32'h1234_5678, 1'b1);
+    write_reg(A_RESULT_ECC1, 32'h1234_5678, 1'b1);
+    check_reg(A_RESULT_ECC0, 32'h0000_0004, "RESULT_ECC[0] after a refused write");
+    check_reg(A_RESULT_ECC1, 32'h0000_0000, "RESULT_ECC[1] after a refused write");
+    begin
+      logic [REG_DATA_W-1:0] rdata;
+      bit err;
+      access(0, 1'b0, A_UNMAPPED, '0, rdata, err);
+      if (!err || rdata !== '0) begin
+        fail($sformatf("read of 0x%03h: err %0b, data 0x%08h", A_UNMAPPED, err, rdata));
+      end
+    end
+
+    // Cleared at START, filled again by a fetch during the run
+    write_reg(A_RESULT_SEL, 3);
+    hold_run = 1'b1;
+    write_reg(A_CTRL, START);
+    check_reg(A_RESULT_ECC0, 0, "RESULT_ECC[0] after START");
+    check_reg(A_RESULT_ECC1, 0, "RESULT_ECC[1] after START");
+    check_reg(A_RESULT_COL, 0, "RESULT_REPAIR_COL after START");
+    stub_result[3].ecc.due = 16'h0042;
+    write_reg(A_RESULT_SEL, 3);
+    check_reg(A_RESULT_ECC0, 32'h0042_FFFF, "RESULT_ECC[0] fetched while busy");
+    check_reg(A_RESULT_ECC1, 32'hFFFF_FFFF, "RESULT_ECC[1] fetched while busy");
+    hold_run = 1'b0;
+    wait_idle();
+    clear_status();
+  endtask
+
   // Expiries every unit after the write, DONE turning one into an overrun,
   // a new period restarting the count, and 0 stopping it
   task automatic test_timer_period();
@@ -772,6 +912,8 @@ module tb_regs;
       "error_bits": test_error_bits();
       "grant_errs": test_grant_errs();
       "results_grant": test_results_grant();
+      "mode_ecc_log": test_mode_ecc_log();
+      "results_ecc": test_results_ecc();
       "timer_period": test_timer_period();
       "timer_overruns": test_timer_overruns();
       "timer_collide": test_timer_collide();
