@@ -31,6 +31,7 @@
 #define CMB_RESULT_STATUS           0x084u
 #define CMB_RESULT_REPAIR_ROW(k)    (0x088u + 4u * (uint32_t)(k))
 #define CMB_RESULT_REPAIR_COL       0x090u
+#define CMB_RESULT_ECC(k)           (0x094u + 4u * (uint32_t)(k))
 #define CMB_RESULT_COLFAIL(w)       (0x0A0u + 4u * (uint32_t)(w))
 #define CMB_FUSE_PULSE              0x0C0u
 #define CMB_FUSE_STATUS             0x0C4u
@@ -88,6 +89,7 @@
 #define CMB_MODE_REPAIR             (1u << 4)
 #define CMB_MODE_TRANSPARENT        (1u << 5)
 #define CMB_MODE_INFIELD            (1u << 6)
+#define CMB_MODE_ECC_LOG            (1u << 7)
 #define CMB_MODE_MAX_PASSES_SHIFT   8u
 #define CMB_MODE_MAX_PASSES_MASK    (0xFu << CMB_MODE_MAX_PASSES_SHIFT)
 
@@ -185,6 +187,33 @@
 #define CMB_LOG2_COUNT_SHIFT        16u
 #define CMB_LOG2_COUNT_MASK         (0xFu << CMB_LOG2_COUNT_SHIFT)
 
+/* ECC record: with MODE.ECC_LOG set, word 2 bits 19:0 of a read record of a
+   type with a code hold, for codeword w (0 or 1), its syndrome in bits
+   10w+7:10w and its class in bits 10w+9:10w+8, in place of LOW_BIT, HIGH_BIT
+   and COUNT. Syndrome bits at and above the code's check-bit count read 0, as
+   does all of codeword 1 on a type with one codeword. Class 3 is miscorrected
+   when the syndrome is nonzero and undetected when it is 0. */
+#define CMB_ECC_WORDS_MAX           2u
+#define CMB_LOG2_ECC_SYND_SHIFT(w)  (10u * (uint32_t)(w))
+#define CMB_LOG2_ECC_SYND_MASK(w)   (0xFFu << CMB_LOG2_ECC_SYND_SHIFT(w))
+#define CMB_LOG2_ECC_CLASS_SHIFT(w) (10u * (uint32_t)(w) + 8u)
+#define CMB_LOG2_ECC_CLASS_MASK(w)  (0x3u << CMB_LOG2_ECC_CLASS_SHIFT(w))
+
+#define CMB_ECC_CLEAN               0u
+#define CMB_ECC_CE                  1u
+#define CMB_ECC_DUE                 2u
+#define CMB_ECC_SILENT              3u
+
+static inline uint32_t cmb_log_ecc_syndrome(uint32_t word2, unsigned w)
+{
+    return (word2 & CMB_LOG2_ECC_SYND_MASK(w)) >> CMB_LOG2_ECC_SYND_SHIFT(w);
+}
+
+static inline uint32_t cmb_log_ecc_class(uint32_t word2, unsigned w)
+{
+    return (word2 & CMB_LOG2_ECC_CLASS_MASK(w)) >> CMB_LOG2_ECC_CLASS_SHIFT(w);
+}
+
 /* ROM signature record: a ROM's failing verdict, marked by an element index
    that no program reaches. Its address and syndrome fields hold the low 32
    bits of the signature difference D (signature XOR golden), D[12:0] in word 0
@@ -237,6 +266,18 @@ static inline uint32_t cmb_log_signature_diff(uint32_t word0, uint32_t word2)
 #define CMB_SPARE_COL_RETIRED       (1u << 9)
 #define CMB_RESULT_SESSION_SHIFT    16u
 #define CMB_RESULT_SESSION_MASK     (0x3FFu << CMB_RESULT_SESSION_SHIFT)
+
+/* RESULT_ECC[0] holds CE and DUE, RESULT_ECC[1] MISCORRECTED and UNDETECTED.
+   Each count stops at 65,535 and reads 0 on a type without a code. */
+#define CMB_RESULT_ECC_WORDS        2u
+#define CMB_RESULT_ECC_CE_SHIFT     0u
+#define CMB_RESULT_ECC_CE_MASK      (0xFFFFu << CMB_RESULT_ECC_CE_SHIFT)
+#define CMB_RESULT_ECC_DUE_SHIFT    16u
+#define CMB_RESULT_ECC_DUE_MASK     (0xFFFFu << CMB_RESULT_ECC_DUE_SHIFT)
+#define CMB_RESULT_ECC_MIS_SHIFT    0u
+#define CMB_RESULT_ECC_MIS_MASK     (0xFFFFu << CMB_RESULT_ECC_MIS_SHIFT)
+#define CMB_RESULT_ECC_UND_SHIFT    16u
+#define CMB_RESULT_ECC_UND_MASK     (0xFFFFu << CMB_RESULT_ECC_UND_SHIFT)
 
 /*
  * Program element, 128 bits as four words. The word (0 to 3) and the bit
