@@ -34,7 +34,8 @@ is not repeated here.
    * - ``cmb_regs_snapshot``
      - each master's snapshot of the log's head record and its live flag
    * - ``cmb_results_window``
-     - the memory-to-group table, the readback request and the stored result
+     - the memory-to-group table, the readback request and the stored result,
+       ECC counters included
    * - ``cmb_prog_store``
      - program RAM, read-port arbiter and element read pipeline
    * - ``cmb_prog_rom``
@@ -250,6 +251,37 @@ GRANT_TIMEOUT and GRANT_LOST in bits 8 and 9 and the session in bits 25:16, and 
 column-fail vector, of which a memory uses its own width. A ROM has no
 column-fail vector, so the same words read its signature register, with the
 bits above the ROM's width at 0.
+
+ECC log and counters
+~~~~~~~~~~~~~~~~~~~~
+
+MODE.ECC_LOG (bit 7) is a held bit like the rest of MODE and is refused while
+busy. It does not go to the scheduler. The block drives it on
+``diag.ecc_log``, and the log and each group's collector register it once on
+its way to the collars, exactly as they register ``diag_mode``. A collar
+therefore sees a MODE write three cycles after the cycle in which the write is
+decoded, long before any record of the next run.
+
+RESULT_ECC[0] and RESULT_ECC[1] are two more words of the results window. They
+read the ``ecc`` counters of the stored result, so they clear at START and
+refresh with every fetch like the other words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits 15:0
+     - bits 31:16
+   * - RESULT_ECC[0] (0x094)
+     - CE
+     - DUE
+   * - RESULT_ECC[1] (0x098)
+     - MISCORRECTED
+     - UNDETECTED
+
+For example, a spad memory whose run had three reads with a single-bit error
+in one codeword and one read with a double-bit error in each codeword reads
+0x0002_0003 in RESULT_ECC[0] and 0 in RESULT_ECC[1] after its fetch.
 
 Program store
 -------------
