@@ -70,7 +70,9 @@ module cmb_fail_collect_checker
     input logic [NUM_COLLARS-1:0] pop_q,
     input logic                   push,
     input logic                   out_pop,
-    input logic [OUT_COUNT_W-1:0] out_count
+    input logic [OUT_COUNT_W-1:0] out_count,
+    input logic                   log_ecc_log,
+    input logic                   ecc_log
 );
 
   default clocking cb @(posedge clk);
@@ -98,6 +100,10 @@ module cmb_fail_collect_checker
   assert property (out_pop |-> out_count != '0)
   else $error("collector: log took a record from an empty group");
 
+  a_ecc_log_hop :
+  assert property (ecc_log == $past(log_ecc_log))
+  else $error("collector: ECC_LOG not the log's of the cycle before");
+
 endmodule
 
 bind cmb_fail_collect cmb_fail_collect_checker #(
@@ -112,7 +118,9 @@ bind cmb_fail_collect cmb_fail_collect_checker #(
     .pop_q    (pop_q),
     .push     (push),
     .out_pop  (out_pop),
-    .out_count(out_count)
+    .out_count(out_count),
+    .log_ecc_log(log.ecc_log),
+    .ecc_log(fail[0].ecc_log)
 );
 
 // Hold latency from the thresholds and the log to the contexts' op output
@@ -190,7 +198,9 @@ module cmb_diag_log_checker
     input logic                         drained,
     input logic        [   COUNT_W-1:0] count,
     input log_record_t                  head,
-    input logic                         full
+    input logic                         full,
+    input logic                         host_ecc_log,
+    input logic                         ecc_log
 );
 
   localparam int unsigned LOG_DEPTH = 32;
@@ -227,6 +237,10 @@ module cmb_diag_log_checker
   assert property (count != '0 && !pop && !clear |=> $stable(head))
   else $error("log: head changed without a pop");
 
+  a_ecc_log_hop :
+  assert property (ecc_log == $past(host_ecc_log))
+  else $error("log: ECC_LOG not the register block's of the cycle before");
+
   a_head_empty :
   assert property (count == '0 |-> head == '0)
   else $error("log: head not 0 in an empty log");
@@ -252,7 +266,9 @@ bind cmb_diag_log cmb_diag_log_checker #(
     .drained(drained),
     .count  (count),
     .head   (head),
-    .full   (full)
+    .full   (full),
+    .host_ecc_log(host.ecc_log),
+    .ecc_log(group[0].ecc_log)
 );
 
 // Round-robin bound: a requester with an entry waits at most N-1 grants of
