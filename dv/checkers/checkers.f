@@ -1,3 +1,4 @@
+cmb_dv_pkg.sv
 cmb_access_checker.sv
 cmb_addr_gen_checker.sv
 cmb_collar_checker.sv

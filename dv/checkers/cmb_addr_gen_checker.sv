@@ -1,6 +1,7 @@
 // Walk checks for every cmb_addr_gen instance
 module cmb_addr_gen_checker
   import cmb_pkg::*;
+  import cmb_dv_pkg::*;
 #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned MUX = 2,
@@ -30,7 +31,12 @@ module cmb_addr_gen_checker
 );
 
   localparam int unsigned ROWS = DEPTH / MUX;
-  localparam int unsigned MUX_BITS = $clog2(MUX);
+  localparam geometry_t GEOMETRY = '{
+      mux: MUX,
+      rows: ROWS,
+      row_twist: ROW_TWIST,
+      col_reverse: COL_REVERSE
+  };
 
   // Reference walk, straight from the formulas
   function automatic int unsigned walk_index(input int unsigned step, input logic down,
@@ -40,22 +46,6 @@ module cmb_addr_gen_checker
     if (!alternate) return ascending;
     if (ascending % 2 == 0) return ascending / 2;
     return DEPTH - 1 - (ascending - 1) / 2;
-  endfunction
-
-  function automatic int unsigned scramble(input int unsigned row_value,
-                                           input int unsigned col_value);
-    int unsigned logical_row;
-    int unsigned logical_col;
-    logical_row = row_value;
-    if (ROW_TWIST != 0 && ((row_value >> 1) & 1) == 1) logical_row = row_value ^ 1;
-    logical_col = col_value;
-    if (COL_REVERSE != 0) begin
-      logical_col = 0;
-      for (int b = 0; b < int'(MUX_BITS); b++) begin
-        if (((col_value >> b) & 1) == 1) logical_col |= 1 << (MUX_BITS - 1 - b);
-      end
-    end
-    return logical_row * MUX + logical_col;
   endfunction
 
   // Passes as seen at the ports
@@ -89,9 +79,7 @@ module cmb_addr_gen_checker
   logic        new_visit;
 
   // Neighbour expected for the op in this cycle
-  logic        expected_pair_exists;
-  int unsigned expected_pair_row;
-  int unsigned expected_pair_col;
+  neighbour_t  expected_pair;
 
   always_comb begin
     op_step        = op_first ? 0 : step;
@@ -109,30 +97,8 @@ module cmb_addr_gen_checker
       expected_row = expected_index % ROWS;
       expected_col = expected_index / ROWS;
     end
-    expected_addr = scramble(expected_row, expected_col);
-
-    expected_pair_row = expected_row;
-    expected_pair_col = expected_col;
-    expected_pair_exists = 1'b0;
-    case (op_pair)
-      PAIR_COL_NEXT: begin
-        expected_pair_col    = expected_col + 1;
-        expected_pair_exists = (expected_col + 1 < MUX);
-      end
-      PAIR_COL_PREV: begin
-        expected_pair_col    = expected_col - 1;
-        expected_pair_exists = (expected_col > 0);
-      end
-      PAIR_ROW_NEXT: begin
-        expected_pair_row    = expected_row + 1;
-        expected_pair_exists = (expected_row + 1 < ROWS);
-      end
-      PAIR_ROW_PREV: begin
-        expected_pair_row    = expected_row - 1;
-        expected_pair_exists = (expected_row > 0);
-      end
-      default: ;
-    endcase
+    expected_addr = scramble(GEOMETRY, expected_row * MUX + expected_col);
+    expected_pair = neighbour_at(GEOMETRY, op_pair, expected_row, expected_col);
 
     addr_in_range = (int'(addr) < int'(DEPTH));
     new_visit     = addr_in_range && (op_first || !visited[addr_in_range?int'(addr) : 0]);
@@ -262,16 +228,17 @@ module cmb_addr_gen_checker
 
   a_pair_scramble :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pair_valid |-> int'(pair_addr) == int'(scramble(pair_row, pair_col)) && pair_addr != addr);
+      pair_valid |-> int'(pair_addr) == int'(scramble(GEOMETRY, pair_row * MUX + pair_col))
+      && pair_addr != addr);
 
   a_pair_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && active |-> pair_valid == expected_pair_exists);
+      op_valid && active |-> pair_valid == expected_pair.exists);
 
   a_pair_relation :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && pair_valid |-> int'(pair_row) == int'(expected_pair_row)
-      && int'(pair_col) == int'(expected_pair_col));
+      op_valid && pair_valid |-> int'(pair_row) == int'(expected_pair.row)
+      && int'(pair_col) == int'(expected_pair.col));
 
   // Modes seen
   c_down_reverse_checked :

@@ -2,6 +2,7 @@
 // the transparent datapath and its restore patterns, and the request and grant handshake
 module cmb_collar_checker
   import cmb_pkg::*;
+  import cmb_dv_pkg::*;
 #(
   parameter int unsigned TYPE = 0
 ) (
@@ -56,8 +57,7 @@ module cmb_collar_checker
   localparam int unsigned LATENCY = MEM_TYPES[TYPE].latency;
   localparam bit SINGLE_PORT = MEM_TYPES[TYPE].kind != MEM_1R1W;
   localparam int unsigned MUX = MEM_TYPES[TYPE].mux;
-  localparam int unsigned ROWS = MEM_TYPES[TYPE].rows;
-  localparam int unsigned MUX_BITS = $clog2(MUX);
+  localparam geometry_t GEOMETRY = type_geometry(TYPE);
 
   // Cycles from a read at the macro pins to its registered result
   localparam int unsigned READ_TO_RESULT = LATENCY + 3;
@@ -115,36 +115,13 @@ module cmb_collar_checker
     end
   end
 
-  // Scramble of the type; it is its own inverse
-  function automatic int unsigned scramble(input int unsigned address);
-    int unsigned row_value;
-    int unsigned col_value;
-    int unsigned result_col;
-    row_value = address / MUX;
-    col_value = address % MUX;
-    if (MEM_TYPES[TYPE].row_twist != 0 && ((row_value >> 1) & 1) == 1) row_value = row_value ^ 1;
-    result_col = col_value;
-    if (MEM_TYPES[TYPE].col_reverse != 0) begin
-      result_col = 0;
-      for (int b = 0; b < int'(MUX_BITS); b++) begin
-        if (((col_value >> b) & 1) == 1) result_col |= 1 << (MUX_BITS - 1 - b);
-      end
-    end
-    return row_value * MUX + result_col;
-  endfunction
-
   // Relation of the op at the issue stage and at the pins
   pair_e       stage_pair;
   pair_e       pins_pair;
   logic        pins_write;
   logic        pins_pairs;
   int unsigned write_physical;
-  int unsigned write_row;
-  int unsigned write_col;
-  logic        neighbour_exists;
-  int unsigned neighbour_row;
-  int unsigned neighbour_col;
-  int unsigned neighbour_addr;
+  neighbour_t  neighbour;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -161,34 +138,8 @@ module cmb_collar_checker
   assign pins_pairs = pairs_reads(TYPE, pins_pair);
 
   // Neighbour of the written cell, from the pins
-  always_comb begin
-    write_physical   = scramble(int'(mem_wr_addr));
-    write_row        = write_physical / MUX;
-    write_col        = write_physical % MUX;
-    neighbour_row    = write_row;
-    neighbour_col    = write_col;
-    neighbour_exists = 1'b0;
-    case (pins_pair)
-      PAIR_COL_NEXT: begin
-        neighbour_col    = write_col + 1;
-        neighbour_exists = (write_col + 1 < MUX);
-      end
-      PAIR_COL_PREV: begin
-        neighbour_col    = write_col - 1;
-        neighbour_exists = (write_col > 0);
-      end
-      PAIR_ROW_NEXT: begin
-        neighbour_row    = write_row + 1;
-        neighbour_exists = (write_row + 1 < ROWS);
-      end
-      PAIR_ROW_PREV: begin
-        neighbour_row    = write_row - 1;
-        neighbour_exists = (write_row > 0);
-      end
-      default: ;
-    endcase
-    neighbour_addr = scramble(neighbour_row * MUX + neighbour_col);
-  end
+  assign write_physical = scramble(GEOMETRY, int'(mem_wr_addr));
+  assign neighbour = neighbour_at(GEOMETRY, pins_pair, write_physical / MUX, write_physical % MUX);
 
   // A descriptor must arrive before each pass
   always_ff @(posedge clk) begin
@@ -233,12 +184,12 @@ module cmb_collar_checker
 
   a_one_op :
   assert property (test_mode && mem_rd_en && mem_wr_en |-> !SINGLE_PORT && pins_pairs
-      && mem_rd_addr != mem_wr_addr && neighbour_exists && int'(mem_rd_addr) == neighbour_addr)
+      && mem_rd_addr != mem_wr_addr && neighbour.exists && int'(mem_rd_addr) == neighbour.addr)
   else $error("collar: read beside a write that is not the write's paired read");
 
   a_paired_read_due :
   assert property (test_mode && mem_wr_en && pins_write && !SINGLE_PORT && pins_pairs
-      && neighbour_exists |-> mem_rd_en)
+      && neighbour.exists |-> mem_rd_en)
   else $error("collar: write of a paired pass without its paired read");
 
   a_op_from_issue :

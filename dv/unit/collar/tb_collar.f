@@ -1,4 +1,5 @@
 ../../../rtl/pkg/cmb_pkg.sv
+../../checkers/cmb_dv_pkg.sv
 ../../../rtl/if/cmb_op_if.sv
 ../../../rtl/if/cmb_mem_if.sv
 ../../../rtl/if/cmb_fail_if.sv
