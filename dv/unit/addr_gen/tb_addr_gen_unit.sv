@@ -1,6 +1,7 @@
 // One address generator under random passes, checked against a reference walk and neighbour
 module tb_addr_gen_unit
   import cmb_pkg::*;
+  import cmb_dv_pkg::*;
 #(
     parameter string       NAME        = "td",
     parameter int unsigned DEPTH       = 16,
@@ -26,7 +27,12 @@ module tb_addr_gen_unit
   assign checked = check_count;
 
   localparam int unsigned ROWS = DEPTH / MUX;
-  localparam int unsigned MUX_BITS = $clog2(MUX);
+  localparam geometry_t GEOMETRY = '{
+      mux: MUX,
+      rows: ROWS,
+      row_twist: ROW_TWIST,
+      col_reverse: COL_REVERSE
+  };
   localparam int unsigned MODES = 12;
   localparam int unsigned RELATIONS = 6;
   localparam int unsigned MAX_REPORTS = 10;
@@ -83,25 +89,6 @@ module tb_addr_gen_unit
     if (!alternate) return s;
     if (s % 2 == 0) return s / 2;
     return DEPTH - 1 - (s - 1) / 2;
-  endfunction
-
-  function automatic int unsigned bit_reverse(input int unsigned value, input int unsigned bits);
-    int unsigned result;
-    result = 0;
-    for (int unsigned b = 0; b < bits; b++) begin
-      if (((value >> b) & 1) == 1) result |= 1 << (bits - 1 - b);
-    end
-    return result;
-  endfunction
-
-  // Logical address of a physical coordinate
-  function automatic int unsigned logical_addr(input int unsigned r, input int unsigned c);
-    int unsigned logical_row;
-    int unsigned logical_col;
-    logical_row = r;
-    if (ROW_TWIST != 0 && (r & 2) != 0) logical_row = r ^ 1;
-    logical_col = (COL_REVERSE != 0) ? bit_reverse(c, MUX_BITS) : c;
-    return logical_row * MUX + logical_col;
   endfunction
 
   // Expected values of the op driven this cycle
@@ -193,9 +180,7 @@ module tb_addr_gen_unit
     int unsigned index;
     int unsigned r;
     int unsigned c;
-    int unsigned pair_r;
-    int unsigned pair_c;
-    logic        exists;
+    neighbour_t  neighbour;
     op_valid <= 1'b1;
     op_first <= first;
     op_last  <= last;
@@ -213,36 +198,14 @@ module tb_addr_gen_unit
     expect_active <= (step < DEPTH);
     expect_row    <= r;
     expect_col    <= c;
-    expect_addr   <= logical_addr(r, c);
+    expect_addr   <= scramble(GEOMETRY, r * MUX + c);
     expect_step   <= step;
 
-    // Neighbour in physical coordinates, none past the array's edges
-    pair_r = r;
-    pair_c = c;
-    exists = 1'b0;
-    case (relation)
-      PAIR_COL_NEXT: begin
-        pair_c = c + 1;
-        exists = (c + 1 < MUX);
-      end
-      PAIR_COL_PREV: begin
-        pair_c = c - 1;
-        exists = (c > 0);
-      end
-      PAIR_ROW_NEXT: begin
-        pair_r = r + 1;
-        exists = (r + 1 < ROWS);
-      end
-      PAIR_ROW_PREV: begin
-        pair_r = r - 1;
-        exists = (r > 0);
-      end
-      default: ;
-    endcase
-    expect_pair_valid <= exists && (step < DEPTH);
-    expect_pair_row   <= pair_r;
-    expect_pair_col   <= pair_c;
-    expect_pair_addr  <= exists ? logical_addr(pair_r, pair_c) : 0;
+    neighbour = neighbour_at(GEOMETRY, relation, r, c);
+    expect_pair_valid <= neighbour.exists && (step < DEPTH);
+    expect_pair_row   <= neighbour.row;
+    expect_pair_col   <= neighbour.col;
+    expect_pair_addr  <= neighbour.addr;
     expect_relation   <= relation;
     @(posedge clk);
   endtask

@@ -1,6 +1,7 @@
 // Paired reads of a two-port collar at the macro pins and in the fail queue
 module tb_collar_pair;
   import cmb_pkg::*;
+  import cmb_dv_pkg::*;
 
   // Two-port type te: 48 x 10, mux 4, 12 rows, latency 2, row twist and column reverse
   localparam int unsigned TYPE = TYPE_TE;
@@ -10,7 +11,7 @@ module tb_collar_pair;
   localparam int unsigned MUX = MT.mux;
   localparam int unsigned ROWS = MT.rows;
   localparam int unsigned LATENCY = MT.latency;
-  localparam int unsigned MUX_BITS = $clog2(MUX);
+  localparam geometry_t GEOMETRY = type_geometry(TYPE);
 
   // Single-port type tb on the same op stream
   localparam int unsigned SINGLE_TYPE = TYPE_TB;
@@ -212,55 +213,13 @@ module tb_collar_pair;
     errors++;
   endfunction
 
-  // Reference walk and scramble
+  // Reference walk
   function automatic int unsigned walk_index(input int unsigned step, input logic down);
     return down ? DEPTH - 1 - step : step;
   endfunction
 
   function automatic int unsigned logical_addr(input int unsigned row, input int unsigned col);
-    int unsigned logical_row;
-    int unsigned logical_col;
-    logical_row = row;
-    if (MT.row_twist != 0 && (row & 2) != 0) logical_row = row ^ 1;
-    logical_col = col;
-    if (MT.col_reverse != 0) begin
-      logical_col = 0;
-      for (int unsigned b = 0; b < MUX_BITS; b++) begin
-        if (((col >> b) & 1) != 0) logical_col |= 1 << (MUX_BITS - 1 - b);
-      end
-    end
-    return logical_row * MUX + logical_col;
-  endfunction
-
-  // Neighbour of a physical cell; exists is low past an edge
-  function automatic void neighbour_of(input int unsigned row, input int unsigned col,
-                                       input pair_e pair, output logic exists,
-                                       output int unsigned addr);
-    int unsigned pair_row;
-    int unsigned pair_col;
-    pair_row = row;
-    pair_col = col;
-    exists   = 1'b0;
-    case (pair)
-      PAIR_COL_NEXT: begin
-        pair_col = col + 1;
-        exists   = (col + 1 < MUX);
-      end
-      PAIR_COL_PREV: begin
-        pair_col = col - 1;
-        exists   = (col > 0);
-      end
-      PAIR_ROW_NEXT: begin
-        pair_row = row + 1;
-        exists   = (row + 1 < ROWS);
-      end
-      PAIR_ROW_PREV: begin
-        pair_row = row - 1;
-        exists   = (row > 0);
-      end
-      default: ;
-    endcase
-    addr = exists ? logical_addr(pair_row, pair_col) : 0;
+    return scramble(GEOMETRY, row * MUX + col);
   endfunction
 
   // One element pass: descriptor, then every address with its ops
@@ -298,7 +257,8 @@ module tb_collar_pair;
         col = position / ROWS;
       end
       for (int unsigned op = 0; op < element.op_count; op++) begin
-        pins_t pins;
+        pins_t      pins;
+        neighbour_t neighbour;
         word          = '0;
         word.valid    = 1'b1;
         word.first    = (step == 0 && op == 0);
@@ -314,7 +274,9 @@ module tb_collar_pair;
         pins.read       = !word.write;
         pins.read_addr  = logical_addr(row, col);
         if (word.write) begin
-          neighbour_of(row, col, element.pair, pins.read, pins.read_addr);
+          neighbour      = neighbour_at(GEOMETRY, element.pair, row, col);
+          pins.read      = neighbour.exists;
+          pins.read_addr = neighbour.addr;
         end
         expected.push_back(pins);
         @(posedge clk);
@@ -372,8 +334,7 @@ module tb_collar_pair;
 
   initial begin
     int unsigned paired_expected;
-    logic        exists;
-    int unsigned addr;
+    neighbour_t  neighbour;
 
     errors             = 0;
     cycle              = 0;
@@ -425,8 +386,10 @@ module tb_collar_pair;
     run_element(1, elements[1], WALK_FAST_COL);
     repeat (LATENCY + 8) @(posedge clk);
     check_pins_done("faulty macro");
-    neighbour_of(5, 1, PAIR_COL_NEXT, exists, addr);
-    if (!exists || addr != victim_addr) report("reference neighbour of (5, 1) is not the victim");
+    neighbour = neighbour_at(GEOMETRY, PAIR_COL_NEXT, 5, 1);
+    if (!neighbour.exists || neighbour.addr != victim_addr) begin
+      report("reference neighbour of (5, 1) is not the victim");
+    end
     if (entries.size() != 1) begin
       report($sformatf("faulty macro: %0d fail entries, expected 1", entries.size()));
     end else begin
