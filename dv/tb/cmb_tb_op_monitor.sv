@@ -114,14 +114,6 @@ module cmb_tb_op_monitor
     signature    = '0;
   end
 
-  function automatic bit [DATA_W-1:0] compress(input bit [DATA_W-1:0] state,
-                                                input bit [DATA_W-1:0] word);
-    bit [DATA_W-1:0] next;
-    next = (state << 1) & WIDTH_MASK;
-    if (state[WIDTH-1]) next ^= sig_poly(TYPE);
-    return next ^ (word & WIDTH_MASK);
-  endfunction
-
   // The repair port shows every enabled spare that is not retired
   function automatic void check_port(input string when);
     repair_t value;
@@ -352,7 +344,7 @@ module cmb_tb_op_monitor
         if ($isunknown(mem_rd_data & WIDTH_MASK)) begin
           report($sformatf("op %0d: unknown read data", pending[0].index));
         end else if (ROM) begin
-          signature = compress(signature, mem_rd_data);
+          signature = cmb_dv_pkg::sig_step(WIDTH, sig_poly(TYPE), signature, mem_rd_data);
         end else if (difference != '0 && pending[0].lead) begin
           // A first read is captured, not compared; a faulty memory's shows in its signature
           if (!faulty) begin

@@ -37,17 +37,6 @@ function automatic bit [DATA_W-1:0] word_mask(input int unsigned type_id);
   return (width >= DATA_W) ? '1 : ((DATA_W'(1) << width) - DATA_W'(1));
 endfunction
 
-function automatic bit [DATA_W-1:0] spec_sig_step(input int unsigned type_id,
-                                                  input bit [DATA_W-1:0] state,
-                                                  input bit [DATA_W-1:0] word);
-  bit [DATA_W-1:0] next;
-  int unsigned     width;
-  width = MEM_TYPES[type_id].width;
-  next  = (state << 1) & word_mask(type_id);
-  if (state[width-1]) next ^= spec_sig_poly(type_id);
-  return next ^ (word & word_mask(type_id));
-endfunction
-
 function automatic logic [NUM_MEMS-1:0] rom_set();
   logic [NUM_MEMS-1:0] roms;
   roms = '0;
@@ -107,7 +96,8 @@ always @(posedge clk) begin
     end
     while (pin_due[m].size() > 0 && pin_due[m][0] <= cycle) begin
       if (pin_due[m][0] == cycle) begin
-        pin_signature[m] = spec_sig_step(type_id, pin_signature[m], mem_rd_data[m]);
+        pin_signature[m] = cmb_dv_pkg::sig_step(MEM_TYPES[type_id].width, spec_sig_poly(type_id),
+                                                pin_signature[m], mem_rd_data[m]);
         pin_reads[m]++;
         pin_last_cycle[m] = cycle;
       end
