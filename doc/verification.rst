@@ -29,6 +29,13 @@ collars). Each list pulls in the build's RTL list, the bound checkers of
 ``dv/checkers``, the testbench and the model sources. The chip build takes up to about 8 GB in the
 four-state simulator and runs only in ``make chip-sim``, outside CI.
 
+The checkers and testbenches take the address scramble, the paired-read
+neighbour and the ROM signature step from one package, ``cmb_dv_pkg`` in
+``dv/checkers``. The signature step takes its polynomial as an argument. The
+op monitor passes the one in ``cmb_pkg``, and the ROM control tests pass their
+own copy of the specification's table, so a wrong tap in ``cmb_pkg`` still
+shows up there.
+
 Structure
 ---------
 
