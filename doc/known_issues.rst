@@ -203,6 +203,13 @@ Tests and coverage
        ``cmb_bg_gen.sv`` that the normal lint does not give; ``make lint``
        runs it beside the other lints, and ``.ci/run`` runs lint beside the
        other targets, with one job on two cores
+   * - The address-generator and collar checkers share their neighbour and
+       scramble reference with their unit benches (``cmb_dv_pkg``), so a
+       mistake in it would not show as a disagreement between them
+     - the independent references of the paired-read neighbour are the C
+       model (top-level two-port tests) and the address generator's proof
+       harness, which keeps its own copy; the ROM control tests keep their
+       own polynomial table
 
 ROM signature test
 ------------------
