@@ -3113,6 +3113,16 @@ the transparent-capable types:
      - 29
      - 31
      - 29 (sub-array)
+   * - ea
+     - 26, 2
+     - 21
+     - 23
+     - 43 + 10 x 2 = 63
+   * - eb
+     - 22, 4
+     - 29
+     - 31
+     - 43 + 10 x 4 = 83
 
 The issue-efficiency target is measured against these sums.
 
@@ -3288,8 +3298,11 @@ read counts once per failing codeword (a spad read with both codewords
 correctable adds 2 to CE). A codeword of class 3 counts as MISCORRECTED when
 its syndrome is nonzero and as UNDETECTED when it is 0. A counter stops at
 65,535. The counters clear at START, count in every diagnosis mode, in every
-pass of a repair run (the re-tests included) and in transparent runs, the
-reads of an ABORT's restore pass included, and do not depend on ECC_LOG. The
+pass of a repair run (the re-tests included) and in transparent runs, and do
+not depend on ECC_LOG. After a transparent ABORT the compared reads that
+still complete (those of the step being finished) count although they make
+no record. The reads of the restore pass are first reads, which are never
+compared, so they have no class and do not count. The
 results window shows them in RESULT_ECC[0] and RESULT_ECC[1]; they read 0 on
 a type without a code.
 
