@@ -14,6 +14,7 @@ struct memory_log {
 
 static struct memory_log logs[CMB_MAX_MEMS];
 static int diag_mode = CMB_DIAG_GONOGO;
+static int ecc_log;
 
 static int valid_mem(int mem) { return mem >= 0 && mem < CMB_MAX_MEMS; }
 
@@ -25,6 +26,7 @@ void cmb_log_forget(void)
     free(logs[m].item);
   memset(logs, 0, sizeof(logs));
   diag_mode = CMB_DIAG_GONOGO;
+  ecc_log = 0;
 }
 
 /* A memory launched alone numbers its passes' sessions 0, 1, 2 and so on */
@@ -46,7 +48,8 @@ void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long numbe
 {
   struct memory_log *log;
   struct cmb_log_record *record;
-  int bit, earlier, failing = 0;
+  cmb_word error;
+  int bit, earlier, failing = 0, i;
 
   if (!valid_mem(mem))
     return;
@@ -81,6 +84,11 @@ void cmb_log_fail(int mem, int run, const struct cmb_pass *pass, long long numbe
     failing++;
   }
   record->count = failing > CMB_LOG_COUNT_MAX ? CMB_LOG_COUNT_MAX : failing;
+
+  for (i = 0; i < CMB_DATA_WORDS; i++)
+    error.w[i] = actual->w[i] ^ op->data.w[i];
+  record->coded = cmb_ecc_words(cmb_model_type_of(mem)) > 0;
+  record->ecc = cmb_ecc_field(cmb_model_type_of(mem), &error);
 }
 
 /* A signature record carries the low 32 bits of the difference in its
@@ -153,6 +161,10 @@ void cmb_log_pack(const struct cmb_log_record *record, int session, uint32_t wor
              ((uint32_t)record->op_index & 0x7u) << 16 | ((uint32_t)record->paired & 1u) << 19;
   words[2] = ((uint32_t)record->low & 0xffu) | ((uint32_t)record->high & 0xffu) << 8 |
              ((uint32_t)record->count & 0xfu) << 16;
+
+  /* With ECC_LOG the read records of a type with a code carry the codewords instead */
+  if (ecc_log && record->coded && !record->signature)
+    words[2] = record->ecc & 0xfffffu;
 }
 
 void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int *session)
@@ -173,6 +185,8 @@ void cmb_log_unpack(const uint32_t words[3], struct cmb_log_record *record, int 
 
 /* DPI-C entry points */
 void cmb_model_set_diag_mode(int mode) { diag_mode = mode; }
+
+void cmb_model_set_ecc_log(int enable) { ecc_log = enable != 0; }
 
 void cmb_model_set_session(int mem, int session)
 {

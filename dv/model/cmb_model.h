@@ -53,6 +53,15 @@ enum cmb_word_class {
   CMB_WC_CLASSES = 12
 };
 
+/* ECC class counters (RESULT_ECC) */
+enum cmb_ecc_counter {
+  CMB_ECC_COUNT_CE           = 0,
+  CMB_ECC_COUNT_DUE          = 1,
+  CMB_ECC_COUNT_MISCORRECTED = 2,
+  CMB_ECC_COUNT_UNDETECTED   = 3,
+  CMB_ECC_COUNTERS           = 4
+};
+
 /* Diagnosis modes (MODE.DIAG_MODE) */
 enum cmb_diag_mode {
   CMB_DIAG_GONOGO     = 0,
@@ -157,6 +166,16 @@ void cmb_model_set_session(int mem, int session);
 int cmb_model_log_count(int mem);
 int cmb_model_get_log(int mem, int number, svBitVecVal *record);
 int cmb_model_log_well_formed(const svBitVecVal *record);
+
+/* ECC-aware testing: MODE.ECC_LOG, the predicted class counters, and the
+   code, syndrome, class and record field of an error vector */
+void cmb_model_set_ecc_log(int enable);
+int cmb_model_ecc_count(int mem, int counter);
+int cmb_model_ecc_field(int mem_type, const svBitVecVal *error);
+int cmb_model_ecc_class(int mem_type, int word, const svBitVecVal *error);
+int cmb_model_ecc_syndrome(int mem_type, int word, const svBitVecVal *error);
+int cmb_model_ecc_words(int mem_type);
+int cmb_model_ecc_code(int mem_type, int *n, int *k);
 
 /* Repair passes: MODE.REPAIR_MODE and MAX_PASSES, the repair register at
    START, faulty spare cells, and the predicted passes and their sessions */
@@ -282,6 +301,13 @@ void cmb_ra_map_print(int slot);
  *   import "DPI-C" function int cmb_model_log_count(int mem);
  *   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
  *   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+ *   import "DPI-C" function void cmb_model_set_ecc_log(int enable);
+ *   import "DPI-C" function int cmb_model_ecc_count(int mem, int counter);
+ *   import "DPI-C" function int cmb_model_ecc_field(int mem_type, input bit [255:0] error);
+ *   import "DPI-C" function int cmb_model_ecc_class(int mem_type, int word, input bit [255:0] error);
+ *   import "DPI-C" function int cmb_model_ecc_syndrome(int mem_type, int word, input bit [255:0] error);
+ *   import "DPI-C" function int cmb_model_ecc_words(int mem_type);
+ *   import "DPI-C" function int cmb_model_ecc_code(int mem_type, output int n, output int k);
  *   import "DPI-C" function void cmb_model_set_repair_mode(int enable, int max_passes);
  *   import "DPI-C" function void cmb_model_set_repair(int mem, input bit [67:0] live);
  *   import "DPI-C" function int cmb_model_add_spare_fault(int mem, int column_spare, int spare,

@@ -9,9 +9,9 @@
 #define CMB_DATA_BITS  256
 #define CMB_DATA_WORDS 8
 #define CMB_MAX_MEMS   256
-#define CMB_NUM_TYPES  21
-#define CMB_SIM_TYPES  22
-#define CMB_TYPE_W16   21
+#define CMB_NUM_TYPES  23
+#define CMB_SIM_TYPES  24
+#define CMB_TYPE_W16   23
 #define CMB_PROG_ELEMS 32
 #define CMB_MAX_OPS    8
 #define CMB_MAX_MUX    8
@@ -25,6 +25,7 @@
 #define CMB_MAX_SPARE_FAULTS 16
 #define CMB_BUDGET_RESET     0xffff
 #define CMB_SIG_RECORD_ELEM  63
+#define CMB_ECC_COUNT_MAX    65535
 
 /* Memory kind */
 enum cmb_mem_kind { CMB_MEM_1RW = 0, CMB_MEM_1R1W = 1, CMB_MEM_ROM = 2 };
@@ -71,6 +72,9 @@ struct cmb_type {
   int odd_mirror;
   uint32_t sig_taps;
   int transparent;
+  int ecc_words;
+  int ecc_n;
+  int ecc_k;
 };
 
 /* The build types, then a 16-bit adjacent type that only the fault simulator uses */
@@ -294,6 +298,8 @@ struct cmb_log_record {
   int low;
   int high;
   int count;
+  int coded;
+  uint32_t ecc;
 };
 int cmb_model_declared(int mem);
 int cmb_model_type_of(int mem);
@@ -346,6 +352,17 @@ long long cmb_ra_map_stream(int slot, const struct cmb_repair *repair);
 long long cmb_ra_map_thin(int slot, const struct cmb_repair *repair);
 int cmb_ra_map_fail(int slot, long long number, cmb_word *vector);
 int cmb_ra_map_clean(int slot, const struct cmb_repair *repair);
+
+/* SECDED codes; class 3 is miscorrected with a nonzero syndrome and undetected with 0 */
+enum cmb_ecc_class { CMB_ECC_CLEAN = 0, CMB_ECC_CE = 1, CMB_ECC_DUE = 2, CMB_ECC_SILENT = 3 };
+int cmb_ecc_words(int type);
+uint32_t cmb_ecc_column(int type, int bit);
+uint32_t cmb_ecc_syndrome(int type, int word, const cmb_word *error);
+int cmb_ecc_class(int type, int word, const cmb_word *error);
+uint32_t cmb_ecc_field(int type, const cmb_word *error);
+void cmb_ecc_clear(int mem);
+void cmb_ecc_forget(void);
+void cmb_ecc_count(int mem, int type, const cmb_word *error);
 
 /* Intra-word fault simulator */
 struct cmb_word_ops {

@@ -109,6 +109,7 @@ void cmb_model_reset(void)
   cmb_prog_clear();
   cmb_stream_forget();
   cmb_log_forget();
+  cmb_ecc_forget();
 }
 
 void cmb_model_add_memory(int mem, int mem_type)
@@ -431,6 +432,7 @@ static int check_read(struct memory *memory, int run, struct cmb_fmem *work, str
   if (!differs)
     return 0;
   memory->fail = 1;
+  cmb_ecc_count(mem, memory->type, &diff);
   cmb_log_fail(mem, run, pass, index, op, &actual);
   cmb_coord_of(type, op->address, &row, &column);
   cmb_ra_fail_word(CMB_RA_PREDICT_SLOT, row, &diff);
@@ -799,6 +801,7 @@ static void predict_one(struct memory *memory)
   int mem = (int)(memory - memories);
 
   cmb_log_begin(mem);
+  cmb_ecc_clear(mem);
   memory->fail = 0;
   memory->fail_reads = 0;
   memory->passes = 0;

@@ -9,3 +9,4 @@ cmb_sched.c
 cmb_fuse.c
 cmb_ra.c
 cmb_fsim.c
+cmb_ecc.c

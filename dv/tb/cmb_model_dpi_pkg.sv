@@ -123,6 +123,25 @@ package cmb_model_dpi_pkg;
   import "DPI-C" function int cmb_model_log_count(int mem);
   import "DPI-C" function int cmb_model_get_log(int mem, int number, output bit [95:0] record);
   import "DPI-C" function int cmb_model_log_well_formed(input bit [95:0] record);
+
+  // ECC-aware testing: MODE.ECC_LOG, class counters, and the code of a type
+  localparam int ECC_CLEAN = 0;
+  localparam int ECC_CE = 1;
+  localparam int ECC_DUE = 2;
+  localparam int ECC_SILENT = 3;
+  localparam int ECC_COUNT_CE = 0;
+  localparam int ECC_COUNT_DUE = 1;
+  localparam int ECC_COUNT_MISCORRECTED = 2;
+  localparam int ECC_COUNT_UNDETECTED = 3;
+  import "DPI-C" function void cmb_model_set_ecc_log(int enable);
+  import "DPI-C" function int cmb_model_ecc_count(int mem, int counter);
+  import "DPI-C" function int cmb_model_ecc_field(int mem_type, input bit [255:0] error);
+  import "DPI-C" function int cmb_model_ecc_class(int mem_type, int word, input bit [255:0] error);
+  import "DPI-C" function int cmb_model_ecc_syndrome(int mem_type, int word, input bit [255:0] error);
+  import "DPI-C" function int cmb_model_ecc_words(int mem_type);
+  import "DPI-C" function int cmb_model_ecc_code(int mem_type, output int n, output int k);
+
+  // Repair passes
   import "DPI-C" function void cmb_model_set_repair_mode(int enable, int max_passes);
   import "DPI-C" function void cmb_model_set_repair(int mem, input bit [67:0] live);
   import "DPI-C" function int cmb_model_add_spare_fault(int mem, int column_spare, int spare, int position,

@@ -302,7 +302,7 @@ static void test_two_port_types(void)
 {
   const struct cmb_type *te = &cmb_types[TE];
   static const int paired[CMB_NUM_TYPES] = {8, 6, 6, 8, 3, 2, 1, 2, 1, 1, 2, 3, 4, 3, 4, 1, 1, 2,
-                                                   1, 1, 2};
+                                                   1, 1, 2, 1, 2};
   int t;
 
   expect_ll("te depth", te->depth, 48);
@@ -329,7 +329,8 @@ static void test_two_port_types(void)
 static void test_streams(void)
 {
   static const long long march_cm[CMB_NUM_TYPES] = {40960, 81920, 15360, 20480, 2560, 640, 400, 320, 160,
-                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0, 480, 320, 240, 160};
+                                                          2560,  20480, 2560,  1280,  0, 0, 0, 0, 480, 320, 240, 160,
+                                                          320,   480};
   struct elem_spec spec;
   int write, addr, t, i, bad;
   uint32_t mask;

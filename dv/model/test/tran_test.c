@@ -327,10 +327,12 @@ static void test_transparent_check(void)
 
 static void test_transparent_types(void)
 {
-  static const int capable[CMB_NUM_TYPES] = {1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
-  static const unsigned taps[7][2] = {{SPAD, 0x8f4b4a}, {CACHE, 0x3f3d3c}, {BUF, 0x7e6563}, {FIFO, 0x421913},
-                                      {TF, 0x0f0d04}, {TG, 0x060504}, {TH, 0x060401}};
-  static const int gaps[7] = {3, 4, 3, 2, 2, 3, 4};
+  static const int capable[CMB_NUM_TYPES] = {1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0,
+                                                  0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
+  static const unsigned taps[9][2] = {{SPAD, 0x8f4b4a}, {CACHE, 0x3f3d3c}, {BUF, 0x7e6563},
+                                      {FIFO, 0x421913}, {TF, 0x0f0d04},  {TG, 0x060504},
+                                      {TH, 0x060401},   {EA, 0x060201},    {EB, 0x151515}};
+  static const int gaps[9] = {3, 4, 3, 2, 2, 3, 4, 2, 4};
   const struct cmb_type *tf = &cmb_types[TF], *tg = &cmb_types[TG], *th = &cmb_types[TH];
   char what[80];
   int t, select;
@@ -365,7 +367,7 @@ static void test_transparent_types(void)
     static const int cycles_14[7] = {97, 92, 89, 21, 56, 57, 29};
 
     cmb_model_select_program(select);
-    for (t = 0; t < 7; t++) {
+    for (t = 0; t < 9; t++) {
       int type = (int)taps[t][0];
       int levels = cmb_types[type].org == CMB_ORG_SUBARRAY ? 0 : cmb_clog2(cmb_types[type].width) + 1;
       int ops = select == CMB_PROG_TRAN_MARCH_LR ? 15 : 13;
@@ -384,7 +386,7 @@ static void test_transparent_types(void)
       expect_ll(what, cmb_model_ops_per_memory(type), ops * depth);
       snprintf(what, sizeof(what), "select %d cycles per word on %s", select, cmb_types[type].name);
       expect_ll(what, cmb_model_cycles_per_memory(type), (ops + gap_count * gaps[t]) * depth);
-      if (select == CMB_PROG_TRAN_CM_UCFST) {
+      if (select == CMB_PROG_TRAN_CM_UCFST && t < 7) {
         snprintf(what, sizeof(what), "select 14 cycles per word on %s, as tabled", cmb_types[type].name);
         expect_ll(what, cmb_model_cycles_per_memory(type), cycles_14[t] * depth);
       }
