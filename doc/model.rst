@@ -27,9 +27,9 @@ Structure
      - declarations shared by the sources
    * - ``cmb_types.c``
      - the memory-type table, typed in from the specification with the
-       transparent-capable flag and signature taps, a 16-bit adjacent type
-       for the fault simulator, data-word helpers and the signature register
-       step
+       transparent-capable flag, signature taps and ECC organization, a
+       16-bit adjacent type for the fault simulator, data-word helpers and
+       the signature register step
    * - ``cmb_prog.c``
      - program RAM, the fourteen built-in programs, element decode and the
        START program check with its transparent rules
@@ -52,6 +52,9 @@ Structure
        burn delta
    * - ``cmb_fsim.c``
      - the intra-word fault lists and the one-word fault simulator
+   * - ``cmb_ecc.c``
+     - the SECDED codes: H, syndromes, classes, the record field and the
+       class counters
    * - ``cmb_ra.c``
      - the redundancy analysis, the two repairability searches and the
        random fault maps of the RA testbench
@@ -430,9 +433,9 @@ ROMs
 ----
 
 The ROM types brom, lrom, ra and rb sit in the type table with their kind,
-scramble, weight and signature polynomial. With te and the transparent test
-types tf, tg and th after them the model has 21 types, and the fault
-simulator's 16-bit type w16 follows as number 21. Type fa, which only the
+scramble, weight and signature polynomial. With te, the transparent test
+types tf, tg and th and the ECC test types ea and eb after them the model has
+23 types, and the fault simulator's 16-bit type w16 follows as number 23. Type fa, which only the
 analysis proofs use, is not in the model.
 
 Content
@@ -1121,6 +1124,194 @@ under select 12, and 6,336 on th under select 14 on the uCFst list, where a
 fault that the start content already sensitizes corrupts the word before the
 first read).
 
+ECC-aware testing
+-----------------
+
+Types spad, fifo, lb, ea and eb carry a SECDED code, and their rows in the
+type table hold the organization: E codewords of n bits with k data bits
+each (spad 2 x (72, 64), fifo 1 x (72, 64), lb 1 x (39, 32), ea 2 x (13, 8)
+and eb 1 x (22, 16)). ``cmb_ecc.c`` builds H for each of them from the
+specification's construction. Check bit j gets the unit column of row j, and
+data bit i gets value i of the list of r-bit values with three ones followed
+by those with five ones, each in increasing order. On first use the model
+checks that every column is nonzero, odd in weight and distinct, and that
+the codewords fit in the word. A code that fails this stops the model with
+a message, because none of its classes could be trusted. The fault
+simulator below compares every column with the specification's list.
+
+Classes and counters
+~~~~~~~~~~~~~~~~~~~~
+
+For a failing read the model takes the fail vector e = read data xor
+expected data and, for each codeword w, the syndrome s = H e_w and the
+weight of e_w. The class follows the specification's table: 0 clean, 1 CE
+(weight 1), 2 DUE (weight 2, or 3 and more with s neither 0 nor a column),
+3 silent (weight 3 and more with s = 0 or a column). A silent codeword
+counts as MISCORRECTED when s is nonzero and as UNDETECTED when s is 0.
+
+Each memory has the four counters, cleared by every prediction (a START).
+Every compared read that fails adds one to the counter of each failing
+codeword's class, saturating at 65,535. That covers ordinary reads, paired
+reads, the verify reads of a transparent run and every pass of a repair run,
+in every diagnosis mode and whatever ECC_LOG says. The first reads of a
+transparent run and ROM reads are not compared, so they never count, and a
+type without a code keeps its counters at 0.
+
+The model does not model ABORT (see "Transparent in-field test"), so it
+predicts no reads of a restore pass. A test that aborts a transparent run
+cannot take the counters from the model and has to work them out from the
+reads it saw.
+
+Records
+~~~~~~~
+
+Each read record of a type with a code keeps its 20-bit ECC field next to
+the compressed syndrome. Bits 7:0 hold the syndrome of codeword 0 and bits
+9:8 its class, and bits 19:10 hold the same for codeword 1 (0 on a type with
+one codeword). ``cmb_model_set_ecc_log`` takes MODE.ECC_LOG and decides which
+of the two word 2 shows. Signature records and the records of types without
+a code always show their own fields. Like the diagnosis mode, ECC_LOG can be
+set before or after the prediction.
+
+For example, ea under March C- with bit 3 of address 5 stuck at 1 fails the
+three r0 reads. Word 2 of each record is ``0x10303`` with ECC_LOG clear and
+``0x0010e`` with it set (column 0e of data bit 3, class 1), and CE reads 3.
+Stuck bits 0 and 72 of a spad word give two CE codewords per read, so CE
+reads 6 and word 2 is ``0x41d07``. On ea, data bits 0, 1 and 2 stuck together
+give s = 07 xor 0b xor 0d = 01, the column of check bit 0, so each read is
+miscorrected (``0x00301``), and adding check bit 0 makes the error a
+codeword, which is undetected (``0x00300``).
+
+.. list-table:: ECC calls
+   :header-rows: 1
+
+   * - function (SystemVerilog view)
+     - result
+   * - ``void cmb_model_set_ecc_log(int enable)``
+     - MODE.ECC_LOG for the predicted records
+   * - ``int cmb_model_ecc_count(int mem, int counter)``
+     - counter 0 CE, 1 DUE, 2 MISCORRECTED or 3 UNDETECTED of the last
+       prediction; -1 for a memory not declared or another counter
+   * - ``int cmb_model_ecc_field(int mem_type, input bit [255:0] error)``
+     - the 20-bit ECC field of a fail vector, 0 for a type without a code,
+       -1 for a type number outside the build's types
+   * - ``int cmb_model_ecc_class(int mem_type, int word, input bit [255:0] error)``
+     - the class code (0 to 3) of codeword ``word``, or -1 when the type
+       has no such codeword
+   * - ``int cmb_model_ecc_syndrome(int mem_type, int word, input bit [255:0] error)``
+     - the syndrome of codeword ``word``, or -1 as for the class
+   * - ``int cmb_model_ecc_words(int mem_type)``
+     - E, 0 for a type without a code, -1 outside the build's types
+   * - ``int cmb_model_ecc_code(int mem_type, output int n, output int k)``
+     - E as its value, with n and k (0 and 0 without a code)
+
+``cmb_model_dpi_pkg`` names the classes (``ECC_CLEAN``, ``ECC_CE``,
+``ECC_DUE``, ``ECC_SILENT``) and the counters (``ECC_COUNT_CE`` to
+``ECC_COUNT_UNDETECTED``).
+
+ECC fault simulator
+~~~~~~~~~~~~~~~~~~~
+
+``dv/model/test/ecc_sim.c`` checks the classes against a SECDED decoder that
+is written from the code's definition and not from the classification rule.
+It types in the data columns of the specification's list, checks the model's
+H against them, and runs each error pattern through both. The decoder writes
+random data with its check bits, adds the error, computes the syndrome,
+passes the word when the syndrome is 0, flips the bit whose column equals it
+or else flags the word as uncorrectable, and then compares the decoded data
+bits with the data written. A correction with the right data is CE, a flag
+is DUE, a correction with wrong data is miscorrected, and no flag with wrong
+data is undetected. The model's class, its syndrome (nonzero exactly for the
+miscorrected patterns) and the other codewords (clean) must all agree, or the
+run fails with a ``MISMATCH`` line.
+
+Every pattern of weight 1 to 3 runs in each codeword of ea and eb, and of
+weight 4 on ea's (13, 8) code. On the (72, 64) codewords of spad and fifo and
+on lb's (39, 32) code every pattern of weight 1 and 2 runs, and 20,000 random
+patterns of weight 3. A further 20,000 random errors of weight 0 to 4 in
+every codeword of ea and spad check the record field of the whole word. The
+run takes half a second of CPU, and ``make model-test`` prints for each
+codeword:
+
+.. list-table:: Error patterns per codeword and the decoder's outcome
+   :header-rows: 1
+
+   * - code
+     - weight
+     - patterns
+     - CE
+     - DUE
+     - miscorrected
+     - undetected
+   * - (13, 8)
+     - 1
+     - 13
+     - 13
+     - 0
+     - 0
+     - 0
+   * - (13, 8)
+     - 2
+     - 78
+     - 0
+     - 78
+     - 0
+     - 0
+   * - (13, 8)
+     - 3
+     - 286
+     - 0
+     - 66
+     - 220
+     - 0
+   * - (13, 8)
+     - 4
+     - 715
+     - 0
+     - 660
+     - 0
+     - 55
+   * - (22, 16)
+     - 1
+     - 22
+     - 22
+     - 0
+     - 0
+     - 0
+   * - (22, 16)
+     - 2
+     - 231
+     - 0
+     - 231
+     - 0
+     - 0
+   * - (22, 16)
+     - 3
+     - 1,540
+     - 0
+     - 504
+     - 1,036
+     - 0
+   * - (39, 32)
+     - 1, 2
+     - 39, 741
+     - 39
+     - 741
+     - 0
+     - 0
+   * - (72, 64)
+     - 1, 2
+     - 72, 2,556
+     - 72
+     - 2,556
+     - 0
+     - 0
+
+Both ea codewords give the same counts. No weight-3 pattern is undetected,
+because the code's distance is 4, and the 55 undetected weight-4 patterns
+of (13, 8) are its codewords of weight 4. The sampled weight-3 patterns of
+the larger codes split roughly 40 to 60 between DUE and miscorrected.
+
 API
 ---
 
@@ -1445,7 +1636,8 @@ way:
   ahead of the refused element);
 - the rows of tf, tg and th, the flags and taps, and the ops and cycles per
   word of selects 12 to 14 on every transparent-capable type against the
-  specification's table;
+  specification's sums, and against its table except for ea and eb, which
+  the table does not list;
 - the select 12 stream of a fault-free tf from random content op by op (data
   c xor x, mask, lead bit and gap), its issue cycles around element 2 and at
   the end and its final content, a stuck-at cell at its own content value,
@@ -1457,13 +1649,34 @@ way:
   specification's ABORT example, and a uCFst between two bits of unequal
   content that select 12 misses and select 14 catches.
 
+A third self-test, ``ecc_test.c``, checks the ECC part of the prediction:
+
+- the rows of ea and eb, the code of every type through the DPI-C calls, and
+  the calls' answers for codewords and types that do not exist;
+- under March C- in full-log mode, stuck-at cells that give each class on
+  ea (one bit in either codeword, two bits, and the miscorrected and the
+  undetected pattern above), the miscorrected pattern on eb, two failing
+  codewords in one spad read, and two bits on tb, which has no code. The
+  counters and word 2 of the records are checked with ECC_LOG set and clear,
+  the other words must not change, and the counters must read the same in
+  first-fail and go/no-go mode and after a second prediction;
+- saturation at 65,535 after 80,000 counted reads;
+- random faults on ea, eb, spad and fifo under selects 2, 3, 5 and 11, with
+  and without repair mode, where the counters must equal the classes of the
+  full log and every record's field must equal the field of its fail vector;
+- the three repair passes of ea with IO 3 stuck in three rows and a stuck
+  cell in the spare column, where the counters take the re-test's fails too;
+- select 12 on ea and eb from a fixed content with a stuck-at cell at its
+  own content value: the two failing verify reads count as CE, the read records
+  carry the class, and the two signature records keep their format.
+
 ``run.sh`` then builds and runs the intra-word fault simulator (below), which
 prints a coverage line per program and type and ``TEST PASSED`` when nothing
 targeted is missed, the inter-port fault simulator (see "Two-port
-memories"), the ROM fault simulator and golden check (above) and the
-transparent fault simulator (see "Transparent in-field test"), whose three
-types run side by side. ``make model-test`` runs all six in about 80
-seconds of CPU.
+memories"), the ROM fault simulator and golden check (above), the ECC fault
+simulator (see "ECC-aware testing") and the transparent fault simulator
+(see "Transparent in-field test"), whose three types run side by side.
+``make model-test`` runs all eight in about 70 seconds of CPU.
 
 Intra-word fault simulator
 --------------------------

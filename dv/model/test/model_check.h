@@ -8,7 +8,7 @@
 
 #include "../cmb_model_int.h"
 
-enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, LD = 12, BROM = 13, RA = 15,
+enum { SPAD = 0, CACHE = 1, BUF = 2, FIFO = 3, RF = 4, TA = 5, TB = 6, TC = 7, TD = 8, LB = 10, LD = 12, BROM = 13, RA = 15,
        RB = 16, TE = 17, TF = 18, TG = 19, TH = 20, EA = 21, EB = 22 };
 
 static int failures;

@@ -26,6 +26,12 @@ cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/pair_sim" "$here/pair_
 cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/rom_sim" "$here/rom_sim.c" "$here"/../*.c
 "$out/rom_sim" "$root"
 
+cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/ecc_test" "$here/ecc_test.c" "$here"/../*.c
+"$out/ecc_test"
+
+cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/ecc_sim" "$here/ecc_sim.c" "$here"/../*.c
+"$out/ecc_sim"
+
 # The transparent fault simulation runs its three types side by side
 cc -std=c11 -O2 -Wall -Wextra -Werror -I "$here" -o "$out/tran_sim" "$here/tran_sim.c" "$here"/../*.c
 pids=()
