@@ -1133,10 +1133,11 @@ each (spad 2 x (72, 64), fifo 1 x (72, 64), lb 1 x (39, 32), ea 2 x (13, 8)
 and eb 1 x (22, 16)). ``cmb_ecc.c`` builds H for each of them from the
 specification's construction. Check bit j gets the unit column of row j, and
 data bit i gets value i of the list of r-bit values with three ones followed
-by those with five ones, each in increasing order. On first use the model
-checks that every column is nonzero, odd in weight and distinct, and that
-the codewords fit in the word. A code that fails this stops the model with
-a message, because none of its classes could be trusted. The fault
+by those with five ones, each in increasing order. ``cmb_model_reset``, or
+an ECC call made before it, checks that every column is nonzero, odd in
+weight and distinct, and that the codewords fit in the word. A code that
+fails this stops the model with a message, because none of its classes
+could be trusted. The fault
 simulator below compares every column with the specification's list.
 
 Classes and counters
@@ -1188,7 +1189,8 @@ codeword, which is undetected (``0x00300``).
    * - function (SystemVerilog view)
      - result
    * - ``void cmb_model_set_ecc_log(int enable)``
-     - MODE.ECC_LOG for the predicted records
+     - MODE.ECC_LOG for the predicted records, clear after
+       ``cmb_model_reset``
    * - ``int cmb_model_ecc_count(int mem, int counter)``
      - counter 0 CE, 1 DUE, 2 MISCORRECTED or 3 UNDETECTED of the last
        prediction; -1 for a memory not declared or another counter

@@ -152,7 +152,11 @@ void cmb_ecc_clear(int mem)
     memset(counts[mem], 0, sizeof(counts[mem]));
 }
 
-void cmb_ecc_forget(void) { memset(counts, 0, sizeof(counts)); }
+void cmb_ecc_forget(void)
+{
+  build_all();
+  memset(counts, 0, sizeof(counts));
+}
 
 void cmb_ecc_count(int mem, int type, const cmb_word *error)
 {

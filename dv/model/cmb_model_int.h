@@ -353,7 +353,7 @@ long long cmb_ra_map_thin(int slot, const struct cmb_repair *repair);
 int cmb_ra_map_fail(int slot, long long number, cmb_word *vector);
 int cmb_ra_map_clean(int slot, const struct cmb_repair *repair);
 
-/* SECDED codes; class 3 is miscorrected with a nonzero syndrome and undetected with 0 */
+/* SECDED codes. Class 3 covers miscorrected and undetected codewords, which the syndrome tells apart. */
 enum cmb_ecc_class { CMB_ECC_CLEAN = 0, CMB_ECC_CE = 1, CMB_ECC_DUE = 2, CMB_ECC_SILENT = 3 };
 int cmb_ecc_words(int type);
 uint32_t cmb_ecc_column(int type, int bit);

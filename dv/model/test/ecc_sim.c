@@ -7,7 +7,7 @@
 
 enum { SPAD = 0, FIFO = 3, LB = 10, EA = 21, EB = 22 };
 
-/* Decoder outcomes; a clean outcome for a nonzero error is itself a mismatch */
+/* Decoder outcomes. A clean outcome for a nonzero error counts as a mismatch. */
 enum { CLEAN = 0, CE = 1, DUE = 2, MISCORRECTED = 3, UNDETECTED = 4, OUTCOMES = 5 };
 
 static const char *const outcome_name[OUTCOMES] = {"clean", "CE", "DUE", "miscorrected", "undetected"};
