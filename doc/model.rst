@@ -352,7 +352,8 @@ record, in op order: memory number, logical address, element index (the
 element's position in the program, delay elements counted), loop iteration (0
 outside a loop), op index within the element (a hammer op repeats its index),
 and the syndrome of the B data bits, which is the lowest and highest failing
-bit and the failing bit count saturating at 15. A paired read's record has
+bit and the failing bit count saturating at 15 (or the codewords' syndromes
+and classes with ECC_LOG set, see "ECC-aware testing"). A paired read's record has
 the paired bit (word 1 bit 19) set and the op index of its write. ``cmb_model_set_diag_mode``
 takes MODE.DIAG_MODE and decides how many of them the log shows: none in
 go/no-go, the first one in first-fail mode and all of them in full-log mode.
