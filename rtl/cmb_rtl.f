@@ -44,6 +44,7 @@ collar/cmb_expect_gen.sv
 collar/cmb_tran_path.sv
 collar/cmb_grant_ctl.sv
 collar/cmb_collar_repair.sv
+collar/cmb_collar_ecc.sv
 collar/cmb_collar.sv
 collar/cmb_misr.sv
 collar/cmb_rom_collar.sv

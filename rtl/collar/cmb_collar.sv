@@ -148,6 +148,13 @@ module cmb_collar
   fail_entry_t                  tran_entry;
   logic                         restore_need;
 
+  // Towards the fail queue: the ECC stage, or the stage-6 result in a type without a code
+  logic                         log_valid;
+  logic                         log_fail;
+  fail_entry_t                  log_entry;
+  logic                         log_record;
+  logic                         ecc_busy;
+
   // Handshake
   logic                         take_part;
   logic                         grant_dropped;
@@ -464,19 +471,49 @@ module cmb_collar
           syndrome: result_syndrome
       };
 
+  if (has_ecc(TYPE)) begin : g_ecc
+    cmb_collar_ecc #(
+        .TYPE(TYPE)
+    ) u_ecc (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (op.clear),
+        .ecc_log     (fail.ecc_log),
+        .vector_valid(vector_valid),
+        .vector      (vector),
+        .result_valid(result_valid),
+        .result_fail (result_fail),
+        .result_entry(fail_entry),
+        .record_valid(tran_record),
+        .log_valid   (log_valid),
+        .log_fail    (log_fail),
+        .log_entry   (log_entry),
+        .log_record  (log_record),
+        .busy        (ecc_busy),
+        .counts      (op.result.ecc)
+    );
+  end else begin : g_no_ecc
+    assign {log_valid, log_fail, log_entry, log_record} = {
+      result_valid, result_fail, fail_entry, tran_record
+    };
+    assign ecc_busy = 1'b0;
+    assign op.result.ecc = '0;
+  end
+
   cmb_fail_fifo #(
       .LATENCY  (LATENCY),
-      .SIGNATURE(is_transparent(TYPE))
+      .SIGNATURE(is_transparent(TYPE)),
+      .ECC      (has_ecc(TYPE))
   ) u_fail_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (op.clear),
       .arm         (op.test_en && !test_en_q),
-      .result_valid(result_valid),
-      .result_fail (result_fail),
-      .result_entry(fail_entry),
+      .result_valid(log_valid),
+      .result_fail (log_fail),
+      .result_entry(log_entry),
       .mute        (tran_mute),
-      .record_valid(tran_record),
+      .record_valid(log_record),
       .record_entry(tran_entry),
       .fail        (fail)
   );
@@ -549,7 +586,7 @@ module cmb_collar
   // The analysis after a pass counts as busy in repair mode, so the context's done follows any
   // soft repair. Without repair mode its result is not used, and the test ends without waiting.
   assign pipe_busy = op_q.valid | mac_rd_en | mac_wr_en | read_pending | capture_valid | vector_valid
-                   | tran_busy;
+                   | tran_busy | ecc_busy;
   assign busy = pipe_busy | lead_tail[1] | pass_end | (analysing && op.repair_mode);
 
   // Test-mode register and handshake. The macro leaves test mode at the first edge in reset,

@@ -393,6 +393,7 @@ module cmb_rom_collar
   assign op.result.unrepairable = unrepairable;
   assign op.result.passes       = passes;
   assign op.result.repair       = '0;
+  assign op.result.ecc          = '0;
 
   // ---------------------------------------------------------------------------
   // Macro pins: reads only, and the write port and repair port at 0 in both modes

@@ -3,12 +3,14 @@
 // pipeline, so each entry keeps the session captured at issue. The threshold
 // flag holds the group's contexts early enough that the fails still in flight
 // always fit; the depth is the slack plus the hold loop (doc/diag.rst). A transparent
-// collar also queues its signature records, which first-fail does not filter.
+// collar also queues its signature records, which first-fail does not filter. A collar whose
+// type has a code pushes from its ECC stage, a cycle further down the pipe.
 module cmb_fail_fifo
   import cmb_pkg::*;
 #(
     parameter int unsigned LATENCY   = 1,
-    parameter bit          SIGNATURE = 1'b0
+    parameter bit          SIGNATURE = 1'b0,
+    parameter bit          ECC       = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -24,9 +26,9 @@ module cmb_fail_fifo
 );
 
   // Entries above which the threshold flag rises, and the queue depth. A signature record
-  // lands a cycle after the last read result of the hold loop.
+  // lands a cycle after the last read result of the hold loop, and the ECC stage adds a cycle.
   localparam int unsigned SLACK = 2;
-  localparam int unsigned HOLD_LOOP = 8 + LATENCY + (SIGNATURE ? 1 : 0);
+  localparam int unsigned HOLD_LOOP = 8 + LATENCY + (SIGNATURE ? 1 : 0) + (ECC ? 1 : 0);
   localparam int unsigned DEPTH = SLACK + HOLD_LOOP;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
