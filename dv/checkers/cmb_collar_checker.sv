@@ -28,6 +28,7 @@ module cmb_collar_checker
   input logic              pend_restore,
   input logic              restore_need,
   input logic              result_valid,
+  input logic              log_valid,
   input logic              test_mode,
 
   // Functional side
@@ -65,6 +66,7 @@ module cmb_collar_checker
   localparam int unsigned REQUEST_W = 2 + 2 * ADDR_W + DATA_W + MASK_W;
 
   localparam bit TRANSPARENT = is_transparent(TYPE);
+  localparam bit ECC = has_ecc(TYPE);
   localparam int unsigned WIDTH = MEM_TYPES[TYPE].width;
   localparam logic [MASK_W-1:0] ALL_BYTES = MASK_W'((64'd1 << MEM_TYPES[TYPE].mask_bytes) - 64'd1);
 
@@ -301,6 +303,15 @@ module cmb_collar_checker
   assert property (test_mode && mem_wr_en |-> busy)
   else $error("collar: write in flight not covered by busy");
 
+  // ECC stage: the queue takes each read result a cycle after stage 6, which busy covers
+  a_busy_ecc :
+  assert property (ECC && result_valid |-> busy)
+  else $error("collar: read result at the ECC stage not covered by busy");
+
+  a_log_stage :
+  assert property (log_valid == (ECC ? $past(result_valid) : result_valid))
+  else $error("collar: read result not at the fail queue %0d cycles after stage 6", ECC);
+
   // Mode and group protocol
   a_no_op_idle :
   assert property (op_valid |-> test_en)
@@ -351,6 +362,7 @@ bind cmb_collar cmb_collar_checker #(
   .pend_restore(pend_desc.restore),
   .restore_need(restore_need),
   .result_valid(result_valid),
+  .log_valid   (log_valid),
   .test_mode   (test_mode),
   .func_rd_en  (func.rd_en),
   .func_rd_addr(func.rd_addr),

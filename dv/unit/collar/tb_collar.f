@@ -15,6 +15,7 @@
 ../../../rtl/collar/cmb_tran_path.sv
 ../../../rtl/collar/cmb_grant_ctl.sv
 ../../../rtl/collar/cmb_collar_repair.sv
+../../../rtl/collar/cmb_collar_ecc.sv
 ../../../rtl/collar/cmb_collar.sv
 ../../../rtl/collar/cmb_misr.sv
 ../../../rtl/collar/cmb_rom_collar.sv
@@ -26,4 +27,7 @@ tb_collar_take_part.sv
 tb_collar_pair.sv
 tb_collar_tran.sv
 tb_collar_tran_th.sv
+tb_collar_tran_ea.sv
+tb_collar_tran_eb.sv
 tb_collar_grant.sv
+tb_collar_ecc.sv

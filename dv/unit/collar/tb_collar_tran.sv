@@ -79,6 +79,7 @@ module tb_collar_tran #(
   int lead_elements[$];
   logic need_expected;
   logic need_seen;
+  logic ecc_log_on;
   logic quiet_pins = 1'b0;
 
   cmb_collar #(
@@ -487,6 +488,7 @@ module tb_collar_tran #(
     int          reads_logged;
 
     fail_bus.diag_mode = mode;
+    fail_bus.ecc_log   = ecc_log_on;
     stuck_on           = stuck;
     foreach (storage[address]) begin
       storage[address] = WIDTH'($urandom());
@@ -560,8 +562,38 @@ module tb_collar_tran #(
       end
       if (mode == DIAG_FULL_LOG && reads_logged == 0) report($sformatf("%s: no read record", what));
     end
+    if (has_ecc(TYPE)) check_ecc(what, mode, stuck, reads_logged);
     $display("%s: %0d read records, %0d signature records", what, reads_logged,
              signatures.size());
+  endtask
+
+  // A stuck bit fails one bit of one codeword, so every failing compared read is correctable, and
+  // in full-log mode each one has its record
+  task automatic check_ecc(input string what, input diag_mode_e mode, input logic stuck,
+                           input int reads_logged);
+    ecc_count_t  counts;
+    int unsigned word;
+    int unsigned position;
+    logic [19:0] field;
+    syndrome_t   syndrome;
+    counts = op_bus.result.ecc;
+    if (counts.due != 0 || counts.mis != 0 || counts.und != 0 || (counts.ce != 0) != stuck
+        || (stuck && mode == DIAG_FULL_LOG && counts.ce != 16'(reads_logged))) begin
+      report($sformatf("%s: ECC counters %0d %0d %0d %0d after %0d read records", what, counts.ce,
+                       counts.due, counts.mis, counts.und, reads_logged));
+    end
+    if (!ecc_log_on || !stuck) return;
+    word     = stuck_bit / MT.ecc_n;
+    position = stuck_bit % MT.ecc_n;
+    field    = '0;
+    field[10*word+:10] = {2'(ECC_CE), ecc_column(ecc_r(TYPE), MT.ecc_k, position)};
+    syndrome = '{low_bit: field[7:0], high_bit: field[15:8], count: field[19:16]};
+    foreach (entries[index]) begin
+      if (!entries[index].paired && entries[index].syndrome !== syndrome) begin
+        report($sformatf("%s: record field %h, expected %h for bit %0d", what,
+                         entries[index].syndrome, syndrome, stuck_bit));
+      end
+    end
   endtask
 
   // ABORT at step `stop` of element `at` (0 for the gap before it) and the restore pass
@@ -569,6 +601,7 @@ module tb_collar_tran #(
     string what;
     what = $sformatf("select %0d, abort at element %0d step %0d", select, at, stop);
     fail_bus.diag_mode = DIAG_FULL_LOG;
+    fail_bus.ecc_log   = 1'b0;
     stuck_on           = 1'b0;
     foreach (storage[address]) begin
       storage[address] = WIDTH'($urandom());
@@ -630,6 +663,8 @@ module tb_collar_tran #(
     op_bus.repair_mode   = 1'b0;
     op_bus.max_passes    = '0;
     fail_bus.diag_mode   = DIAG_FULL_LOG;
+    fail_bus.ecc_log     = 1'b0;
+    ecc_log_on           = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     repeat (4) @(posedge clk);
@@ -670,6 +705,12 @@ module tb_collar_tran #(
     run("select 13, stuck bit, go/no-go", 13, DIAG_GONOGO, 1'b1);
     run("select 14, stuck bit, full log", 14, DIAG_FULL_LOG, 1'b1);
     run("patterns, stuck bit, full log", 15, DIAG_FULL_LOG, 1'b1);
+    if (has_ecc(TYPE)) begin
+      ecc_log_on = 1'b1;
+      run("select 12, stuck bit, full log, ECC_LOG", 12, DIAG_FULL_LOG, 1'b1);
+      run("select 14, stuck bit, first fail, ECC_LOG", 14, DIAG_FIRST_FAIL, 1'b1);
+      ecc_log_on = 1'b0;
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
