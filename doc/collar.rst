@@ -26,6 +26,9 @@ the comparator, the collar holds these modules:
      - expected data of a read from its tag
    * - ``cmb_tran_path``
      - the transparent datapath, in transparent-capable types only
+   * - ``cmb_collar_ecc``
+     - the ECC stages (syndromes, classes and class counters), in types with
+       a code only
    * - ``cmb_grant_ctl``
      - the test-mode register and the request and grant handshake, also used
        by the ROM collar
@@ -139,7 +142,12 @@ A read moves through these stages:
      - XOR of the B data bits, fail vector registered
    * - 6 reduce
      - 4 + L
-     - fail flag, syndrome, sticky fail and column fails registered
+     - fail flag, syndrome, sticky fail and column fails registered; in a type
+       with a code also each codeword's syndrome and error weight
+   * - 7 classify
+     - 5 + L
+     - types with a code only: codeword classes, the delayed read result and
+       the class counters registered
 
 The result of a read is visible in cycle 5 + L, so from the op word at the
 collar input to the fail result of stage 6 there are:
@@ -160,9 +168,13 @@ collar input to the fail result of stage 6 there are:
      - cache, tb
      - 8
 
+A type with a code (spad, fifo, lb, ea and eb) hands its read results to the
+fail queue from stage 7, one cycle later (in cycle 6 + L). The RA still takes
+the fail vector of stage 5, so repair sees no difference.
+
 A write ends at stage 3. Since the context issues one op per cycle, at most
 4 + L ops are in flight, of which at most 3 + L are reads at the macro pins or
-beyond.
+beyond (one more of each in a type with a code).
 
 Descriptors
 -----------
@@ -368,6 +380,95 @@ Each stage therefore holds at most one 256-bit reduction, which is about eight
 levels of small logic and fits the 2.353 ns cycle with margin. A saturating add
 per level gives the same result as a full count clipped at 15.
 
+ECC classification
+------------------
+
+A type with a code carries a ``cmb_collar_ecc``, which the collar instantiates
+in a generate branch, so the other types have none of its flops. It works out
+what the functional SECDED decoder would have made of each failing read (see
+"ECC-aware testing" in doc/interface.rst for the code and the classes).
+
+Stage 6 runs beside the comparator's reduction, from the same fail vector. For
+each codeword it forms the syndrome s = H e, one XOR tree per syndrome bit
+over the codeword's n bits, and the number of failing bits, saturating at 3,
+in a balanced tree of 2-bit saturating adders. H is a constant built from
+``cmb_pkg::ecc_column``, so each XOR tree only takes the bits whose column
+has that row set (22 to 29 of the 72 bits on the (72, 64) code).
+
+Stage 7 compares each syndrome with all n columns of H and gives the class. A
+weight of 1 is always CE and a weight of 2 always DUE, so the compare only
+decides between DUE and the silent class at weight 3 or more. In the same
+stage we register the read result of stage 6 (valid, fail flag and fail
+entry), so the result and its classes reach the fail queue together. With
+ECC_LOG set, the entry's syndrome field is replaced by {class 1, s1, class 0,
+s0}, each syndrome zero-extended to 8 bits and codeword 1's half 0 on a type
+with one codeword. For example, on ea a read whose only failing bit is data
+bit 3 of codeword 1 (column 0x0e) gives the field 0x4_3800 (class 1 and s1 =
+0x0e, codeword 0 clean).
+
+The four class counters (CE, DUE, MISCORRECTED, UNDETECTED, 16 bits each)
+update at the edge that ends stage 7, by the number of codewords of the read
+in that class (0, 1 or 2). We take count + 1 and count + 2, each clipped at
+65,535, from the counter alone and let the class pick one of them, so the
+compare against the columns and the counter add never sit in one path. The
+counters clear on ``clear`` and count every compared read, in every
+diagnosis mode and pass, muted or not. They leave on ``result.ecc``.
+
+MODE.ECC_LOG reaches the collar as ``fail.ecc_log``, and ``cmb_collar_ecc``
+registers it once, as ``cmb_fail_fifo`` does the diagnosis mode. MODE is
+refused while busy, so the register never changes under a read in flight.
+
+A signature record of a transparent element compare also waits one cycle in
+``cmb_collar_ecc`` and so keeps the slot of the next pass's lead read (see
+"Element compare" below). Its entry is read live from ``cmb_tran_path``,
+whose verdict registers and session hold until the next launch.
+
+.. list-table:: Flops of the ECC stages
+   :header-rows: 1
+
+   * - type
+     - code
+     - stage 6 (syndromes, weights)
+     - stage 7 and counters
+     - total
+   * - spad
+     - 2 x (72, 64)
+     - 20
+     - 131
+     - 151
+   * - fifo
+     - 1 x (72, 64)
+     - 10
+     - 131
+     - 141
+   * - lb
+     - 1 x (39, 32)
+     - 9
+     - 131
+     - 140
+   * - ea
+     - 2 x (13, 8)
+     - 14
+     - 131
+     - 145
+   * - eb
+     - 1 x (22, 16)
+     - 8
+     - 131
+     - 139
+
+Stage 7 holds the valid, fail, record and ECC_LOG bits, the 63-bit fail entry
+and the 64 counter bits. The fail queue of these types is one entry (63 bits)
+deeper as well (doc/diag.rst).
+
+Each stage holds one tree: the XOR trees and the weight tree in stage 6, the
+compare against the columns in stage 7. With ``make synth-unit
+SYN_LIST=rtl/tb_ecc.f UNIT=cmb_collar PARAMS=TYPE=0`` (spad, two (72, 64)
+codewords) the collar meets the 2,353 ps clock at the slow corner with 247.0
+ps to spare. That worst path is in the comparator's reduction, whose fail
+vector register now also drives the XOR trees (350.8 ps on the tree before
+the ECC stages). No endpoint of the ECC stages has less than 586.1 ps.
+
 Transparent datapath
 --------------------
 
@@ -571,7 +672,9 @@ first lead read, which can follow the final op at once, restarts E. The push
 in cycle f + 6 + L takes the queue slot of that next lead read, which makes no
 record of its own, so the signature record lands after every read record of
 its pass and before any record of the next one, with at most one push per
-cycle.
+cycle. In a type with a code the read records leave from stage 7, and the
+signature record is pushed in cycle f + 7 + L, one cycle later, to keep the
+same slot.
 
 The record has the pass's element index, iteration 0, op index 0 and PAIRED
 1, the launch's session, D[12:0] in the address and D[31:13] in the syndrome
@@ -633,6 +736,14 @@ bits) deeper.
      - 12
      - 3
      - 136
+   * - ea
+     - 26
+     - 1
+     - 197
+   * - eb
+     - 22
+     - 3
+     - 187
 
 Request and grant
 -----------------
@@ -712,19 +823,23 @@ Results
    * - ``result.col_fail``
      - bit i on a read failing in bit i, in stage 6
      - ``clear``, reset
+   * - ``result.ecc``
+     - each failing codeword of a compared read, by class, in stage 7 (0 in a
+       type without a code)
+     - ``clear``, reset
 
 ``clear`` is a pulse at START with nothing in flight. Where it meets a rising
 ``test_en`` in one cycle, the rise wins for ``tested`` and ``session``.
 
-``busy`` is the OR of the valid bits of stages 1 to 5, including the reads
-waiting out the macro latency, the transparent element compare up to its
-record, the end of the pass, and in repair mode the repair analysis after a
-pass. It rises in the cycle after an accepted op is at
+``busy`` is the OR of the valid bits of stages 1 to 5 (1 to 6 in a type with
+a code), including the reads waiting out the macro latency, the transparent
+element compare up to its record, the end of the pass, and in repair mode the
+repair analysis after a pass. It rises in the cycle after an accepted op is at
 the collar input and falls in the cycle in which the last result is visible.
 The context drops ``test_en`` in the cycle after its last op, which has then
 already been taken at the collar input, so the collar sees ``test_en`` low
 while its last reads are still in flight. The pass ends in the first cycle in
-which ``test_en`` is low and stages 1 to 5 are empty, and in repair mode
+which ``test_en`` is low and stages 1 to 5 (1 to 6) are empty, and in repair mode
 ``busy`` stays high until the analysis has ended (2C + 6 cycles for C spare
 columns, one cycle without spares), so ``test_mode`` and the context's
 ``ctx_done`` follow any soft repair. Without repair mode the analysis result
@@ -738,12 +853,19 @@ the macro pins. At a pass end the end cycle covers it anyway. Under a hold
 term keeps ``busy`` up, for example when a hold stops the context just after a
 lead read.
 
+In a type with a code the class counters take the last read at the same edge
+as stage 7, so they are final in the cycle in which ``busy`` falls, as FAIL
+is. The stage-7 push into the fail queue happens at the end of that cycle,
+as the stage-6 push does in a type without a code.
+
 Towards the log and the RA
 --------------------------
 
 Stage 6 feeds the collar's fail queue (``cmb_fail_fifo``, doc/diag.rst):
 ``result_valid`` with ``result_fail``, ``result_syndrome`` and ``result_log``
-(address, op index, paired bit, element, iteration and session). The queue's port is the
+(address, op index, paired bit, element, iteration and session). In a type
+with a code the same result goes through stage 7 first and reaches the queue
+as ``log_valid``, ``log_fail`` and ``log_entry``. The queue's port is the
 collar's ``fail`` (``cmb_fail_if.collar``). Stage 5 gives the RA the fail
 vector with the same tag a cycle earlier.
 
@@ -827,6 +949,10 @@ Assertions
      - functional mode passes the bus through, and read data always
    * - ``a_busy_accept``, ``a_busy_read``, ``a_busy_write``
      - ``busy`` covers every accepted op and every op in flight
+   * - ``a_busy_ecc``, ``a_log_stage``
+     - in a type with a code ``busy`` covers stage 6, and the fail queue
+       takes each read result one cycle after stage 6 (in the same cycle in
+       any other type)
    * - ``a_no_op_idle``
      - no op while ``test_en`` is low
    * - ``a_mode_switch``
@@ -901,6 +1027,24 @@ context would send. It checks ``restore_need`` against the words at the pins
 restore pass that the collar does not need, no record or FAIL, the flag low
 afterwards and every word back at its start value. The top-level tests run
 the collar with these assertions on.
+
+``collar_tran_ea`` and ``collar_tran_eb`` run the same bench on the ECC types
+ea and eb, where every read record and signature record leaves a stage later.
+With the stuck bit the bench also checks the class counters (every failing
+read is one correctable codeword, so CE equals the number of read records in
+full-log mode and the other counters stay 0), and with ECC_LOG set it checks
+the syndrome field of every read record against the stuck bit's column.
+
+``collar_ecc`` runs ``cmb_collar_ecc`` alone on ea, eb, spad and fifo, with
+the testbench playing the comparator's stage-6 result. Its reference is a
+SECDED decoder of its own, built from the specification's list of columns:
+it decodes the error, corrects the bit that the syndrome names and checks
+whether the word is then right. The bench drives every error of weight 1 to 3
+in each codeword of ea and eb (and of weight 4 on ea), random errors of
+random weight over both codewords of ea and spad and over fifo, ECC_LOG set
+and clear, a clear between them, and each counter on ea up to 65,535 with
+reads that add 1 and 2, through 65,533 and 65,534. It checks every stage-7
+output, ``busy`` and all four counters in every cycle.
 
 ``cmb_cover_collar`` (``dv/checkers/cmb_cover.sv``) holds three covers on
 two-port types: ``c_paired_read_issued``, ``c_paired_read_edge_skip`` (a
@@ -1075,7 +1219,7 @@ drops.
      - S, zero-extended, live
    * - ``result.unrepairable``
      - set by a failing verdict in repair mode
-   * - ``result.repaired``, ``retest``, ``result.repair``
+   * - ``result.repaired``, ``retest``, ``result.repair``, ``result.ecc``
      - 0
 
 ROM assertions

@@ -42,8 +42,11 @@ Fail queue
 ----------
 
 The queue sits at stage 6 of the collar, where the comparator's result comes
-out with its log tag (see doc/collar.rst). A result is pushed when it fails
-and the mode asks for it:
+out with its log tag (see doc/collar.rst). In a collar whose type has a code
+(spad, fifo, lb, ea and eb) the result first passes the ECC stage and reaches
+the queue from stage 7, a cycle later, with the codewords' syndromes and
+classes in its syndrome field when ECC_LOG is set. A result is pushed when it
+fails and the mode asks for it:
 
 - full log: every failing result;
 - first fail: the first failing result since the collar's ``test_en`` rose or
@@ -102,31 +105,7 @@ last op back to the queue, is:
 
 So after any cycle Y with the flag low, at most the results of cycles Y to
 Y+7+L arrive before the flag drops again, which is 8+L pushes on top of at
-most S entries. The depth is therefore S+8+L:
-
-.. list-table::
-   :header-rows: 1
-
-   * - read latency L
-     - types
-     - threshold (entries)
-     - depth
-     - entry bits
-   * - 1
-     - fifo, rf, ta, td
-     - 3
-     - 11
-     - 63
-   * - 2
-     - spad, buf, tc
-     - 3
-     - 12
-     - 63
-   * - 3
-     - cache, tb
-     - 3
-     - 13
-     - 63
+most S entries. The depth is therefore S+8+L.
 
 A transparent-capable collar also queues signature records, at most one per
 pass. Its record is pushed 6+L cycles after the pass's final op, one
@@ -134,22 +113,55 @@ cycle after that op's own read result, in the slot of the next pass's first
 read, which is a lead read and pushes nothing. So its pushes never exceed one
 per cycle, but the last op issued in Y+1 can still give a push in Y+8+L,
 which is 9+L pushes on top of S entries. Its queue is therefore one entry
-deeper, S+9+L: 12 on fifo and tf, 13 on spad, buf and tg, and 14 on cache and
-th. The queue takes the depth from its ``SIGNATURE`` parameter, which the
-collar sets to ``is_transparent(TYPE)``.
+deeper, S+9+L.
+
+A collar whose type has a code pushes its read results from stage 7, in cycle
+Y+2+6+L for the op of Y+1, so its queue needs one entry more again. Its
+signature record moves a cycle later with the reads (cycle 7+L after the
+final op) and keeps the slot of the next pass's lead read. The depth is
+therefore S+8+L, plus one for a transparent-capable type, plus one for a type
+with a code. The queue takes the two extra entries from its ``SIGNATURE`` and
+``ECC`` parameters, which the collar sets to ``is_transparent(TYPE)`` and
+``has_ecc(TYPE)``. The threshold is S+1 = 3 entries and an entry is 63 bits
+in every case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - read latency L
+     - depth S+8+L
+     - transparent-capable, +1
+     - with a code, +1
+     - transparent-capable with a code, +2
+   * - 1
+     - 11 (rf, ta, td, la, lc, ld)
+     - 12 (tf)
+     - 12 (lb)
+     - 13 (fifo, ea)
+   * - 2
+     - 12 (tc, te)
+     - 13 (buf, tg)
+     -
+     - 14 (spad)
+   * - 3
+     - 13 (tb)
+     - 14 (cache, th)
+     -
+     - 15 (eb)
 
 The slack of 2 lets a single collar that fails on every read keep its
 queue below the threshold, since the collector takes an entry two cycles after
-it is pushed. Note that the stages counted are the collar's six stages
-(doc/collar.rst), the context's output register and the sequencer's hold input
-register. A stage added on any of these paths needs a deeper queue, and the
+it is pushed. Note that the stages counted are the collar's six stages (seven
+with a code, doc/collar.rst), the context's output register and the
+sequencer's hold input register. A stage added on any of these paths needs a deeper queue, and the
 overflow assertion in ``cmb_fail_fifo_checker`` will catch it. The design
 review's case R11 (every read failing at latency 3 while the log is full) is
 exactly this bound.
 
-An rf collar adds 11 x 63 = 693 flops. The chip's 192 queues hold 2,240
-entries, about 141,000 flops, which is more than the plan's estimate of 500 per
-collar. The ``paired`` bit added 2,240 of them.
+An rf collar adds 11 x 63 = 693 flops. The chip's 192 queues hold 2,448
+entries (48 spad at 14, 32 cache at 14, 16 buf at 13, 32 fifo at 13 and 64 rf
+at 11), about 154,000 flops, which is more than the plan's estimate of 500 per
+collar. The ``paired`` bit adds one flop per entry.
 
 Fail collector
 --------------
@@ -178,8 +190,8 @@ The group's ``pending`` flag, registered, is the OR of: a collar queue not
 empty, a grant or an entry in the output queue, and the sequencer's
 ``stopped`` flag being low (doc/group.rst). ``stopped`` covers every op
 between a context and the fail result, and it is low for two cycles after the
-last collar went idle, so a fail leaving stage 6 is counted by ``stopped``
-until it is in its queue.
+last collar went idle, so a fail leaving stage 6 (stage 7 in a collar with a code, whose ``busy``
+covers stage 6) is counted by ``stopped`` until it is in its queue.
 
 Central log
 -----------
