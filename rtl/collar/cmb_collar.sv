@@ -471,6 +471,7 @@ module cmb_collar
           syndrome: result_syndrome
       };
 
+  // ECC stages, in a type with a code
   if (has_ecc(TYPE)) begin : g_ecc
     cmb_collar_ecc #(
         .TYPE(TYPE)
