@@ -412,7 +412,9 @@ in that class (0, 1 or 2). We take count + 1 and count + 2, each clipped at
 65,535, from the counter alone and let the class pick one of them, so the
 compare against the columns and the counter add never sit in one path. The
 counters clear on ``clear`` and count every compared read, in every
-diagnosis mode and pass, muted or not. They leave on ``result.ecc``.
+diagnosis mode and pass, also when its record is muted after an ABORT. The
+reads of a restore pass are lead reads, which are never compared, so they do
+not count. The counters leave on ``result.ecc``.
 
 MODE.ECC_LOG reaches the collar as ``fail.ecc_log``, and ``cmb_collar_ecc``
 registers it once, as ``cmb_fail_fifo`` does the diagnosis mode. MODE is

@@ -29,6 +29,10 @@ module cmb_collar_checker
   input logic              restore_need,
   input logic              result_valid,
   input logic              log_valid,
+  input logic              log_fail,
+  input diag_mode_e        queue_mode,
+  input logic              queue_push_read,
+  input logic              mute,
   input logic              test_mode,
 
   // Functional side
@@ -312,6 +316,11 @@ module cmb_collar_checker
   assert property (log_valid == (ECC ? $past(result_valid) : result_valid))
   else $error("collar: read result not at the fail queue %0d cycles after stage 6", ECC);
 
+  a_log_push :
+  assert property (log_valid && log_fail && queue_mode == DIAG_FULL_LOG && !mute
+      |-> queue_push_read)
+  else $error("collar: failing read result not queued in full-log mode");
+
   // Mode and group protocol
   a_no_op_idle :
   assert property (op_valid |-> test_en)
@@ -363,6 +372,10 @@ bind cmb_collar cmb_collar_checker #(
   .restore_need(restore_need),
   .result_valid(result_valid),
   .log_valid   (log_valid),
+  .log_fail    (log_fail),
+  .queue_mode  (u_fail_fifo.mode),
+  .queue_push_read(u_fail_fifo.push_read),
+  .mute        (tran_mute),
   .test_mode   (test_mode),
   .func_rd_en  (func.rd_en),
   .func_rd_addr(func.rd_addr),
