@@ -955,6 +955,9 @@ Assertions
      - in a type with a code ``busy`` covers stage 6, and the fail queue
        takes each read result one cycle after stage 6 (in the same cycle in
        any other type)
+   * - ``a_log_push``
+     - in full-log mode and not muted, a failing read result is pushed in
+       the cycle it reaches the fail queue
    * - ``a_no_op_idle``
      - no op while ``test_en`` is low
    * - ``a_mode_switch``
