@@ -21,8 +21,8 @@ module cmb_prog_check
     input  elem_t                    rsp_elem,
     input  logic                     pop,
     output logic       [COUNT_W-1:0] queued,
-    output logic                     head_ready,
     output logic                     head_err,
+    output logic                     pattern_err,
     output logic                     head_in_loop,
     output logic                     head_march,
     output logic                     head_delay,
@@ -291,7 +291,7 @@ module cmb_prog_check
   logic                     take;
   logic                     pattern_bad;
   logic                     pattern_bad_q;
-  logic                     checked;
+  logic                     pattern_taken;
   logic       [        7:0] hammer_repeat;
 
   // Queue of decoded elements
@@ -323,21 +323,21 @@ module cmb_prog_check
     end
   end
 
-  // Check at the queue head. The pattern verdict is registered, so in transparent mode the head
-  // waits one cycle before it may be taken: the compares behind it do not fit in the cycle
-  // together with the queue read and the enables of the state.
-  assign head_err = head.bad || order_bad(
-      head, order, transparent
-  ) || (transparent && pattern_bad_q);
-  assign head_ready = checked || !transparent;
+  // Check at the queue head. The pattern verdict does not fit in the cycle of the queue read
+  // together with the enables of the state, so it is registered and comes out a cycle after its
+  // element has been taken. By then the element has moved the carried state and sits in the
+  // plan's stage A. The plan takes nothing in that cycle, drops the element and stops reading, so
+  // a refused program ends as if the element had been refused at the head.
+  assign head_err = head.bad || order_bad(head, order, transparent);
   assign take = pop && !head_err;
+  assign pattern_err = pattern_taken && pattern_bad_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || clear) begin
-      checked <= 1'b0;
+      pattern_taken <= 1'b0;
       pattern_bad_q <= 1'b0;
     end else begin
-      checked <= (queued != '0) && !pop;
+      pattern_taken <= take && transparent;
       pattern_bad_q <= pattern_bad;
     end
   end
@@ -377,13 +377,18 @@ module cmb_prog_check
       order <= '0;
       error_seen <= 1'b0;
       end_seen <= 1'b0;
-    end else if (pop) begin
-      if (head_err) begin
+    end else begin
+      if (pop) begin
+        if (head_err) begin
+          error_seen <= 1'b1;
+        end else if (head.is_end) begin
+          end_seen <= 1'b1;
+        end else begin
+          order <= order_next(head, order);
+        end
+      end
+      if (pattern_err) begin
         error_seen <= 1'b1;
-      end else if (head.is_end) begin
-        end_seen <= 1'b1;
-      end else begin
-        order <= order_next(head, order);
       end
     end
   end

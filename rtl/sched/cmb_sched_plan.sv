@@ -97,8 +97,8 @@ module cmb_sched_plan
   logic                                        push;
 
   // Queue head, decoded and checked
-  logic                                        head_ready;
   logic                                        head_err;
+  logic                                        pattern_err;
   logic                                        head_in_loop;
   logic                                        head_march;
   logic                                        head_delay;
@@ -120,6 +120,7 @@ module cmb_sched_plan
 
   // Element pipeline
   logic                                        a_valid;
+  logic                                        a_take;
   logic                                        a_loop_begin;
   logic                                        a_loop_end;
   logic                                        a_in_loop;
@@ -164,7 +165,7 @@ module cmb_sched_plan
 
   // Fetch credits: granted reads not yet taken from the queue
   assign push = prog.rsp_valid && !stopped;
-  assign pop = (queued != '0) && head_ready && !stall && !stopped && (state == PLAN_FETCH);
+  assign pop = (queued != '0) && !pattern_err && !stall && !stopped && (state == PLAN_FETCH);
   assign credits_next = outstanding + queued + CREDIT_W'(req_q && prog.gnt) -
                         CREDIT_W'(prog.rsp_valid) - CREDIT_W'(pop) + CREDIT_W'(push);
   assign want_next = fetch_on && !stopped && !last_requested && (credits_next < CREDIT_W'(FETCH_CREDITS));
@@ -215,8 +216,8 @@ module cmb_sched_plan
       .rsp_elem         (prog.rsp_elem),
       .pop              (pop),
       .queued           (queued),
-      .head_ready       (head_ready),
       .head_err         (head_err),
+      .pattern_err      (pattern_err),
       .head_in_loop     (head_in_loop),
       .head_march       (head_march),
       .head_delay       (head_delay),
@@ -249,7 +250,7 @@ module cmb_sched_plan
     end else if (start && (state == PLAN_IDLE)) begin
       fetch_on <= 1'b1;
       stopped  <= 1'b0;
-    end else if (pop && (head_err || head_end)) begin
+    end else if ((pop && (head_err || head_end)) || pattern_err) begin
       stopped  <= 1'b1;
       fetch_on <= 1'b0;
     end else if (state == PLAN_REPORT) begin
@@ -287,17 +288,20 @@ module cmb_sched_plan
     end
   end
 
-  // Stage B: cost of the element for each type
+  // Stage B: cost of the element for each type. An element refused by its pattern verdict, which
+  // arrives while it is in stage A, flags no type and adds nothing.
+  assign a_take = a_valid && !pattern_err;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid <= 1'b0;
     end else begin
-      b_valid <= a_valid;
+      b_valid <= a_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (a_valid) begin
+    if (a_take) begin
       b_loop_begin <= a_march && a_loop_begin;
       b_loop_end   <= a_march && a_loop_end;
       b_loop_mode  <= a_loop_mode;
@@ -344,7 +348,7 @@ module cmb_sched_plan
       always_ff @(posedge clk) begin
         if (!rst_n || (start && (state == PLAN_IDLE))) begin
           part_seen <= 1'b0;
-        end else if (a_valid && a_march && takes_part) begin
+        end else if (a_take && a_march && takes_part) begin
           part_seen <= 1'b1;
         end
       end
@@ -355,7 +359,7 @@ module cmb_sched_plan
       always_ff @(posedge clk) begin
         if (!rst_n || (start && (state == PLAN_IDLE))) begin
           paired_seen <= 1'b0;
-        end else if (TWO_PORT && a_valid && a_march && a_paired_write && takes_part) begin
+        end else if (TWO_PORT && a_take && a_march && a_paired_write && takes_part) begin
           paired_seen <= 1'b1;
         end
       end
@@ -379,8 +383,8 @@ module cmb_sched_plan
           cost_total <= '0;
           cost_body  <= '0;
         end else begin
-          cost_total <= (a_valid && !a_in_loop) ? cost : '0;
-          cost_body  <= (a_valid && a_in_loop) ? cost : '0;
+          cost_total <= (a_take && !a_in_loop) ? cost : '0;
+          cost_body  <= (a_take && a_in_loop) ? cost : '0;
         end
       end
 
