@@ -679,6 +679,7 @@
   task automatic scenario_transparent();
     int unsigned         outcome;
     logic [NUM_MEMS-1:0] usable;
+    logic [NUM_MEMS-1:0] opaque;
     op_t                 w0, w1, r0, r1;
     bit                  repair_was;
     w0 = mk_op(1, SRC_D);
@@ -755,6 +756,16 @@
     ram_prog[2] = mk_march(ORDER_UP, 3, r1, w1, r1);
     run_test(0, usable, outcome);
     expect_outcome(outcome, (usable != '0) ? 3 : 1, "transparent: refused element 2 at budget 0");
+
+    // The refused element itself flags no type. Its verdict comes a cycle after it has entered
+    // the pass, so we enable only SRAMs that are not transparent-capable, which the predictions
+    // do not flag and element 2 would.
+    opaque = '0;
+    for (int m = 0; m < mem_limit; m++) opaque[m] = !usable[m];
+    if (opaque != '0) begin
+      run_test(0, opaque, outcome);
+      expect_outcome(outcome, 5, "transparent: refused element 2 on SRAMs that are not capable at budget 0");
+    end
 
     // Signature elements alone run on the transparent-capable SRAMs in transparent mode only
     for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
