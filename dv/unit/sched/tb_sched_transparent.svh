@@ -765,6 +765,21 @@
     if (opaque != '0) begin
       run_test(0, opaque, outcome);
       expect_outcome(outcome, 5, "transparent: refused element 2 on SRAMs that are not capable at budget 0");
+
+      // Nor is the element behind it taken when it is already queued. Two loops in which no type
+      // takes part (class 0 inverted) hold the pass long enough for the queue to fill, and
+      // element 5 reads what the refused element 4 left.
+      for (int i = 0; i < RAM_LEN; i++) ram_prog[i] = mk_end();
+      ram_prog[0] = mk_sig(ORDER_UP, 1, r0);
+      ram_prog[1] = mk_sig(ORDER_DOWN, 1, r0);
+      for (int i = 2; i < 4; i++) begin
+        ram_prog[i] = looping(mk_march(ORDER_UP, 1, r0), 1, 1, LOOP_FIXED, 255);
+        ram_prog[i].intra_invert = 1'b1;
+      end
+      ram_prog[4] = mk_march(ORDER_UP, 3, r1, w1, r1);
+      ram_prog[5] = mk_march(ORDER_UP, 2, r1, w0);
+      run_test(0, opaque, outcome);
+      expect_outcome(outcome, 5, "transparent: refused element 4 behind two loops, budget 0");
     end
 
     // Signature elements alone run on the transparent-capable SRAMs in transparent mode only
