@@ -158,19 +158,29 @@ The state is 127 flops: per organization the kept pattern, the
 next-iteration read and a flag for having taken part in the current body,
 and the loop count, count mode and thresholds of the open loop. START clears
 only the kept patterns, since the rest is read inside a loop after its begin
-element has loaded it. The queue
-holds about 100 more bits per entry. The pattern verdict takes two
-cycles. In the first the head record leaves the 4:1 queue mux, picks its
-form, and goes through the 17-bit equalities and the small compares into a
-register. In the second the registered verdict joins the other rules in the
-error, which sets the enables of the state. In transparent mode the plan
-therefore takes an element from the queue only after it has been at the head
-for a cycle (``head_ready``), which adds at most one cycle per element to the
-pass. In one cycle the path missed the 2,353 ps clock by 25.5 ps in
-synthesis of ``cmb_scheduler`` alone (``make synth-unit SYN_LIST=rtl/chip.f
-UNIT=cmb_scheduler``). Every sum that needs an adder is decoded on arrival or
-feeds only a register. With TRANSPARENT clear the plan does not wait, and the
-pass runs as before.
+element has loaded it. The queue holds about 100 more bits per entry.
+
+The pattern verdict does not fit in the cycle of the queue read. The head
+record leaves the 4:1 queue mux, picks its form and goes through the 17-bit
+equalities and the small compares, and with the enables of the state behind
+them this path missed the 2,353 ps clock by 25.5 ps in synthesis of
+``cmb_scheduler`` alone (``make synth-unit SYN_LIST=rtl/chip.f
+UNIT=cmb_scheduler``). We therefore register the verdict, but we do not make
+the head wait for it. An element is taken as soon as the other rules pass,
+it moves the carried state, and its pattern verdict (``pattern_err``) comes
+out in the next cycle, while the element sits in stage A of the pass. On a
+refusal the plan takes no element in that cycle, sets the program error,
+stops reading and drops the element from stage A, so it flags no type and
+adds no cost. The result is the same as for an element refused at the head.
+PROG_ERR is set, nothing is launched, and BUDGET_ERR counts only the
+elements ahead of the refused one. END is the case to watch, because it
+stops the reading before its own verdict is known. Its verdict (an
+organization not at solid D) comes out in the cycle after END is taken, and
+the error is set in the same edge at which the plan enters its drain, so
+the drain and the report already see it. The pass reads one element per
+cycle in both modes, and with TRANSPARENT clear the verdict is ignored.
+Every sum that needs an adder is decoded on arrival or feeds only a
+register.
 
 Each element that passes adds its cost to one accumulator per type present
 in the build:
@@ -724,7 +734,12 @@ the specification's table of cycles per word for the types it lists
 run once the pass is done). They
 check each mode error alone and together with a program or budget error, and
 check that signature elements alone launch the transparent-capable SRAMs and
-count in the budget check in transparent mode only. The tb_one build has no
+count in the budget check in transparent mode only. Two programs refused by
+the pattern of a march element run at budget 0 with only the SRAMs that are
+not transparent-capable enabled, which the predictions do not flag. They
+must end with PROG_ERR and the mode error but no BUDGET_ERR, so neither the
+refused element nor the next one, already queued behind two loops in which
+no type takes part, may flag a type. The tb_one build has no
 transparent-capable type, so there its transparent runs enable nothing and
 check the cycles and the refusals alone. In every test the testbench's groups
 report random grant-event counts, and it checks the registered sum and the
