@@ -349,12 +349,6 @@ Transparent in-field test
        fifo, and one more fail-queue entry of 63 bits in each of those 128
        collars), against the plan's estimate of 53,000
      - ``make synth BUILD=chip`` was not run on this tree
-   * - Select 14 alone on spad, cache and fifo fills 65 to 67 cycles
-     - the runs meet the issue-efficiency limit as ``tran_efficiency`` reads
-       it (0.5% of ops and gaps plus 63), but the fill alone is above 63, as
-       the word-oriented efficiency test would count it. It grew by 8 cycles
-       (from 57 to 59) when the program check took its queue head one cycle
-       later in transparent mode; selects 12 and 13 fill 59 to 61
    * - The restore flag's rule for sets 1 to 3 (never solid, the row stripe
        solid on a one-row type) is not exercised by any test
      - no transparent program can use those sets: every source of theirs
