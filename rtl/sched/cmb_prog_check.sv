@@ -323,11 +323,10 @@ module cmb_prog_check
     end
   end
 
-  // Check at the queue head. The pattern verdict does not fit in the cycle of the queue read
-  // together with the enables of the state, so it is registered and comes out a cycle after its
-  // element has been taken. By then the element has moved the carried state and sits in the
-  // plan's stage A. The plan takes nothing in that cycle, drops the element and stops reading, so
-  // a refused program ends as if the element had been refused at the head.
+  // Check at the queue head. The pattern verdict does not fit in the cycle with the queue read and
+  // the state's enables, so it is registered and comes out a cycle after its element was taken.
+  // The plan then takes nothing more and drops the element from its stage A, which ends a refused
+  // program as if the head had been refused.
   assign head_err = head.bad || order_bad(head, order, transparent);
   assign take = pop && !head_err;
   assign pattern_err = pattern_taken && pattern_bad_q;
