@@ -361,7 +361,7 @@ has its own ``cmb_cfg_pkg``, picked by its file list.
      - yes
 
 Types ta to td, te, tf to th, ea and eb exist for tests. Types spad, cache,
-buf, fifo, tf, tg, th, ea and eb are transparent-capable (see "Transparent
+buf, fifo, lb, tf, tg, th, ea and eb are transparent-capable (see "Transparent
 in-field test"). Types spad, fifo, lb, ea and eb carry a SECDED code (see
 "ECC-aware testing"); ea (two codewords, latency 1) and eb (one codeword,
 two-port, latency 3) exist for its tests. Type te is a two-port type with both
@@ -2696,6 +2696,11 @@ Shift Registers, LFSR Counters, and Long Pseudo-Random Sequence Generators
      - x^72 + x^66 + x^25 + x^19 + 1
      - 1
      - 2
+   * - lb
+     - 39
+     - x^39 + x^35 + 1
+     - 1
+     - 2
    * - tf
      - 16
      - x^16 + x^15 + x^13 + x^4 + 1
@@ -2722,9 +2727,11 @@ Shift Registers, LFSR Counters, and Long Pseudo-Random Sequence Generators
      - 3
      - 4
 
-Every other type, rf included, is not transparent-capable. Types tf, tg
-(a depth of 24, not a power of two) and th (two-port) exist for tests, and
-ea and eb for the transparent tests of ECC-aware testing.
+Every other type, rf included, is not transparent-capable. Type lb carries
+the datapath so that a transparent-capable collar, with its code, goes through
+the layout build. Types tf, tg (a depth of 24, not a power of two) and th
+(two-port) exist for tests, and ea and eb for the transparent tests of
+ECC-aware testing.
 
 Transparent programs
 ~~~~~~~~~~~~~~~~~~~~
@@ -3098,6 +3105,11 @@ the transparent-capable types:
      - 13 + 4 x 2 = 21
      - 15 + 4 x 2 = 23
      - 21 (sub-array)
+   * - lb
+     - 39, 2
+     - 21
+     - 23
+     - 48 + 11 x 2 = 70
    * - tf
      - 16, 2
      - 21

@@ -16,7 +16,7 @@ const struct cmb_type cmb_types[CMB_SIM_TYPES] = {
   {"tc",    32,   12,  CMB_MEM_1R1W, 2, 16,   1, 1, 2, CMB_ORG_SUBARRAY,    1, 2, 2,  6, 0, 0, 1, 0, 0},
   {"td",    16,   4,   CMB_MEM_1RW,  2, 8,    0, 0, 1, CMB_ORG_ADJACENT,    1, 1, 4,  1, 0, 0, 0, 0, 0},
   {"la",    256,  32,  CMB_MEM_1RW,  2, 128,  4, 2, 1, CMB_ORG_ADJACENT,    1, 1, 0,  0, 0, 0, 0, 0, 0},
-  {"lb",    2048, 39,  CMB_MEM_1RW,  2, 1024, 0, 0, 1, CMB_ORG_ADJACENT,    2, 2, 0,  0, 0, 0, 0, 0, 0},
+  {"lb",    2048, 39,  CMB_MEM_1RW,  2, 1024, 0, 0, 1, CMB_ORG_ADJACENT,    2, 2, 0,  0, 0, 0, 0, 0x232323, 1},
   {"lc",    256,  256, CMB_MEM_1RW,  1, 256,  0, 0, 1, CMB_ORG_ADJACENT,    3, 3, 0,  0, 0, 0, 0, 0, 0},
   {"ld",    128,  64,  CMB_MEM_1R1W, 2, 64,   0, 0, 1, CMB_ORG_ADJACENT,    2, 4, 8,  8, 0, 0, 0, 0, 0},
   {"brom",  8192, 32,  CMB_MEM_ROM,  8, 1024, 0, 0, 2, CMB_ORG_ADJACENT,    3, 3, 0,  0, 0, 1, 0, 0x160201, 0},

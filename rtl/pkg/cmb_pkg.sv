@@ -368,8 +368,8 @@ package cmb_pkg;
           row_twist: 0,
           col_reverse: 0,
           odd_mirror: 0,
-          sig_taps: 0,
-          transparent: 0,
+          sig_taps: 32'h232323,
+          transparent: 1,
           ecc_words: 1,
           ecc_n: 39,
           ecc_k: 32
