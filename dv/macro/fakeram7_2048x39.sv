@@ -1,5 +1,8 @@
-// Simulation model of the ASAP7 platform macro fakeram7_2048x39: one port, output held between reads
-module fakeram7_2048x39 (
+// Simulation model of the ASAP7 platform macro fakeram7_2048x39: one port, output held between reads.
+// Cells named in cmb_macro_fault_pkg read their stuck value.
+module fakeram7_2048x39
+  import cmb_macro_fault_pkg::*;
+(
   input  logic        clk,
   input  logic        ce_in,
   input  logic        we_in,
@@ -14,7 +17,7 @@ module fakeram7_2048x39 (
     if (ce_in && we_in) begin
       storage[addr_in] <= wd_in;
     end else if (ce_in) begin
-      rd_out <= storage[addr_in];
+      rd_out <= (storage[addr_in] & ~lb_stuck_mask[addr_in]) | (lb_stuck_value[addr_in] & lb_stuck_mask[addr_in]);
     end
   end
 
