@@ -4,7 +4,7 @@ package cmb_macro_fault_pkg;
   logic [38:0] lb_stuck_mask [2048] = '{default: '0};
   logic [38:0] lb_stuck_value[2048] = '{default: '0};
 
-  function automatic void stick_lb(input logic [10:0] word, input int unsigned io, input bit value);
+  function automatic void stick_lb(input logic [10:0] word, input logic [5:0] io, input bit value);
     lb_stuck_mask[word][io]  = 1'b1;
     lb_stuck_value[word][io] = value;
   endfunction

@@ -342,7 +342,7 @@ module tb_pnr;
     int          stuck;
 
     for (int index = 0; index < ECC_CELLS; index++) begin
-      cmb_macro_fault_pkg::stick_lb(11'(ECC_WORD[index]), ECC_BIT[index], ECC_VALUE[index]);
+      cmb_macro_fault_pkg::stick_lb(11'(ECC_WORD[index]), 6'(ECC_BIT[index]), ECC_VALUE[index]);
     end
     run_program(MODE_ECC_LOG, NUM_MEMS'(1) << LB_MEM, PROG_MARCH_CM, "March C- on lb with stuck cells",
                 status, 1'b0);
