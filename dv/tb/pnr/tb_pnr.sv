@@ -223,9 +223,10 @@ module tb_pnr;
       fail($sformatf("request %b in the INFIELD run of memory %0d", mem_req, LB_MEM));
     end
     if (check_outputs && $isunknown({pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm,
-                                     rep_row_en, rep_col_en})) begin
-      fail($sformatf("unknown control output: pready %b pslverr %b irq %b repair_ready %b tdo_en %b efuse_rd %b efuse_pgm %b rep_row_en %b rep_col_en %b",
-                     pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm, rep_row_en, rep_col_en));
+                                     rep_row_en, rep_col_en, mem_req})) begin
+      fail($sformatf("unknown control output: pready %b pslverr %b irq %b repair_ready %b tdo_en %b efuse_rd %b efuse_pgm %b rep_row_en %b rep_col_en %b mem_req %b",
+                     pready, pslverr, irq, repair_ready, tdo_en, efuse_rd, efuse_pgm, rep_row_en, rep_col_en,
+                     mem_req));
     end
   end
 
