@@ -4,10 +4,16 @@
 // logic would. The macro models carry the stuck cells, and the grant of each
 // memory follows its request after a fixed delay.
 
-// Cycles in which the register file macro saw a read and a write, counted by the bound monitor
-package tb_pnr_pair_pkg;
+// Counts of the monitors bound into the macro models
+package tb_pnr_monitor_pkg;
+  // Cycles in which the register file macro saw a read and a write
   int unsigned paired_cycles = 0;
   int unsigned same_address = 0;
+
+  // Accesses to the lb macro while its grant was low in the INFIELD run
+  bit          lb_guard = 1'b0;
+  logic        lb_grant = 1'b0;
+  int unsigned lb_ungranted = 0;
 endpackage
 
 module tb_pnr;
@@ -62,7 +68,9 @@ module tb_pnr;
   localparam int LB_WIDTH = 39;
   localparam int LB_DATA_BITS = 32;
   localparam int LB_CHECK_BITS = LB_WIDTH - LB_DATA_BITS;
-  localparam int GRANT_DELAY = 5;
+  // The grant comes 40 cycles after the request. A collar that took the macro
+  // without it would reach the macro about five cycles after the request.
+  localparam int GRANT_DELAY = 40;
 
   // Stuck cells of the lb memory (word, bit, value): a data bit stuck at 1 and a
   // check bit stuck at 0, each a correctable codeword under March C-
@@ -212,6 +220,8 @@ module tb_pnr;
       end
     end
   end
+
+  always @* tb_pnr_monitor_pkg::lb_grant = mem_grant[LB_MEM];
 
   // Control outputs from two clocks after reset release on. Only the lb
   // memory is launched in INFIELD mode, and only in its own run.
@@ -449,15 +459,15 @@ module tb_pnr;
 
     // March C- on every memory
     run_program(MODE_PLAIN, '1, PROG_MARCH_CM, "March C- on every memory", status);
-    if (tb_pnr_pair_pkg::paired_cycles != 0) fail("read and write in one cycle under March C-");
+    if (tb_pnr_monitor_pkg::paired_cycles != 0) fail("read and write in one cycle under March C-");
 
     // Inter-port program on every memory: the register file reads each write's neighbour
     run_program(MODE_PLAIN, '1, PROG_INTER_PORT, "inter-port program on every memory", status);
-    $display("register file: %0d cycles with a read and a write", tb_pnr_pair_pkg::paired_cycles);
-    if (tb_pnr_pair_pkg::paired_cycles == 0) fail("register file saw no paired read");
-    if (tb_pnr_pair_pkg::same_address != 0) begin
+    $display("register file: %0d cycles with a read and a write", tb_pnr_monitor_pkg::paired_cycles);
+    if (tb_pnr_monitor_pkg::paired_cycles == 0) fail("register file saw no paired read");
+    if (tb_pnr_monitor_pkg::same_address != 0) begin
       fail($sformatf("register file: %0d paired reads at the written address",
-                     tb_pnr_pair_pkg::same_address));
+                     tb_pnr_monitor_pkg::same_address));
     end
 
     // Transparent March C- on lb over random content, once plain and once
@@ -471,12 +481,17 @@ module tb_pnr;
 
     infield_run = 1'b1;
     handshakes  = 0;
+    tb_pnr_monitor_pkg::lb_guard = 1'b1;
     run_program(MODE_INFIELD, NUM_MEMS'(1) << LB_MEM, PROG_TRANSPARENT_CM,
                 "transparent March C- on lb in INFIELD mode", status);
     repeat (4) @(posedge clk);
     infield_run = 1'b0;
+    tb_pnr_monitor_pkg::lb_guard = 1'b0;
     check_lb_tested("INFIELD run");
     if (handshakes != 1) fail($sformatf("INFIELD run: %0d grants, expected 1", handshakes));
+    if (tb_pnr_monitor_pkg::lb_ungranted != 0) begin
+      fail($sformatf("INFIELD run: %0d lb macro accesses without the grant", tb_pnr_monitor_pkg::lb_ungranted));
+    end
     reg_read(REG_ERROR, status);
     if (status[ERR_GRANT] !== 1'b0) fail($sformatf("INFIELD run: ERROR %h has GRANT_ERR", status));
     reg_read(REG_GRANT_ERRS, status);
@@ -512,8 +527,8 @@ module tb_pnr_pair_monitor (
 );
   always @(posedge clk) begin
     if (ren === 1'b1 && wen === 1'b1) begin
-      tb_pnr_pair_pkg::paired_cycles++;
-      if (raddr === waddr) tb_pnr_pair_pkg::same_address++;
+      tb_pnr_monitor_pkg::paired_cycles++;
+      if (raddr === waddr) tb_pnr_monitor_pkg::same_address++;
     end
   end
 endmodule
@@ -524,4 +539,21 @@ bind fakeregfile_128x64 tb_pnr_pair_monitor u_pair_monitor (
   .wen  (wen_in),
   .raddr(raddr_in),
   .waddr(waddr_in)
+);
+
+// Accesses to the lb macro while the guard is on and the grant is low
+module tb_pnr_grant_monitor (
+  input logic clk,
+  input logic ce
+);
+  always @(posedge clk) begin
+    if (tb_pnr_monitor_pkg::lb_guard && ce === 1'b1 && tb_pnr_monitor_pkg::lb_grant !== 1'b1) begin
+      tb_pnr_monitor_pkg::lb_ungranted++;
+    end
+  end
+endmodule
+
+bind fakeram7_2048x39 tb_pnr_grant_monitor u_grant_monitor (
+  .clk(clk),
+  .ce (ce_in)
 );
