@@ -1846,7 +1846,13 @@ the C model.
        memory REPAIRED after at least two passes, the repair port pins
        equal to RESULT_REPAIR_ROW and RESULT_REPAIR_COL, every stuck cell
        under a live spare row or column, and a plain March C- re-test of
-       it that passes
+       it that passes; transparent March C- (select 12) on lb over random
+       content written through the functional ports, plain and with
+       INFIELD (grant 40 cycles after the request), every word unchanged
+       after each run, one grant, no lb macro access while the grant is
+       low and no grant error; two stuck cells on lb under March C- in
+       full-log mode with ECC_LOG, giving five CE records whose syndromes
+       are worked out from H and RESULT_ECC[0] = 5
      -
 
 Diagnosis tests drain the log through one host and keep each memory's

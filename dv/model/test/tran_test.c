@@ -327,7 +327,7 @@ static void test_transparent_check(void)
 
 static void test_transparent_types(void)
 {
-  static const int capable[CMB_NUM_TYPES] = {1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0,
+  static const int capable[CMB_NUM_TYPES] = {1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 1, 0,
                                                   0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
   static const unsigned taps[9][2] = {{SPAD, 0x8f4b4a}, {CACHE, 0x3f3d3c}, {BUF, 0x7e6563},
                                       {FIFO, 0x421913}, {TF, 0x0f0d04},  {TG, 0x060504},
