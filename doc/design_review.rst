@@ -324,7 +324,7 @@ The plan's sections on the transparent in-field test and ECC-aware testing
 were reviewed before design work by one reviewer who had no part in them, with
 the requirements, the plan and the released specification. Rows T1 to T10
 concern the transparent test. Where a row also names ECC classes or ECC_LOG,
-that part waits for ECC-aware testing, which is not built yet.
+the ECC tests on ``tb_ecc`` cover that part.
 
 .. list-table:: Findings on the transparent in-field test
    :header-rows: 1
@@ -384,14 +384,18 @@ that part waits for ECC-aware testing, which is not built yet.
    * - T4
      - A transparent signature record cannot use the ROM's element-63 marker,
        because it must name its element, so it would read as an ordinary
-       fail at op 0.
+       fail at op 0, and with ECC_LOG set its difference bits would read as
+       codeword syndromes.
      - medium
      - The record sets PAIRED as its marker, which no transparent read can
        set because paired elements are refused in transparent mode.
      - ``top_tran_cm_faults_first``, ``top_tran_cm_faults_full``,
        ``top_tran_lr_faults_first`` and ``top_tran_lr_faults_full`` (every
        record against the model's, signature records included);
-       ``collar_tran`` and ``collar_tran_th``. With ECC_LOG: not built yet
+       ``collar_tran`` and ``collar_tran_th``; ``top_ecc_run_tran`` (select
+       12 with ECC_LOG set and again clear from the same content: signature
+       records whole and in the same place, read records differing only in
+       the syndrome field) and ``top_ecc_run_abort``
    * - T5
      - MODE = INFIELD only with transparent March C- selected: the SRAMs
        would sit out the signature elements, read live data against 0 and
@@ -430,7 +434,11 @@ that part waits for ECC-aware testing, which is not built yet.
      - The built-in transparent March C- adds a verify read to each writing
        element (2 + 13 ops and four gaps per word).
      - ``top_tran_stuck_addresses`` (records with addresses and column fails
-       against the model). ECC classes: not built yet
+       against the model); ``top_ecc_run_tran`` (stuck words giving CE, DUE,
+       miscorrected and undetected codewords on ea, eb, spad and fifo: each
+       read record names its word and a verify read and carries the classes
+       of the word's stuck bits, and RESULT_ECC matches the model and our own
+       count)
    * - T9
      - A shorter memory joining a longer memory's batch with a larger G would
        raise the batch's G and stretch its test by a fifth.
@@ -450,3 +458,83 @@ that part waits for ECC-aware testing, which is not built yet.
      - ``top_tran_grants`` (ERROR, PASS, GRANT_ERRS and the results),
        ``top_tran_timer_errors``, ``access_regs_grant_errs`` and
        ``access_regs_results_grant``
+
+Word-oriented transparent programs and the TCAM test
+----------------------------------------------------
+
+The plan's paragraph on word-oriented transparent programs and its section on
+the TCAM test were reviewed in the same way before their design work, with
+the requirements and the plan. Rows W1 to W4 are the findings. The TCAM test
+is not part of this tree, so rows W2 and W3 have no test yet.
+
+.. list-table:: Findings on word-oriented transparent programs and the TCAM test
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - Select 14 on a spad (eight loop levels) and a buf (seven, the same G),
+       ABORT in iteration 8 at step 100. The buf sat that iteration out and
+       holds c XOR b7 in every word. A restore that took its pattern from the
+       context would read the buf's words 0 to 99 under b8 and write back c
+       XOR b7 XOR b8, or leave them, so a good buf would keep corrupted live
+       data.
+     - serious
+     - Each collar works out its own restore pattern from the stop step, the
+       element and its own level count. A collar that sat the element or the
+       iteration out restores under what its last element left, and each
+       collar decides for itself whether it needs a restore pass.
+     - ``top_tran_restore_levels`` (ABORT in tf's last iteration, a level
+       that tg does not have, with tg standing in its own last iteration or
+       in a down element, every content checked) and
+       ``top_tran_restore_classes`` (memories that sat elements out restore
+       under the level they left, or take no part). A batch holds memories
+       of one type, so the two level counts meet across batches of one
+       group, not within one batch
+   * - W2
+     - The 1,024 x 64 TCAM with read latency 2 and search latency 3 under
+       up(search D, r D): a search and the read after it return in the same
+       cycle, so one result is lost or the fail queue takes two entries at
+       once. With the latencies the other way round the records come out of
+       order, and first-fail logs the later op.
+     - serious
+     - The collar delays the shorter result path so that both return at the
+       larger latency. The descriptor's delay, the queue depth and the hold
+       latency follow from it, and an assertion allows one result per collar
+       and cycle.
+     - not built yet
+   * - W3
+     - up(w 0 cared); up(r 0, w 1); up(search D): the march element leaves
+       every entry 1 cared while the collar still expects 0 cared, so a good
+       TCAM fails at all 1,024 entries. A checkerboard element leaves entries
+       that no pattern describes, and a search before any TCAM write finds
+       entries of unknown content.
+     - medium
+     - The expected old pattern is the program's last TCAM write, defined
+       only after a completed TCAM element with a write and no ordinary
+       writing element since. The program check refuses a search or a TCAM
+       element read while it is undefined.
+     - not built yet
+   * - W4
+     - The plan asked every transparent program to detect every fault its
+       original detects, aliasing aside. Solid-data transparent programs lose
+       content-dependent couplings within a word (two bits holding 0 and 1
+       never show 00 or 11), so a check by that rule fails on every run with
+       intra-word faults.
+     - medium
+     - The rule is set per program. Solid-data programs must match their
+       originals on single-cell and inter-word faults from every content,
+       and their losses within a word are counted and printed. The
+       word-oriented program must match its original on its own intra-word
+       classes. The verify reads were placed again where the first placement
+       lost inter-word disturb couplings.
+     - ``make model-test`` (the transparent fault simulator holds selects 12
+       to 14 to these rules on tf, tg and th from three contents and prints
+       each lost case); ``top_tran_word_faults_gonogo``,
+       ``top_tran_word_faults_first`` and ``top_tran_word_faults_full``
+       (select 14 with uCFst, rCFst, stuck-at and transition faults against
+       the model)
