@@ -2939,3 +2939,95 @@ minutes, within the 100 minutes of the requirements. Before these changes
 least 72 minutes of wall time for. The eight-core aim of 30 minutes was not
 measured on an idle machine.
 
+
+ECC at full size, transparent and repair runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``ecc_run_*`` tests run on ``tb_ecc``, where spad (4,096 x 144, two
+(72, 64) codewords) and fifo (2,048 x 72, one codeword) are at full size,
+beside the small ECC types ea and eb and two types without a code, tf and rf.
+Every fault is a stuck-at bit. The test draws a plan from its seed: a few
+words per memory, each with the bits stuck at 1 and those stuck at 0, and
+hands the plan to the model, which drives the macro models from it.
+
+The bits of each codeword are chosen for the class they must give. The test
+draws bit sets of the wanted weight, with a check bit among them where asked,
+until its own classifier returns the wanted class. The classifier builds H
+from ``cmb_pkg::ecc_column`` and follows the class table of the
+specification. For every planned fail vector it must agree with the model's
+``cmb_model_ecc_class``, ``cmb_model_ecc_syndrome`` and
+``cmb_model_ecc_field``, and the model's code sizes must match the type
+table.
+
+Since the faults are stuck bits on solid data, the plan also gives the fail
+vector of every read. Under MATS+ and March C- a read of D fails in the bits
+stuck at 1 and a read of not D in those stuck at 0, and the odd elements of
+both programs read D. In a transparent run the first read already captures
+the stuck value into the content, and both verify reads of the word (op 2
+of elements 2 and 3 of select 12) expect its inverse. So every verify read
+of a planned word fails in all of its stuck bits, whatever the content. From
+this the tests work out each record's syndrome field and the four counters
+on their own, and compare the top with them as well as with the model:
+every record, RESULT_ECC[0] and RESULT_ECC[1] of every memory (0 on tf, rf
+and memories not enabled) and the column-fail vectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``ecc_run_full``, ``ecc_run_first``
+     - spad, tf, fifo and rf under MATS+ (March C- with ``+ECC_PROG=2``, as
+       the Verilator runs use), four planned words on spad and fifo and two
+       on tf and rf. Failing codewords carry 1 to 4 bits, check bits among
+       them, in the classes CE, DUE, miscorrected and undetected, and most
+       spad reads fail in both codewords. ``ecc_run_full`` runs in full-log
+       mode with ECC_LOG set, ``ecc_run_first`` in first-fail mode with it
+       clear, where every type logs compressed syndromes. Results and records
+       against the model, each record's syndrome field, the column fails and
+       the counters against our own figures
+     -
+   * - ``ecc_run_tran``
+     - select 12 in INFIELD mode on every transparent SRAM: stuck words on
+       the first ea, eb, spad and fifo that give CE, DUE, miscorrected and
+       undetected codewords, two stuck bits on tf, the second ea and eb
+       fault-free. The run goes once with ECC_LOG set and once with it clear
+       from the same content. Besides the checks of the transparent tests,
+       every read record must be a verify read of a planned word with the
+       classes of its stuck bits, two per word, every faulty memory must make
+       signature records, and the second run's records must equal the
+       first's except for the syndrome field of the read records
+     - T4, T8
+   * - ``ecc_run_abort``
+     - select 12 on both ea and both eb, three of them with the same stuck
+       bits in every word (CE and DUE, miscorrected, undetected). The ABORT
+       is aimed with the model's issue cycles into the write gap of a step of
+       the first eb: in element 2 in full-log mode with ECC_LOG set and
+       clear, in element 3 in first-fail mode. Records are checked as in the
+       transparent ABORT tests, and each memory's ops after the ABORT must be
+       the rest of its step. The counters must hold every failing compared
+       read, the verify reads after the ABORT included, and at least one of
+       those must have made no record. A restore read is a first read and
+       counts nothing
+     - T4
+   * - ``ecc_run_repair``
+     - REPAIR_MODE with MAX_PASSES 2 under March C- on both ea and both eb.
+       The first of each type has three bits stuck in one word and one IO
+       stuck over three rows, and its re-test passes. The second eb has four
+       bits stuck in a word and a bad cell in its spare row, the second ea a
+       stuck IO and a bad cell in its spare column, so their re-tests fail and
+       they end UNREPAIRABLE. The run goes with ECC_LOG set, then after a
+       system reset with it clear. Results, repair registers and every record
+       of both passes against the model, pass 1's syndrome fields against our
+       own. With ECC_LOG set each record's classes must fit its syndromes and
+       the counters must equal the classes summed over the records of both
+       passes. With ECC_LOG clear the counters and the repair registers must
+       equal those of the first run
+     -
+
+The plan's bits and addresses change with the seed. The full-log runs with
+ECC_LOG set cover the record format at both full-size types, and the
+first-fail run covers the compressed syndrome beside counters that still take
+every failing read.
