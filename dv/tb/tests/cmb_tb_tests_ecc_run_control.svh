@@ -303,17 +303,44 @@ task automatic test_ecc_run_repair(input int seed);
     diag_drain(40 * model_total_ops(enables) + 40000, 1'b0, what);
     model_results_compare(enables, DIAG_FULL_LOG, what);
 
-    // Pass 1 fails only in the planned words; the counters take every pass
+    // Pass 1 fails only in the planned words, three reads of D and two of not D at each. The
+    // counters take every pass: a memory whose re-test passed counts exactly pass 1, one
+    // whose re-test failed counts more.
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (enables[m]) ecc_run_march_records(NUM_MEMS'(1) << m, ecc_log, cmb_model_pass_session(m, 1), what);
     end
-    if (ecc_log) ecc_run_count_fields(enables, what);
-    ecc_run_counters_check(enables, 1'b1, what);
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      if (enables[m] && cmb_model_pass_fail_count(m, 2) > 0 && ecc_run_expect[m][ECC_RUN_CE] == 0) begin
-        fail($sformatf("%s: mem %0d failed in pass 2 and counts no CE", what, m));
+    if (ecc_log) begin
+      int pass_one [NUM_MEMS][4];
+      ecc_run_expect_clear();
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        foreach (ecc_run_plan[m][i]) begin
+          ecc_run_count(m, ecc_run_plan[m][i].ones, 3);
+          ecc_run_count(m, ecc_run_plan[m][i].zeros, 2);
+        end
+      end
+      pass_one = ecc_run_expect;
+      ecc_run_count_fields(enables, what);
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        int first;
+        int all;
+        if (!enables[m]) continue;
+        first = 0;
+        all   = 0;
+        for (int c = 0; c < 4; c++) begin
+          first += pass_one[m][c];
+          all   += ecc_run_expect[m][c];
+          if (cmb_model_pass_fail_count(m, 2) == 0 && ecc_run_expect[m][c] != pass_one[m][c]) begin
+            fail($sformatf("%s: mem %0d counts %0d in counter %0d of its records, its plan gives %0d",
+                           what, m, ecc_run_expect[m][c], c, pass_one[m][c]));
+          end
+        end
+        if (cmb_model_pass_fail_count(m, 2) > 0 && all <= first) begin
+          fail($sformatf("%s: mem %0d failed in pass 2, and its records count %0d codewords, pass 1 alone %0d",
+                         what, m, all, first));
+        end
       end
     end
+    ecc_run_counters_check(enables, 1'b1, what);
     ecc_run_repair_read(round > 0, what);
     monitor_repeats = 1'b0;
     tb_repair_mode  = 1'b0;
