@@ -352,7 +352,8 @@ record, in op order: memory number, logical address, element index (the
 element's position in the program, delay elements counted), loop iteration (0
 outside a loop), op index within the element (a hammer op repeats its index),
 and the syndrome of the B data bits, which is the lowest and highest failing
-bit and the failing bit count saturating at 15. A paired read's record has
+bit and the failing bit count saturating at 15 (or the codewords' syndromes
+and classes with ECC_LOG set, see "ECC-aware testing"). A paired read's record has
 the paired bit (word 1 bit 19) set and the op index of its write. ``cmb_model_set_diag_mode``
 takes MODE.DIAG_MODE and decides how many of them the log shows: none in
 go/no-go, the first one in first-fail mode and all of them in full-log mode.
@@ -1133,10 +1134,11 @@ each (spad 2 x (72, 64), fifo 1 x (72, 64), lb 1 x (39, 32), ea 2 x (13, 8)
 and eb 1 x (22, 16)). ``cmb_ecc.c`` builds H for each of them from the
 specification's construction. Check bit j gets the unit column of row j, and
 data bit i gets value i of the list of r-bit values with three ones followed
-by those with five ones, each in increasing order. On first use the model
-checks that every column is nonzero, odd in weight and distinct, and that
-the codewords fit in the word. A code that fails this stops the model with
-a message, because none of its classes could be trusted. The fault
+by those with five ones, each in increasing order. ``cmb_model_reset``, or
+an ECC call made before it, checks that every column is nonzero, odd in
+weight and distinct, and that the codewords fit in the word. A code that
+fails this stops the model with a message, because none of its classes
+could be trusted. The fault
 simulator below compares every column with the specification's list.
 
 Classes and counters
@@ -1188,7 +1190,8 @@ codeword, which is undetected (``0x00300``).
    * - function (SystemVerilog view)
      - result
    * - ``void cmb_model_set_ecc_log(int enable)``
-     - MODE.ECC_LOG for the predicted records
+     - MODE.ECC_LOG for the predicted records, clear after
+       ``cmb_model_reset``
    * - ``int cmb_model_ecc_count(int mem, int counter)``
      - counter 0 CE, 1 DUE, 2 MISCORRECTED or 3 UNDETECTED of the last
        prediction; -1 for a memory not declared or another counter
