@@ -1,27 +1,34 @@
 // ECC counters and records under a transparent ABORT, and in repair passes
 
-// Compared reads a memory issued after the ABORT's edge: the rest of the step it stood in,
-// which must be the model's next ops. A pass without a write stops at the next op, and a
-// restore read is a first read, so neither adds one.
+// Compared reads a memory issued after the ABORT's edge. The pins lag the context, so the
+// memory goes on with the model's ops up to the end of its step or of the step after, and
+// then runs one restore pass of a read and a write per word, or stops. A restore read is a
+// first read and a pass without a write stops at the next op, so neither adds a compare.
 function automatic int ecc_run_after_reads(input int mem, input string what);
   int              from;
+  int              ops;
+  int              depth;
   int              reads;
   int              write;
   int              addr;
   bit [DATA_W-1:0] data;
   bit [31:0]       mask;
   from  = tran_abort_seen[mem];
+  ops   = restore_seen[mem].size();
+  depth = int'(MEM_TYPES[type_of(mem)].depth);
   reads = 0;
-  if (from == 0) return 0;
-  for (int j = from; j < op_expected[mem] && cmb_model_op_lead(mem, j) == 0; j++) begin
-    cmb_model_get_op(mem, j, write, addr, data, mask);
-    if (j - from >= restore_seen[mem].size() || restore_seen[mem][j-from].write != (write != 0) ||
-        restore_seen[mem][j-from].addr != addr) begin
-      fail($sformatf("%s: mem %0d did not finish its step after the ABORT with op %0d", what, mem, j));
-      return reads;
+  for (int k = 0; k <= ops && k <= 2 * MAX_OPS; k++) begin
+    bit boundary;
+    if (k > 0) begin
+      if (from + k - 1 >= op_expected[mem]) break;
+      cmb_model_get_op(mem, from + k - 1, write, addr, data, mask);
+      if (restore_seen[mem][k-1].write != (write != 0) || restore_seen[mem][k-1].addr != addr) break;
+      if (write == 0 && cmb_model_op_lead(mem, from + k - 1) == 0) reads++;
     end
-    if (write == 0) reads++;
+    boundary = from + k == op_expected[mem] || from + k == 0 || cmb_model_op_lead(mem, from + k) != 0;
+    if (boundary && (ops - k == 0 || ops - k == 2 * depth)) return reads;
   end
+  fail($sformatf("%s: mem %0d at op %0d, %0d ops after the ABORT fit no stop", what, mem, from, ops));
   return reads;
 endfunction
 
