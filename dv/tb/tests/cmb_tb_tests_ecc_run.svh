@@ -3,7 +3,7 @@
 localparam logic [REG_ADDR_W-1:0] ECC_RUN_RESULT_ECC = 12'h094;
 localparam int ECC_RUN_LOG_BIT = 7;
 
-// Counter numbers, as the model numbers them
+// Counters, numbered as in the model
 localparam int ECC_RUN_CE = 0;
 localparam int ECC_RUN_DUE = 1;
 localparam int ECC_RUN_MIS = 2;
@@ -13,7 +13,7 @@ function automatic logic [31:0] ecc_run_log(input bit ecc_log);
   return 32'(ecc_log) << ECC_RUN_LOG_BIT;
 endfunction
 
-// Columns of H per type, from cmb_pkg, filled at first use
+// Columns of H per type
 logic [ECC_MAX_R-1:0] ecc_run_h [NUM_TYPES][72];
 bit                   ecc_run_h_ready [NUM_TYPES];
 
@@ -25,7 +25,7 @@ function automatic void ecc_run_h_fill(input int unsigned type_id);
   ecc_run_h_ready[type_id] = 1'b1;
 endfunction
 
-// Class code and syndrome of codeword w of a fail vector, as {class, syndrome}
+// Class and syndrome of codeword w
 function automatic logic [9:0] ecc_run_codeword(input int unsigned type_id, input int word,
                                                 input bit [DATA_W-1:0] error);
   int                   n;
@@ -52,7 +52,7 @@ function automatic logic [9:0] ecc_run_codeword(input int unsigned type_id, inpu
   return {code, 8'(syndrome)};
 endfunction
 
-// Counter that codeword w adds to, -1 when it is clean
+// Counter of codeword w, -1 if clean
 function automatic int ecc_run_kind(input int unsigned type_id, input int word,
                                     input bit [DATA_W-1:0] error);
   logic [9:0] codeword;
@@ -65,8 +65,7 @@ function automatic int ecc_run_kind(input int unsigned type_id, input int word,
   endcase
 endfunction
 
-// Syndrome field of a read record (word 2 bits 19:0): the codewords' syndromes and classes
-// with ECC_LOG on a type with a code, else the compressed syndrome
+// Syndrome field of a read record
 function automatic logic [19:0] ecc_run_field(input int mem, input bit [DATA_W-1:0] error,
                                               input bit ecc_log);
   int unsigned type_id;
@@ -96,7 +95,7 @@ function automatic logic [19:0] ecc_run_field(input int mem, input bit [DATA_W-1
   return {4'(count), 8'(high), 8'(low)};
 endfunction
 
-// Stuck bits of the fault plan: per memory, words with the bits stuck at 1 and at 0
+// Fault plan: stuck bits per word
 typedef struct {
   int              addr;
   bit [DATA_W-1:0] ones;
@@ -127,7 +126,7 @@ function automatic bit ecc_run_find(input int mem, input int addr, output ecc_ru
   return 1'b0;
 endfunction
 
-// Our classes against the model's for one fail vector
+// Our classes against the model's
 function automatic void ecc_run_model_agrees(input int mem, input bit [DATA_W-1:0] error);
   int unsigned type_id;
   logic [19:0] field;
@@ -151,7 +150,7 @@ function automatic void ecc_run_model_agrees(input int mem, input bit [DATA_W-1:
   end
 endfunction
 
-// The model's code organization against cmb_pkg for every type of the build
+// Code sizes against the model
 function automatic void ecc_run_codes_agree();
   for (int m = 0; m < NUM_MEMS; m++) begin
     int unsigned type_id;
@@ -169,9 +168,8 @@ function automatic void ecc_run_codes_agree();
   end
 endfunction
 
-// weight bits of codeword w that give the counter kind asked for, none of them in avoid, and
-// one of them a check bit when check is set. On a type without a code the bits lie anywhere
-// in the word and the kind is not looked at.
+// Random bits of codeword w that give the wanted counter, a check bit among them if asked.
+// On a type without a code they lie anywhere in the word.
 function automatic bit [DATA_W-1:0] ecc_run_bits(input int mem, input int word, input int weight,
                                                  input int kind, input bit check,
                                                  input bit [DATA_W-1:0] avoid = '0);
@@ -210,7 +208,7 @@ function automatic void ecc_run_plan_add(input int mem, input int addr, input bi
   ecc_run_model_agrees(mem, ones | zeros);
 endfunction
 
-// count distinct addresses spread over a memory from a random start
+// Spread addresses
 function automatic int ecc_run_address(input int mem, input int start, input int index,
                                        input int count);
   int depth;
@@ -218,7 +216,7 @@ function automatic int ecc_run_address(input int mem, input int start, input int
   return (start + index * (depth / count)) % depth;
 endfunction
 
-// The plan's stuck bits into the model, which drives the macro models from it
+// Plan into the model
 function automatic void ecc_run_plan_apply();
   for (int m = 0; m < NUM_MEMS; m++) begin
     foreach (ecc_run_plan[m][i]) begin
@@ -256,7 +254,7 @@ function automatic string ecc_run_counts_text(input int ce, input int due, input
   return $sformatf("CE %0d DUE %0d MIS %0d UND %0d", ce, due, mis, und);
 endfunction
 
-// RESULT_ECC of every memory against our count, and against the model's with with_model
+// Counter checks
 task automatic ecc_run_counters_check(input logic [NUM_MEMS-1:0] enables, input bit with_model,
                                       input string what);
   logic [31:0] low;
@@ -299,7 +297,7 @@ task automatic ecc_run_counters_check(input logic [NUM_MEMS-1:0] enables, input 
   end
 endtask
 
-// Column fails of every planned memory against the bits of its plan
+// Column-fail checks
 task automatic ecc_run_colfail_check(input logic [NUM_MEMS-1:0] enables, input string what);
   logic [31:0]       result;
   logic [DATA_W-1:0] col_fail;
@@ -315,7 +313,7 @@ task automatic ecc_run_colfail_check(input logic [NUM_MEMS-1:0] enables, input s
   end
 endtask
 
-// The rest of a word's bits as random stuck values
+// Random stuck values
 function automatic bit [DATA_W-1:0] ecc_run_random();
   bit [DATA_W-1:0] value;
   for (int w = 0; w < DATA_W / 32; w++) value[w*32+:32] = $urandom;
@@ -328,9 +326,8 @@ function automatic void ecc_run_plan_mixed(input int mem, input int addr, input 
   ecc_run_plan_add(mem, addr, ones, bits & ~ones);
 endfunction
 
-// Read records of a march run: each names a planned word, and its syndrome field is that of
-// the bits its read found flipped. Under selects 1 and 2 the odd elements read D, which
-// fails the bits stuck at 1, and the even ones read not D, which fails those stuck at 0.
+// Records of a march run. Under selects 1 and 2 the odd elements read D, which fails the bits
+// stuck at 1, and the even ones read not D, which fails those stuck at 0.
 task automatic ecc_run_march_records(input logic [NUM_MEMS-1:0] enables, input bit ecc_log,
                                      input int session, input string what);
   ecc_run_word_t   word;
@@ -358,9 +355,7 @@ task automatic ecc_run_march_records(input logic [NUM_MEMS-1:0] enables, input b
   end
 endtask
 
-// Four words per memory. On a type with a code each failing read sees in each codeword a CE
-// of a data or a check bit, a DUE of 2, 3 or 4 bits, 3 bits miscorrected or 4 undetected,
-// and on spad most reads fail in both codewords. Check bits are among the failing bits.
+// Plan of 1 to 4 failing bits per codeword
 function automatic void ecc_run_plan_sizes(input int mem);
   bit [DATA_W-1:0] ones;
   bit [DATA_W-1:0] zeros;
@@ -416,9 +411,7 @@ function automatic void ecc_run_plan_sizes(input int mem);
   ecc_run_plan_add(mem, ecc_run_address(mem, start, 3, 4), ones, zeros);
 endfunction
 
-// spad and fifo at full size beside tf and rf, under MATS+ (+ECC_PROG=2 for March C-), in one
-// diagnosis mode with ECC_LOG set or clear: results, records and counters against the model,
-// and the syndrome fields and counters against our own classes
+// spad and fifo at full size beside tf and rf
 task automatic test_ecc_run_sizes(input diag_mode_e mode, input bit ecc_log, input int seed);
   logic [NUM_MEMS-1:0] enables;
   longint              limit;
@@ -510,7 +503,7 @@ function automatic void ecc_run_plan_tran(input int mem);
   end
 endfunction
 
-// Model for select 12 in transparent and INFIELD mode, and start content from a seed
+// Model set-up for select 12
 task automatic ecc_run_tran_setup(input logic [NUM_MEMS-1:0] enables, input bit ecc_log,
                                   input int content);
   model_setup(int'(PROG_TRANS_CM));
@@ -525,9 +518,7 @@ task automatic ecc_run_tran_setup(input logic [NUM_MEMS-1:0] enables, input bit 
   ecc_run_plan_apply();
 endtask
 
-// Read records of a transparent run: verify reads of planned words with the classes of all
-// their stuck bits, two per planned word in full-log mode; each faulty memory also makes
-// signature records, PAIRED set and the difference in the address and syndrome fields
+// Records of a transparent run
 task automatic ecc_run_tran_records(input logic [NUM_MEMS-1:0] enables, input bit ecc_log,
                                     input string what);
   ecc_run_word_t word;
@@ -566,8 +557,7 @@ task automatic ecc_run_tran_records(input logic [NUM_MEMS-1:0] enables, input bi
   end
 endtask
 
-// Records of the run with ECC_LOG set, kept to compare with the run with it clear: the same
-// records in the same order, signature records whole, read records outside word 2 bits 19:0
+// Records with ECC_LOG set and clear
 bit [95:0] ecc_run_kept [NUM_MEMS][$];
 
 function automatic void ecc_run_keep();
@@ -594,8 +584,7 @@ function automatic void ecc_run_same_records(input string what);
   end
 endfunction
 
-// One full-log run of select 12, checked as the transparent tests check theirs, then our
-// syndrome fields and counters
+// One full-log run of select 12
 task automatic ecc_run_tran_once(input logic [NUM_MEMS-1:0] enables, input bit ecc_log,
                                  input string what);
   logic [NUM_MEMS-1:0] faulty;
@@ -631,9 +620,7 @@ function automatic int ecc_run_first_of(input int unsigned type_id);
   return -1;
 endfunction
 
-// Select 12 on every transparent SRAM of tb_ecc: stuck words of each class on one ea, one eb,
-// spad and fifo, two bits stuck on tf, the second ea and eb fault-free. The run with ECC_LOG
-// set is repeated with it clear from the same content.
+// ECC classes in a transparent run
 task automatic test_ecc_run_tran(input int seed);
   logic [NUM_MEMS-1:0] enables;
   logic [NUM_MEMS-1:0] faulty;

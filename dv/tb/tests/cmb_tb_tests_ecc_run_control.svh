@@ -32,9 +32,7 @@ function automatic int ecc_run_after_reads(input int mem, input string what);
   return reads;
 endfunction
 
-// One run of select 12 cut by ABORT once the trigger has issued exactly target ops, extra
-// cycles after the last of them. The counters must hold every failing compared read at the
-// pins, those after the ABORT included, while the records stop at the ABORT.
+// Select 12 cut by ABORT after target ops of the trigger
 int ecc_run_unlogged = 0;
 
 task automatic ecc_run_abort_once(input logic [NUM_MEMS-1:0] enables, input diag_mode_e mode,
@@ -112,9 +110,7 @@ task automatic ecc_run_abort_once(input logic [NUM_MEMS-1:0] enables, input diag
   reg_write(REG_CTRL, CMD_CONTINUE);
 endtask
 
-// Select 12 on both ea and both eb, every word of three of them stuck the same way (CE and
-// DUE on ea, miscorrected and undetected on eb), the fourth fault-free. ABORT in the write
-// gap of a step of element 2 or 3 of the first eb, so that its verify read follows the ABORT.
+// Counters across a transparent ABORT
 task automatic test_ecc_run_abort(input int seed);
   logic [NUM_MEMS-1:0] enables;
   bit   [DATA_W-1:0]   bits;
@@ -165,11 +161,7 @@ task automatic test_ecc_run_abort(input int seed);
   if (ecc_run_unlogged == 0) fail("no counted read went unlogged after an ABORT in full-log mode");
 endtask
 
-// Repair passes on both ea and both eb under March C- with MAX_PASSES 2. The first of each
-// type has a word with three bits stuck (a spare row) and an IO stuck over three rows (the
-// spare column), and is repaired by its re-test. The second eb has four bits stuck in a word
-// and a bad cell in its spare row, the second ea an IO stuck over three rows and a bad cell
-// in its spare column, so their re-tests fail and they end unrepairable.
+// Repair plan
 function automatic void ecc_run_plan_io(input int mem, input int io, input int first_row);
   for (int r = 0; r < 3; r++) begin
     bit [DATA_W-1:0] bit_mask;
@@ -195,8 +187,7 @@ function automatic void ecc_run_plan_repair(input int first_ea, input int first_
   ecc_run_plan_io(second_ea, 4, 1);
 endfunction
 
-// Counters from the ECC fields of full-log records with ECC_LOG set, each field checked for a
-// class that fits its syndrome
+// Counters from the records' fields
 function automatic void ecc_run_count_fields(input logic [NUM_MEMS-1:0] enables, input string what);
   ecc_run_expect_clear();
   for (int m = 0; m < NUM_MEMS; m++) begin
@@ -229,7 +220,7 @@ function automatic void ecc_run_count_fields(input logic [NUM_MEMS-1:0] enables,
   end
 endfunction
 
-// Repair registers of every memory, three words each
+// Repair registers
 logic [31:0] ecc_run_repair_words [NUM_MEMS][3];
 
 task automatic ecc_run_repair_read(input bit compare, input string what);
@@ -247,6 +238,8 @@ task automatic ecc_run_repair_read(input bit compare, input string what);
   end
 endtask
 
+// Repair passes with MAX_PASSES 2. The first ea and eb pass their re-tests, the second ones
+// fail theirs on a bad spare cell and end unrepairable.
 task automatic test_ecc_run_repair(input int seed);
   logic [NUM_MEMS-1:0] enables;
   bit   [67:0]         repair;
