@@ -3006,11 +3006,12 @@ and memories not enabled) and the column-fail vectors.
        is aimed with the model's issue cycles into the write gap of a step of
        the first eb: in element 2 in full-log mode with ECC_LOG set and
        clear, in element 3 in first-fail mode. Records are checked as in the
-       transparent ABORT tests, and each memory's ops after the ABORT must be
-       the rest of its step. The counters must hold every failing compared
-       read, the verify reads after the ABORT included, and at least one of
-       those must have made no record. A restore read is a first read and
-       counts nothing
+       transparent ABORT tests. Each memory's ops after the ABORT must go on
+       with the model's stream to the end of its step, or of the next step
+       since the pins lag the context, and then be one restore pass or
+       nothing. The counters must hold every failing compared read, the
+       verify reads after the ABORT included, and at least one of those must
+       have made no record. A restore read is a first read and counts nothing
      - T4
    * - ``ecc_run_repair``
      - REPAIR_MODE with MAX_PASSES 2 under March C- on both ea and both eb.
@@ -3027,7 +3028,11 @@ and memories not enabled) and the column-fail vectors.
        equal those of the first run
      -
 
-The plan's bits and addresses change with the seed. The full-log runs with
-ECC_LOG set cover the record format at both full-size types, and the
-first-fail run covers the compressed syndrome beside counters that still take
-every failing read.
+The plan's bits and addresses change with the seed. Each test has a
+four-state run and a Verilator run, and the Verilator runs of
+``ecc_run_full`` and ``ecc_run_first`` use March C-, which reads every word
+five times. Measured with ``dv/bin/run_tests top_ecc_run_`` on two cores,
+the ten runs took 117 CPU seconds: 55 for the four-state batch of five and
+62 for the Verilator runs, 41 of them in ``ecc_run_tran``, whose two runs of
+select 12 on spad take about 102,000 cycles each. The ``tb_ecc`` Verilator
+model, which the other ECC tests share, took 189 CPU seconds to build.
