@@ -2980,10 +2980,11 @@ and memories not enabled) and the column-fail vectors.
      - review
    * - ``ecc_run_full``, ``ecc_run_first``
      - spad, tf, fifo and rf under MATS+ (March C- with ``+ECC_PROG=2``, as
-       the Verilator runs use), four planned words on spad and fifo and two
-       on tf and rf. Failing codewords carry 1 to 4 bits, check bits among
-       them, in the classes CE, DUE, miscorrected and undetected, and most
-       spad reads fail in both codewords. ``ecc_run_full`` runs in full-log
+       the Verilator runs use), four planned words on spad, five on fifo and
+       two on tf and rf. Failing codewords carry 1 to 4 bits, check bits
+       among them, in the classes CE, DUE, miscorrected and undetected, most
+       spad reads fail in both codewords, and the four counters end at
+       different totals under either program. ``ecc_run_full`` runs in full-log
        mode with ECC_LOG set, ``ecc_run_first`` in first-fail mode with it
        clear, where every type logs compressed syndromes. Results and records
        against the model, each record's syndrome field, the column fails and

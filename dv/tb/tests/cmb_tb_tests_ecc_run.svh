@@ -380,7 +380,7 @@ function automatic void ecc_run_plan_sizes(input int mem);
     ones |= ecc_run_bits(mem, 1, 1, ECC_RUN_CE, 1'b1);
     zeros |= ecc_run_bits(mem, 1, 2, ECC_RUN_DUE, 1'b0, ones);
   end
-  ecc_run_plan_add(mem, ecc_run_address(mem, start, 0, 4), ones, zeros);
+  ecc_run_plan_add(mem, ecc_run_address(mem, start, 0, 5), ones, zeros);
 
   // Three bits miscorrected, four undetected
   ones  = ecc_run_bits(mem, 0, 3, ECC_RUN_MIS, 1'b0);
@@ -389,7 +389,7 @@ function automatic void ecc_run_plan_sizes(input int mem);
     ones |= ecc_run_bits(mem, 1, 3, ECC_RUN_DUE, 1'b0);
     zeros |= ecc_run_bits(mem, 1, 4, ECC_RUN_DUE, 1'b1, ones);
   end
-  ecc_run_plan_add(mem, ecc_run_address(mem, start, 1, 4), ones, zeros);
+  ecc_run_plan_add(mem, ecc_run_address(mem, start, 1, 5), ones, zeros);
 
   // Three and four bits detected, then the silent classes with check bits
   ones  = ecc_run_bits(mem, 0, 4, ECC_RUN_DUE, 1'b1);
@@ -398,17 +398,24 @@ function automatic void ecc_run_plan_sizes(input int mem);
     ones |= ecc_run_bits(mem, 1, 4, ECC_RUN_UND, 1'b1);
     zeros |= ecc_run_bits(mem, 1, 3, ECC_RUN_MIS, 1'b1, ones);
   end
-  ecc_run_plan_add(mem, ecc_run_address(mem, start, 2, 4), ones, zeros);
+  ecc_run_plan_add(mem, ecc_run_address(mem, start, 2, 5), ones, zeros);
 
-  // A check bit alone, and on spad a read that fails in its second codeword only
+  // Check bits alone, and on spad a read that fails in its second codeword only. The counters
+  // end up with four different totals under MATS+ and under March C-, so that a counter
+  // shown in another's place cannot pass.
   if (words == 2) begin
     ones  = ecc_run_bits(mem, 1, 3, ECC_RUN_MIS, 1'b0);
     zeros = ecc_run_bits(mem, 0, 1, ECC_RUN_CE, 1'b1, ones);
+    zeros |= ecc_run_bits(mem, 1, 1, ECC_RUN_CE, 1'b0, ones);
+    ecc_run_plan_add(mem, ecc_run_address(mem, start, 3, 5), ones, zeros);
   end else begin
     ones  = ecc_run_bits(mem, 0, 1, ECC_RUN_CE, 1'b1);
+    zeros = ecc_run_bits(mem, 0, 1, ECC_RUN_CE, 1'b0, ones);
+    ecc_run_plan_add(mem, ecc_run_address(mem, start, 3, 5), ones, zeros);
+    ones  = ecc_run_bits(mem, 0, 1, ECC_RUN_CE, 1'b0);
     zeros = ecc_run_bits(mem, 0, 3, ECC_RUN_MIS, 1'b1, ones);
+    ecc_run_plan_add(mem, ecc_run_address(mem, start, 4, 5), ones, zeros);
   end
-  ecc_run_plan_add(mem, ecc_run_address(mem, start, 3, 4), ones, zeros);
 endfunction
 
 // spad and fifo at full size beside tf and rf
