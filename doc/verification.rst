@@ -3025,7 +3025,8 @@ and memories not enabled) and the column-fail vectors.
        of both passes against the model, pass 1's syndrome fields against our
        own. With ECC_LOG set each record's classes must fit its syndromes and
        the counters must equal the classes summed over the records of both
-       passes. With ECC_LOG clear the counters and the repair registers must
+       passes, which for a memory whose re-test passed is exactly what its
+       plan gives for pass 1. With ECC_LOG clear the counters and the repair registers must
        equal those of the first run
      -
 
