@@ -116,7 +116,7 @@ function automatic logic [NUM_MEMS-1:0] ecc_run_faulty();
 endfunction
 
 function automatic bit ecc_run_find(input int mem, input int addr, output ecc_run_word_t word);
-  foreach (ecc_run_plan[mem][i]) begin
+  for (int i = 0; i < ecc_run_plan[mem].size(); i++) begin
     if (ecc_run_plan[mem][i].addr == addr) begin
       word = ecc_run_plan[mem][i];
       return 1'b1;
@@ -219,7 +219,7 @@ endfunction
 // Plan into the model
 function automatic void ecc_run_plan_apply();
   for (int m = 0; m < NUM_MEMS; m++) begin
-    foreach (ecc_run_plan[m][i]) begin
+    for (int i = 0; i < ecc_run_plan[m].size(); i++) begin
       for (int b = 0; b < int'(MEM_TYPES[type_of(m)].width); b++) begin
         if (ecc_run_plan[m][i].ones[b]) begin
           void'(cmb_model_add_fault(m, FAULT_STUCK_AT, ecc_run_plan[m][i].addr, b, 0, 0, 1, 0));
@@ -305,7 +305,9 @@ task automatic ecc_run_colfail_check(input logic [NUM_MEMS-1:0] enables, input s
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!enables[m]) continue;
     planned = '0;
-    foreach (ecc_run_plan[m][i]) planned |= ecc_run_plan[m][i].ones | ecc_run_plan[m][i].zeros;
+    for (int i = 0; i < ecc_run_plan[m].size(); i++) begin
+      planned |= ecc_run_plan[m][i].ones | ecc_run_plan[m][i].zeros;
+    end
     read_result(m, result, col_fail);
     if (col_fail !== DATA_W'(planned)) begin
       fail($sformatf("%s: mem %0d COLFAIL %h, the stuck bits %h", what, m, col_fail, planned));
@@ -337,7 +339,7 @@ task automatic ecc_run_march_records(input logic [NUM_MEMS-1:0] enables, input b
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!enables[m]) continue;
     prints = 0;
-    foreach (diag_seen[m][r]) begin
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
       record = diag_seen[m][r];
       if (session >= 0 && int'(record[9:0]) != session) continue;
       if (!ecc_run_find(m, int'(record[30:18]), word)) begin
@@ -451,7 +453,7 @@ task automatic test_ecc_run_sizes(input diag_mode_e mode, input bit ecc_log, inp
   ecc_run_plan_apply();
   ecc_run_expect_clear();
   for (int m = 0; m < NUM_MEMS; m++) begin
-    foreach (ecc_run_plan[m][i]) begin
+    for (int i = 0; i < ecc_run_plan[m].size(); i++) begin
       ecc_run_count(m, ecc_run_plan[m][i].ones, reads_d);
       ecc_run_count(m, ecc_run_plan[m][i].zeros, reads_nd);
     end
@@ -538,7 +540,7 @@ task automatic ecc_run_tran_records(input logic [NUM_MEMS-1:0] enables, input bi
     reads      = 0;
     signatures = 0;
     prints     = 0;
-    foreach (diag_seen[m][r]) begin
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
       record = diag_seen[m][r];
       if (record_is_signature(record)) begin
         signatures++;
@@ -579,7 +581,7 @@ function automatic void ecc_run_same_records(input string what);
                      diag_seen[m].size(), ecc_run_kept[m].size()));
       continue;
     end
-    foreach (diag_seen[m][r]) begin
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
       mask = '1;
       if (!record_is_signature(ecc_run_kept[m][r])) mask[83:64] = '0;
       if ((diag_seen[m][r] & mask) !== (ecc_run_kept[m][r] & mask)) begin
@@ -644,7 +646,9 @@ task automatic test_ecc_run_tran(input int seed);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!faulty[m]) continue;
     ecc_run_plan_tran(m);
-    foreach (ecc_run_plan[m][i]) ecc_run_count(m, ecc_run_plan[m][i].ones | ecc_run_plan[m][i].zeros, 2);
+    for (int i = 0; i < ecc_run_plan[m].size(); i++) begin
+      ecc_run_count(m, ecc_run_plan[m][i].ones | ecc_run_plan[m][i].zeros, 2);
+    end
   end
 
   ecc_run_tran_setup(enables, 1'b1, seed);

@@ -94,7 +94,7 @@ task automatic ecc_run_abort_once(input logic [NUM_MEMS-1:0] enables, input diag
     if (!enables[m]) continue;
     after = ecc_run_after_reads(m, what);
     reads = 0;
-    foreach (diag_seen[m][r]) reads += !record_is_signature(diag_seen[m][r]);
+    for (int r = 0; r < diag_seen[m].size(); r++) reads += !record_is_signature(diag_seen[m][r]);
     if (faulty[m]) begin
       ecc_run_count(m, ecc_run_plan[m][0].ones | ecc_run_plan[m][0].zeros, fail_reads[m] + after);
       if (mode == DIAG_FULL_LOG) ecc_run_unlogged += fail_reads[m] + after - reads;
@@ -195,7 +195,7 @@ function automatic void ecc_run_count_fields(input logic [NUM_MEMS-1:0] enables,
     type_id = type_of(m);
     if (!enables[m] || !has_ecc(type_id)) continue;
     ecc_run_h_fill(type_id);
-    foreach (diag_seen[m][r]) begin
+    for (int r = 0; r < diag_seen[m].size(); r++) begin
       bit [95:0] record;
       record = diag_seen[m][r];
       for (int w = 0; w < int'(MEM_TYPES[type_id].ecc_words); w++) begin
@@ -313,7 +313,7 @@ task automatic test_ecc_run_repair(input int seed);
       int pass_one [NUM_MEMS][4];
       ecc_run_expect_clear();
       for (int m = 0; m < NUM_MEMS; m++) begin
-        foreach (ecc_run_plan[m][i]) begin
+        for (int i = 0; i < ecc_run_plan[m].size(); i++) begin
           ecc_run_count(m, ecc_run_plan[m][i].ones, 3);
           ecc_run_count(m, ecc_run_plan[m][i].zeros, 2);
         end
