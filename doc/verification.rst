@@ -3033,8 +3033,9 @@ and memories not enabled) and the column-fail vectors.
 The plan's bits and addresses change with the seed. Each test has a
 four-state run and a Verilator run, and the Verilator runs of
 ``ecc_run_full`` and ``ecc_run_first`` use March C-, which reads every word
-five times. Measured with ``dv/bin/run_tests top_ecc_run_`` on two cores,
-the ten runs took 117 CPU seconds: 55 for the four-state batch of five and
-62 for the Verilator runs, 41 of them in ``ecc_run_tran``, whose two runs of
-select 12 on spad take about 102,000 cycles each. The ``tb_ecc`` Verilator
-model, which the other ECC tests share, took 189 CPU seconds to build.
+five times. Measured with ``dv/bin/run_tests top_ecc_run_ -j 4``, the ten
+runs took 148 CPU seconds: 76 for the four-state batch of five and 73 for the
+Verilator runs, 45 of them in ``ecc_run_tran``, whose two runs of select 12
+on spad take 102,461 cycles each. The ``tb_ecc`` Verilator model, which the
+other ECC tests share, took 207 CPU seconds to build. An earlier run of the
+same tests with ``-j 2``, on a less loaded machine, took 117 CPU seconds.
