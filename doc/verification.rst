@@ -3037,5 +3037,5 @@ five times. Measured with ``dv/bin/run_tests top_ecc_run_ -j 4``, the ten
 runs took 148 CPU seconds: 76 for the four-state batch of five and 73 for the
 Verilator runs, 45 of them in ``ecc_run_tran``, whose two runs of select 12
 on spad take 102,461 cycles each. The ``tb_ecc`` Verilator model, which the
-other ECC tests share, took 207 CPU seconds to build. An earlier run of the
-same tests with ``-j 2``, on a less loaded machine, took 117 CPU seconds.
+other ECC tests share, took 207 CPU seconds to build. An earlier run with
+``-j 2``, before fifo had its fifth planned word, took 117 CPU seconds.
