@@ -290,10 +290,8 @@ Two-port inter-port test
        shown only in full-log mode
      - ``top_pair_faults_full`` expects a record at each faulty cell; in
        first-fail and repair mode the check is that of the model per memory
-   * - The transparent periodic in-field test, ECC-aware testing and the TCAM
-       test are not built
-     - the later features come one at a time, and the ROM signature test and
-       the two-port inter-port test are the first two
+   * - The TCAM test is not built
+     - the later features come one at a time, and the TCAM test is the last
 
 Transparent in-field test
 -------------------------
@@ -337,9 +335,6 @@ Transparent in-field test
        averages between 13 and 88, against the aim of 30 minutes
      - no idle eight-core machine was available; on two cores the same
        tree took 53.4 minutes (doc/verification.rst)
-   * - The ECC parts of review rows T4 and T8 (records with ECC_LOG set, ECC
-       classes of a transparent run)
-     - ECC-aware testing is not built yet
    * - The reference model does not model a transparent ABORT and its
        restore pass, the request and grant handshake or the period timer
      - the tests check these against the specification's rules directly:
