@@ -318,27 +318,27 @@ module cmb_collar
     end
   end
 
+  // The first tag stage loads every cycle, because an enable from read_issue would fan out
+  // to every tag bit at the end of the issue decision; read_valid[0] marks the cycles that count.
   always_ff @(posedge clk) begin
-    if (read_issue) begin
-      read_expect[0] <= '{
-          row: op_q.write ? pair_row : walk_row,
-          col: op_q.write ? pair_col : walk_col,
-          set: op_q.write ? cur_set : tran_set,
-          index: op_q.write ? cur_index : tran_index,
-          src: op_q.write ? cur_pair_src : tran_src,
-          mask: op_q.mask && !op_q.write,
-          pattern: cur_pattern
-      };
-      read_log[0] <= '{
-          addr: op_q.write ? pair_addr : walk_addr,
-          row: op_q.write ? pair_row : walk_row,
-          op_index: op_q.op_index,
-          paired: op_q.write,
-          elem: cur_elem,
-          iteration: cur_iteration,
-          session: session
-      };
-    end
+    read_expect[0] <= '{
+        row: op_q.write ? pair_row : walk_row,
+        col: op_q.write ? pair_col : walk_col,
+        set: op_q.write ? cur_set : tran_set,
+        index: op_q.write ? cur_index : tran_index,
+        src: op_q.write ? cur_pair_src : tran_src,
+        mask: op_q.mask && !op_q.write,
+        pattern: cur_pattern
+    };
+    read_log[0] <= '{
+        addr: op_q.write ? pair_addr : walk_addr,
+        row: op_q.write ? pair_row : walk_row,
+        op_index: op_q.op_index,
+        paired: op_q.write,
+        elem: cur_elem,
+        iteration: cur_iteration,
+        session: session
+    };
     for (int unsigned k = 1; k <= LATENCY; k++) begin
       if (read_valid[k-1]) begin
         read_expect[k] <= read_expect[k-1];
