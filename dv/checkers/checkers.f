@@ -15,3 +15,4 @@ cmb_grant_checker.sv
 cmb_cover.sv
 cmb_cover_tran.sv
 cmb_cover_restore.sv
+cmb_cover_ecc.sv
