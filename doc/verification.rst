@@ -1300,6 +1300,166 @@ the word's start content.
        the content kept
      -
 
+ECC-aware testing
+~~~~~~~~~~~~~~~~~
+
+The ECC tests run on ``tb_ecc`` (``dv/tb/tb_ecc.f``), two groups of four
+collars holding ea, eb, spad, tf, eb, ea, fifo and rf. Type ea (32 x 26,
+latency 1) carries two (13, 8) codewords and eb (48 x 22, two-port, latency 3)
+one (22, 16) codeword. tf and rf have no code. The tests below enable both ea,
+both eb, tf and rf, and leave the full-size spad and fifo off to keep the runs
+short.
+
+The errors come from stuck-at faults in the model's fault list. Bits stuck at
+1 in one word all fail in each read that expects 0 there, and bits stuck at 0
+in each read that expects 1. The class tests write solid D and read D, not D
+and D again, so each set of stuck bits is exactly the error vector of the
+reads it fails, and one word can carry two errors, one in its D reads and one
+in its not D reads. The sets are picked from the data columns of H. On the
+(13, 8) code, for example, data bits 0, 1 and 2 have the columns 07, 0b and
+0d, which XOR to 01, the column of check bit 8. Those three bits therefore
+give a miscorrected codeword, and with bit 8 added the syndrome is 0 and the
+error goes undetected. The planned words are these (bits of codeword 1 of ea
+count from 13, and the word addresses move by five times the seed):
+
+.. list-table:: Planned errors of the class tests
+   :header-rows: 1
+   :widths: 10 10 40 40
+
+   * - memory
+     - word
+     - bits stuck at 1, class of codewords 0 and 1
+     - bits stuck at 0, class of codewords 0 and 1
+   * - 0 (ea)
+     - 3
+     - 3: CE
+     - 10 (a check bit): CE
+   * - 0 (ea)
+     - 7
+     - 0, 1: DUE
+     - 8, 9 (check bits): DUE
+   * - 0 (ea)
+     - 12
+     - 0, 1, 2: miscorrected
+     - 5, 6, 7: DUE (syndrome 1a, no column)
+   * - 0 (ea)
+     - 18
+     - 0, 1, 2, 8: undetected
+     - 3, 4, 5, 6: DUE
+   * - 0 (ea)
+     - 25
+     - 5, 13, 14: CE and DUE
+     - 0, 1, 2, 8, 16, 17, 18: undetected and miscorrected
+   * - 0 (ea)
+     - 31
+     - 12, 25 (check bits): CE and CE
+     -
+   * - 5 (ea)
+     - 0
+     - 16: clean and CE
+     - 13, 14, 16, 22: clean and undetected
+   * - 5 (ea)
+     - 9
+     - 0, 1, 3, 13, 14, 16: miscorrected and miscorrected
+     - 2, 4, 5, 6, 17: DUE and CE
+   * - 5 (ea)
+     - 20
+     - 0, 1, 3, 9, 13, 14, 15, 21: undetected and undetected
+     -
+   * - 1 (eb)
+     - 2
+     - 5: CE
+     - 21 (a check bit): CE
+   * - 1 (eb)
+     - 11
+     - 0, 15: DUE
+     - 16, 17 (check bits): DUE
+   * - 1 (eb)
+     - 23
+     - 0, 1, 2: miscorrected
+     - 3, 4, 10: DUE
+   * - 1 (eb)
+     - 40
+     - 0, 1, 2, 16: undetected
+     - 3, 4, 5, 6: DUE
+   * - 1 (eb)
+     - 47
+     - 0, 1, 2, 3, 4: miscorrected (syndrome 1c, the column of bit 9)
+     -
+   * - 4 (eb)
+     - 5
+     - 8: CE
+     - 0 to 5: DUE
+   * - 4 (eb)
+     - 30
+     - 11, 12, 13: miscorrected
+     - 16 to 19 (check bits): DUE
+   * - 4 (eb)
+     - 44
+     - 0, 6, 7, 19: undetected
+     -
+   * - 3 (tf)
+     - 5
+     - 1, 4
+     - 0
+   * - 7 (rf)
+     - 100
+     - 7, 200
+     - 31, 32, 255
+
+The testbench works out the syndrome, class and record field of an error
+from H on its own (``ecc_checks`` in ``cmb_tb_tests_ecc.svh``, on
+``cmb_pkg::ecc_column``), apart from the model. Before a run it checks every
+planned set against the class that the plan names, and the model's answers
+for it (``cmb_model_ecc_class``, ``cmb_model_ecc_syndrome``,
+``cmb_model_ecc_field``, ``cmb_model_ecc_words`` and ``cmb_model_ecc_code``)
+against its own. After the run it makes the usual checks of
+``check_results`` and compares every memory's records with the model's
+(``cmb_model_get_log`` under ``cmb_model_set_ecc_log``), and in addition:
+
+- each record of a full-log run, and the single record of a first-fail run,
+  names the word of the failing read that it stands for in the model's list
+  of failing reads, and carries that read's field worked out by H with
+  ECC_LOG set on ea and eb, or its compressed syndrome otherwise;
+- RESULT_ECC[0] and [1] of every memory equal the model's counters, which
+  are 0 for tf, rf and every memory not launched, and the model's counters of
+  ea and eb equal a count by H over the model's failing reads;
+- RESULT_ECC[0] and [1] read 0 right after START, before any fetch;
+- with ECC_LOG set the records are those of the run with ECC_LOG clear,
+  apart from word 2 bits 19:0 of the ea and eb records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12
+
+   * - test
+     - what it checks
+     - review
+   * - ``ecc_classes_gonogo``, ``ecc_classes_first``, ``ecc_classes_full``
+     - the planned errors in go/no-go, first-fail or full-log mode, each
+       with ECC_LOG clear and then set on the same faults: one to six
+       failing bits in a codeword, both codewords of an ea read, check bits,
+       miscorrected and undetected errors, and tf and rf failing in the same
+       run with the compressed syndrome and RESULT_ECC at 0
+     -
+   * - ``ecc_saturation``
+     - both ea read every word 1,088 times in hammered reads of D, each read
+       failing in both codewords (CE on memory 0, undetected on memory 5), so
+       that CE and UNDETECTED pass 65,535 about 4,000 reads before the end and
+       read 0xFFFF with the other counters at 0. A second START without faults
+       then reads 0 in both words of every memory
+     -
+   * - ``ecc_mode_register``
+     - MODE.ECC_LOG at reset, written and read back over APB and JTAG, alone
+       and beside DIAG_MODE, and refused by both while busy (a delay element
+       keeps the run busy) with MODE unchanged, then written after DONE and
+       back at 0 after a system reset. Writes to RESULT_ECC are refused
+     -
+
+Only CE and UNDETECTED are run into saturation, on ea. Each of the other
+counters would take 32,768 more failing reads of ea (about 33,000 cycles),
+and a counter of eb, with one codeword, 65,535 reads.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -2004,6 +2164,21 @@ reached it in any test of the coverage run.
    * - ``c_fault_{stuck_at,transition,addr_none,addr_multi,addr_alias,state_cpl,idem_cpl,disturb_cpl,read_disturb,retention,cr_state,cr_disturb,c_state}_{buf,fifo,rf,ta,tb,tc,td}``
      - a session that ends without ABORT with a memory of that type enabled
        that holds a fault of that kind (``cmb_cover_faults``)
+   * - ``c_ecc_record_log``, ``c_ecc_record_plain``
+     - the central log takes a read record of a type with a code with
+       ECC_LOG set, and one with ECC_LOG clear (``cmb_cover_ecc``, bound
+       into the group at its ``cmb_log_if``)
+   * - ``c_ecc_class_ce``, ``c_ecc_class_due``,
+       ``c_ecc_class_miscorrected``, ``c_ecc_class_undetected``
+     - such a record with ECC_LOG set names a codeword of class 1 or 2 with
+       a nonzero syndrome, of class 3 with a nonzero syndrome, and of class 3
+       with syndrome 0. Classes 1 and 2 with syndrome 0 cannot occur
+   * - ``c_ecc_both_words``, ``c_ecc_one_word``
+     - such a record of a type with two codewords names both as failing, and
+       one failing beside a clean one
+   * - ``c_ecc_saturated``
+     - a group returns a result with an ECC counter at 65,535 on its
+       ``cmb_rb_if``
    * - ``c_word_{saf,tf,cfin,ucfst,ucfid,ucfdst,rcfst,rcfdst,crcfst,crcfdst,ccfst}``
      - the same for an intra-word fault of that class that the program
        targets on the memory (``word_faults``). No ROM program targets rCFid

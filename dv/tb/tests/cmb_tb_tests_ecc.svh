@@ -204,7 +204,7 @@ class ecc_checks;
       ecc_want_e seen;
       seen = w < words ? want_of(type_id, w, error) : ECC_WANT_CLEAN;
       if (seen != want[w]) begin
-        fail($sformatf("%s: codeword %0d of %h is %s by H, the plan says %s", what, w, error,
+        fail($sformatf("%s: codeword %0d of %h is %s by H, the plan says %s", what, w, 72'(error),
                        want_text(seen), want_text(want[w])));
       end
       if (w >= words) continue;
@@ -212,13 +212,13 @@ class ecc_checks;
           cmb_model_ecc_syndrome(int'(type_id), w, error) != syndrome_of(type_id, w, error)) begin
         fail($sformatf("%s: model class %0d syndrome %h for codeword %0d of %h, by H %0d %h", what,
                        cmb_model_ecc_class(int'(type_id), w, error),
-                       cmb_model_ecc_syndrome(int'(type_id), w, error), w, error,
+                       cmb_model_ecc_syndrome(int'(type_id), w, error), w, 72'(error),
                        class_of(type_id, w, error), syndrome_of(type_id, w, error)));
       end
     end
     if (cmb_model_ecc_field(int'(type_id), error) != int'(field_of(type_id, error))) begin
       fail($sformatf("%s: model field %h for %h, by H %h", what,
-                     cmb_model_ecc_field(int'(type_id), error), error, field_of(type_id, error)));
+                     cmb_model_ecc_field(int'(type_id), error), 72'(error), field_of(type_id, error)));
     end
   endfunction
 
