@@ -1312,10 +1312,12 @@ short.
 
 The errors come from stuck-at faults in the model's fault list. Bits stuck at
 1 in one word all fail in each read that expects 0 there, and bits stuck at 0
-in each read that expects 1. The class tests write solid D and read D, not D
-and D again, so each set of stuck bits is exactly the error vector of the
-reads it fails, and one word can carry two errors, one in its D reads and one
-in its not D reads. The sets are picked from the data columns of H. On the
+in each read that expects 1. The class tests write solid D, then read D and
+write not D going up, and read not D going down. Each set of stuck bits is
+therefore exactly the error vector of the one read it fails, and one word can
+carry two errors, one in its D read and one in its not D read. The model lists
+only the first 16 failing reads of a memory (``cmb_model_get_fail_read``), so
+the plan keeps every memory at 16 or fewer, and a run beyond that fails. The sets are picked from the data columns of H. On the
 (13, 8) code, for example, data bits 0, 1 and 2 have the columns 07, 0b and
 0d, which XOR to 01, the column of check bit 8. Those three bits therefore
 give a miscorrected codeword, and with bit 8 added the syndrome is 0 and the

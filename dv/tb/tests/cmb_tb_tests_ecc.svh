@@ -303,13 +303,15 @@ function automatic void ecc_plan_inject(input string what);
   end
 endfunction
 
-// Solid D written, read as D, inverted, read as not D going down, and read once more
+// Solid D written, read as D and inverted, read as not D going down. Each planned set fails
+// one read, which keeps every memory within the 16 failing reads that the model lists.
+localparam int ECC_MODEL_READS = 16;
+
 function automatic void ecc_program_build();
   program_clear();
   program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
   program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_r(SRC_D), op_w(SRC_ND)));
   program_add(march_elem(ORDER_DOWN, WALK_FAST_ROW, 1'b0, BG_SOLID, 0, 2, op_r(SRC_ND), op_w(SRC_D)));
-  program_add(march_elem(ORDER_UP, WALK_FAST_ROW, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
   program_add(end_elem());
 endfunction
 
@@ -358,7 +360,10 @@ task automatic ecc_check_counts(input logic [NUM_MEMS-1:0] enables, input bit by
       end
     end
 
-    if (by_hand && launched && has_ecc(type_id)) begin
+    if (by_hand && launched && cmb_model_fail_read_count(m) > ECC_MODEL_READS) begin
+      fail($sformatf("%s: mem %0d fails %0d reads, the model lists %0d", what, m,
+                     cmb_model_fail_read_count(m), ECC_MODEL_READS));
+    end else if (by_hand && launched && has_ecc(type_id)) begin
       for (int r = 0; r < cmb_model_fail_read_count(m); r++) begin
         int         op_index;
         int         addr;
@@ -404,7 +409,7 @@ task automatic ecc_check_fields(input logic [NUM_MEMS-1:0] enables, input diag_m
     records = mode == DIAG_FULL_LOG ? cmb_model_fail_read_count(m)
                                     : (cmb_model_fail_read_count(m) > 0 ? 1 : 0);
     prints  = 0;
-    if (diag_seen[m].size() != records) continue;
+    if (diag_seen[m].size() != records || records > ECC_MODEL_READS) continue;
     for (int r = 0; r < records; r++) begin
       int         op_index;
       int         addr;
@@ -485,10 +490,10 @@ task automatic test_ecc_classes(input diag_mode_e mode, input int seed);
     ecc_model_setup(0, pass == 1);
     ecc_plan_build(seed);
     ecc_plan_inject(what);
+    ecc_run(0, ECC_SMALL_MEMS, mode, pass == 1, 1'b1, 1'b1, what);
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (ECC_SMALL_MEMS[m] && cmb_model_fail(m) == 0) fail($sformatf("%s: model passes mem %0d", what, m));
     end
-    ecc_run(0, ECC_SMALL_MEMS, mode, pass == 1, 1'b1, 1'b1, what);
     if (pass == 0) begin
       for (int m = 0; m < NUM_MEMS; m++) ecc_plain_records[m] = diag_seen[m];
     end else begin
