@@ -1460,7 +1460,14 @@ against its own. After the run it makes the usual checks of
 
 Only CE and UNDETECTED are run into saturation, on ea. Each of the other
 counters would take 32,768 more failing reads of ea (about 33,000 cycles),
-and a counter of eb, with one codeword, 65,535 reads.
+and a counter of eb, with one codeword, 65,535 reads. The planned errors
+never come from paired reads, so the classes of eb's paired reads are left to
+the collar benches.
+
+With ``dv/bin/run_tests top_ecc_`` the five four-state tests took 44 CPU
+seconds in one batch and the four Verilator tests 61, of which
+``top_ecc_saturation_vl`` alone took 52. The ``tb_ecc`` Verilator model took
+about 3.5 CPU minutes to build.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
