@@ -1444,6 +1444,13 @@ against its own. After the run it makes the usual checks of
        miscorrected and undetected errors, and tf and rf failing in the same
        run with the compressed syndrome and RESULT_ECC at 0
      -
+   * - ``ecc_paired``
+     - eb in full-log mode with a paired element (a write of not D going up
+       beside a read of D at column + 1), and bits stuck at 1 in four words of
+       each eb at column select 1 or above, so that only paired reads fail:
+       CE, DUE, miscorrected and undetected, four records a memory with
+       PAIRED set, once with ECC_LOG clear and once set
+     -
    * - ``ecc_saturation``
      - both ea read every word 1,088 times in hammered reads of D, each read
        failing in both codewords (CE on memory 0, undetected on memory 5), so
@@ -1460,13 +1467,11 @@ against its own. After the run it makes the usual checks of
 
 Only CE and UNDETECTED are run into saturation, on ea. Each of the other
 counters would take 32,768 more failing reads of ea (about 33,000 cycles),
-and a counter of eb, with one codeword, 65,535 reads. The planned errors
-never come from paired reads, so the classes of eb's paired reads are left to
-the collar benches.
-
-With ``dv/bin/run_tests top_ecc_`` the five four-state tests took 44 CPU
-seconds in one batch and the four Verilator tests 61, of which
-``top_ecc_saturation_vl`` alone took 52. The ``tb_ecc`` Verilator model took
+and a counter of eb, with one codeword, 65,535 reads. 
+With ``dv/bin/run_tests top_ecc_`` the five four-state tests other than
+``top_ecc_paired`` took 44 CPU seconds in one batch, and four Verilator tests
+61, of which ``top_ecc_saturation_vl`` alone took 52. ``top_ecc_paired`` took
+10 CPU seconds alone. The ``tb_ecc`` Verilator model took
 about 3.5 CPU minutes to build.
 
 Requests that meet
@@ -2182,6 +2187,8 @@ reached it in any test of the coverage run.
      - such a record with ECC_LOG set names a codeword of class 1 or 2 with
        a nonzero syndrome, of class 3 with a nonzero syndrome, and of class 3
        with syndrome 0. Classes 1 and 2 with syndrome 0 cannot occur
+   * - ``c_ecc_paired_record``
+     - such a record of a failing paired read
    * - ``c_ecc_both_words``, ``c_ecc_one_word``
      - such a record of a type with two codewords names both as failing, and
        one failing beside a clean one

@@ -57,6 +57,9 @@ module cmb_cover_ecc
   c_ecc_class_undetected :
   cover property (@(posedge clk) disable iff (!rst_n)
       logged && ((class0 == ECC_SILENT && syndrome0 == 0) || (class1 == ECC_SILENT && syndrome1 == 0)));
+  c_ecc_paired_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      logged && record.entry.paired && (class0 != ECC_CLEAN || class1 != ECC_CLEAN));
   c_ecc_both_words :
   cover property (@(posedge clk) disable iff (!rst_n) logged && class0 != ECC_CLEAN && class1 != ECC_CLEAN);
   c_ecc_one_word :

@@ -502,6 +502,66 @@ task automatic test_ecc_classes(input diag_mode_e mode, input int seed);
   end
 endtask
 
+// Paired reads on eb: a write of not D going up reads its neighbour at column + 1, which
+// still holds D, so bits stuck at 1 there fail the paired read alone. The planned words sit
+// at column 1 or above, where every word is some write's neighbour.
+function automatic void ecc_paired_plan(input int seed);
+  bit [255:0]  sets [4];
+  ecc_want_e   wants [4];
+  int          row;
+  int          column;
+  int          addr;
+
+  sets  = '{ecc_bits(5), ecc_bits(0, 15), ecc_bits(0, 1, 2), ecc_bits(0, 1, 2, 16)};
+  wants = '{ECC_WANT_CE, ECC_WANT_DUE, ECC_WANT_MIS, ECC_WANT_UND};
+  ecc_plan.delete();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (!ECC_SMALL_MEMS[m] || type_of(m) != TYPE_EB) continue;
+    addr = (7 * seed + 3 * m) % int'(MEM_TYPES[TYPE_EB].depth);
+    for (int i = 0; i < 4; i++) begin
+      do begin
+        addr = (addr + 5) % int'(MEM_TYPES[TYPE_EB].depth);
+        cmb_model_coord(int'(TYPE_EB), addr, row, column);
+      end while (column == 0);
+      ecc_plan_add(m, addr, sets[i], wants[i], ECC_WANT_CLEAN, '0, ECC_WANT_CLEAN, ECC_WANT_CLEAN);
+    end
+  end
+endfunction
+
+task automatic test_ecc_paired(input int seed);
+  elem_t elem;
+  string what;
+
+  power_up();
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+  elem          = march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_ND));
+  elem.pair     = PAIR_COL_NEXT;
+  elem.pair_src = SRC_D;
+  program_add(elem);
+  program_add(end_elem());
+
+  for (int pass = 0; pass < 2; pass++) begin
+    what = $sformatf("paired reads, ECC_LOG %0d", pass);
+    ecc_model_setup(0, pass == 1);
+    ecc_paired_plan(seed);
+    ecc_plan_inject(what);
+    ecc_run(0, ECC_SMALL_MEMS, DIAG_FULL_LOG, pass == 1, 1'b1, 1'b1, what);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (!ECC_SMALL_MEMS[m] || type_of(m) != TYPE_EB) continue;
+      if (diag_seen[m].size() != 4) fail($sformatf("%s: mem %0d gave %0d records, the plan 4", what, m, diag_seen[m].size()));
+      foreach (diag_seen[m][r]) begin
+        if (!diag_seen[m][r][51]) fail($sformatf("%s: mem %0d record %0d is not a paired read", what, m, r));
+      end
+    end
+    if (pass == 0) begin
+      for (int m = 0; m < NUM_MEMS; m++) ecc_plain_records[m] = diag_seen[m];
+    end else begin
+      ecc_check_pair(ECC_SMALL_MEMS, what);
+    end
+  end
+endtask
+
 // Saturation: both ea memories read every word 1,088 times in hammered reads of D, each
 // read failing in both codewords (two CE on mem 0, two undetected on mem 5), so one counter
 // of each passes 65,535 about 4,000 reads before the end. A second START without faults
@@ -643,5 +703,6 @@ endtask
 `CMB_TEST("ecc_classes_gonogo",  test_ecc_classes(DIAG_GONOGO, test_seed))
 `CMB_TEST("ecc_classes_first",   test_ecc_classes(DIAG_FIRST_FAIL, test_seed))
 `CMB_TEST("ecc_classes_full",    test_ecc_classes(DIAG_FULL_LOG, test_seed))
+`CMB_TEST("ecc_paired",          test_ecc_paired(test_seed))
 `CMB_TEST("ecc_saturation",      test_ecc_saturation(test_seed))
 `CMB_TEST("ecc_mode_register",   test_ecc_mode_register(test_seed))
