@@ -1468,10 +1468,9 @@ against its own. After the run it makes the usual checks of
 Only CE and UNDETECTED are run into saturation, on ea. Each of the other
 counters would take 32,768 more failing reads of ea (about 33,000 cycles),
 and a counter of eb, with one codeword, 65,535 reads. 
-With ``dv/bin/run_tests top_ecc_`` the five four-state tests other than
-``top_ecc_paired`` took 44 CPU seconds in one batch, and four Verilator tests
-61, of which ``top_ecc_saturation_vl`` alone took 52. ``top_ecc_paired`` took
-10 CPU seconds alone. The ``tb_ecc`` Verilator model took
+With ``dv/bin/run_tests top_ecc_`` the six four-state tests took 56 CPU
+seconds in one batch and the five Verilator tests 65, of which
+``top_ecc_saturation_vl`` alone took 56. The ``tb_ecc`` Verilator model took
 about 3.5 CPU minutes to build.
 
 Requests that meet
