@@ -1451,6 +1451,12 @@ against its own. After the run it makes the usual checks of
        CE, DUE, miscorrected and undetected, four records a memory with
        PAIRED set, once with ECC_LOG clear and once set
      -
+   * - ``ecc_log_full``
+     - every word of both ea (CE in codeword 0, DUE in codeword 1) and both
+       eb (miscorrected) fails four reads in a row, in full-log mode with
+       ECC_LOG set: 640 records through a log that fills again and again,
+       each fill taking CONTINUE, every record and counter against the model
+     -
    * - ``ecc_saturation``
      - both ea read every word 1,088 times in hammered reads of D, each read
        failing in both codewords (CE on memory 0, undetected on memory 5), so

@@ -562,6 +562,33 @@ task automatic test_ecc_paired(input int seed);
   end
 endtask
 
+// Every word of ea and eb failing four back-to-back reads in full-log mode with ECC_LOG set:
+// the queues of the coded collars, one stage longer, and the log filling again and again
+task automatic test_ecc_log_full(input int seed);
+  bit [255:0] error;
+
+  power_up();
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_w(SRC_D)));
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 4, op_r(SRC_D), op_r(SRC_D),
+                         op_r(SRC_D), op_r(SRC_D)));
+  program_add(end_elem());
+
+  ecc_model_setup(0, 1'b1);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (!ECC_SMALL_MEMS[m] || !has_ecc(type_of(m))) continue;
+    error = type_of(m) == TYPE_EA ? ecc_bits(3, 13 + seed % 8, 14 + seed % 8) : ecc_bits(0, 1, 2);
+    for (int addr = 0; addr < int'(MEM_TYPES[type_of(m)].depth); addr++) begin
+      for (int b = 0; b < 26; b++) begin
+        if (error[b]) void'(cmb_model_add_fault(m, FAULT_STUCK_AT, addr, b, 0, 0, 1, 0));
+      end
+    end
+    session_fault_kinds[m][FAULT_STUCK_AT] = 1'b1;
+  end
+  ecc_run(0, ECC_SMALL_MEMS, DIAG_FULL_LOG, 1'b1, 1'b1, 1'b0, "every word failing");
+  if (diag_fills < 2) fail($sformatf("the log filled %0d times, the test needs 2 or more", diag_fills));
+endtask
+
 // Saturation: both ea memories read every word 1,088 times in hammered reads of D, each
 // read failing in both codewords (two CE on mem 0, two undetected on mem 5), so one counter
 // of each passes 65,535 about 4,000 reads before the end. A second START without faults
@@ -704,5 +731,6 @@ endtask
 `CMB_TEST("ecc_classes_first",   test_ecc_classes(DIAG_FIRST_FAIL, test_seed))
 `CMB_TEST("ecc_classes_full",    test_ecc_classes(DIAG_FULL_LOG, test_seed))
 `CMB_TEST("ecc_paired",          test_ecc_paired(test_seed))
+`CMB_TEST("ecc_log_full",        test_ecc_log_full(test_seed))
 `CMB_TEST("ecc_saturation",      test_ecc_saturation(test_seed))
 `CMB_TEST("ecc_mode_register",   test_ecc_mode_register(test_seed))
