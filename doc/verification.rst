@@ -1460,9 +1460,11 @@ against its own. After the run it makes the usual checks of
    * - ``ecc_saturation``
      - both ea read every word 1,088 times in hammered reads of D, each read
        failing in both codewords (CE on memory 0, undetected on memory 5), so
-       that CE and UNDETECTED pass 65,535 about 4,000 reads before the end and
-       read 0xFFFF with the other counters at 0. A second START without faults
-       then reads 0 in both words of every memory
+       that CE and UNDETECTED pass 65,535 about 4,000 reads before the end,
+       then a read of not D at every word failing in codeword 0 alone (steps
+       of one at the limit). CE and UNDETECTED read 0xFFFF with the other
+       counters at 0. A second START without faults then reads 0 in both words
+       of every memory
      -
    * - ``ecc_mode_register``
      - MODE.ECC_LOG at reset, written and read back over APB and JTAG, alone

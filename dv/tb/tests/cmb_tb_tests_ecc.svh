@@ -591,8 +591,9 @@ endtask
 
 // Saturation: both ea memories read every word 1,088 times in hammered reads of D, each
 // read failing in both codewords (two CE on mem 0, two undetected on mem 5), so one counter
-// of each passes 65,535 about 4,000 reads before the end. A second START without faults
-// must then read 0 in every counter.
+// of each passes 65,535 about 4,000 reads before the end. A last read of not D at every
+// word then fails in codeword 0 alone, so the saturated counter also takes steps of one.
+// A second START without faults must then read 0 in every counter.
 localparam int ECC_HAMMER = 136;
 
 task automatic test_ecc_saturation(input int seed);
@@ -611,18 +612,25 @@ task automatic test_ecc_saturation(input int seed);
                     op_r(SRC_D, 1'b1), op_r(SRC_D, 1'b1), op_r(SRC_D, 1'b1));
   elem.hammer_count = 8'(ECC_HAMMER);
   program_add(elem);
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 2, op_w(SRC_ND), op_r(SRC_ND)));
   program_add(end_elem());
 
   what = "saturation";
   ecc_model_setup(0, seed % 2 == 1);
   for (int addr = 0; addr < int'(MEM_TYPES[TYPE_EA].depth); addr++) begin
     bit [255:0] ce_both;
+    bit [255:0] ce_one;
     bit [255:0] undetected_both;
+    bit [255:0] undetected_one;
     ce_both         = ecc_bits(3, 16);
+    ce_one          = ecc_bits(5);
     undetected_both = ecc_bits(0, 1, 2, 8, 13, 14, 16, 22);
+    undetected_one  = ecc_bits(4, 5, 6, 12);
     for (int b = 0; b < 26; b++) begin
       if (ce_both[b]) void'(cmb_model_add_fault(0, FAULT_STUCK_AT, addr, b, 0, 0, 1, 0));
+      if (ce_one[b]) void'(cmb_model_add_fault(0, FAULT_STUCK_AT, addr, b, 0, 0, 0, 0));
       if (undetected_both[b]) void'(cmb_model_add_fault(5, FAULT_STUCK_AT, addr, b, 0, 0, 1, 0));
+      if (undetected_one[b]) void'(cmb_model_add_fault(5, FAULT_STUCK_AT, addr, b, 0, 0, 0, 0));
     end
   end
   for (int m = 0; m < NUM_MEMS; m++) if (ECC_EA_MEMS[m]) session_fault_kinds[m][FAULT_STUCK_AT] = 1'b1;
