@@ -1476,6 +1476,14 @@ against its own. After the run it makes the usual checks of
 Only CE and UNDETECTED are run into saturation, on ea. Each of the other
 counters would take 32,768 more failing reads of ea (about 33,000 cycles),
 and a counter of eb, with one codeword, 65,535 reads. 
+As a probe of these tests, each mutant of the collar's ECC stages (M500 to
+M519) and of MODE.ECC_LOG and RESULT_ECC in the register block (M530 to M543)
+was applied to a copy of the tree, and the seven four-state ``top_ecc_``
+tests were run against it. Every one was killed. M515, the step of one at the
+counter limit, had survived while every failing read of ``ecc_saturation``
+added two, which is why that test ends with reads failing in one codeword.
+The mutant table itself still names each mutant's own unit test.
+
 With ``dv/bin/run_tests top_ecc_`` the seven four-state tests took 57 CPU
 seconds in two batches and the six Verilator tests 71, of which
 ``top_ecc_saturation_vl`` alone took 55. The ``tb_ecc`` Verilator model took
