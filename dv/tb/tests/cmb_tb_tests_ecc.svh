@@ -449,7 +449,7 @@ task automatic ecc_check_pair(input logic [NUM_MEMS-1:0] enables, input string w
 endtask
 
 // One run on the model's prediction: START, drain, results, records and counters
-task automatic ecc_run(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
+task automatic ecc_test_run(input int prog_sel, input logic [NUM_MEMS-1:0] enables,
                        input diag_mode_e mode, input bit ecc_log, input bit faulty,
                        input bit by_hand, input string what);
   longint limit;
@@ -490,7 +490,7 @@ task automatic test_ecc_classes(input diag_mode_e mode, input int seed);
     ecc_model_setup(0, pass == 1);
     ecc_plan_build(seed);
     ecc_plan_inject(what);
-    ecc_run(0, ECC_SMALL_MEMS, mode, pass == 1, 1'b1, 1'b1, what);
+    ecc_test_run(0, ECC_SMALL_MEMS, mode, pass == 1, 1'b1, 1'b1, what);
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (ECC_SMALL_MEMS[m] && cmb_model_fail(m) == 0) fail($sformatf("%s: model passes mem %0d", what, m));
     end
@@ -546,7 +546,7 @@ task automatic test_ecc_paired(input int seed);
     ecc_model_setup(0, pass == 1);
     ecc_paired_plan(seed);
     ecc_plan_inject(what);
-    ecc_run(0, ECC_SMALL_MEMS, DIAG_FULL_LOG, pass == 1, 1'b1, 1'b1, what);
+    ecc_test_run(0, ECC_SMALL_MEMS, DIAG_FULL_LOG, pass == 1, 1'b1, 1'b1, what);
     for (int m = 0; m < NUM_MEMS; m++) begin
       if (!ECC_SMALL_MEMS[m] || type_of(m) != TYPE_EB) continue;
       if (diag_seen[m].size() != 4) fail($sformatf("%s: mem %0d gave %0d records, the plan 4", what, m, diag_seen[m].size()));
@@ -585,7 +585,7 @@ task automatic test_ecc_log_full(input int seed);
     end
     session_fault_kinds[m][FAULT_STUCK_AT] = 1'b1;
   end
-  ecc_run(0, ECC_SMALL_MEMS, DIAG_FULL_LOG, 1'b1, 1'b1, 1'b0, "every word failing");
+  ecc_test_run(0, ECC_SMALL_MEMS, DIAG_FULL_LOG, 1'b1, 1'b1, 1'b0, "every word failing");
   if (diag_fills < 2) fail($sformatf("the log filled %0d times, the test needs 2 or more", diag_fills));
 endtask
 
@@ -635,7 +635,7 @@ task automatic test_ecc_saturation(input int seed);
   end
   for (int m = 0; m < NUM_MEMS; m++) if (ECC_EA_MEMS[m]) session_fault_kinds[m][FAULT_STUCK_AT] = 1'b1;
 
-  ecc_run(0, ECC_EA_MEMS, DIAG_GONOGO, seed % 2 == 1, 1'b1, 1'b0, what);
+  ecc_test_run(0, ECC_EA_MEMS, DIAG_GONOGO, seed % 2 == 1, 1'b1, 1'b0, what);
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!ECC_EA_MEMS[m]) continue;
     reads = cmb_model_fail_read_count(m);
@@ -659,7 +659,7 @@ task automatic test_ecc_saturation(input int seed);
   program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
   program_add(end_elem());
   ecc_model_setup(0, 1'b1);
-  ecc_run(0, ECC_EA_MEMS, DIAG_FULL_LOG, 1'b1, 1'b0, 1'b1, what);
+  ecc_test_run(0, ECC_EA_MEMS, DIAG_FULL_LOG, 1'b1, 1'b0, 1'b1, what);
   for (int m = 0; m < NUM_MEMS; m++) begin
     ecc_read_counts(m, status, col_fail, counts);
     if (counts[0] !== 32'h0 || counts[1] !== 32'h0) begin
