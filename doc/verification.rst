@@ -1317,12 +1317,13 @@ write not D going up, and read not D going down. Each set of stuck bits is
 therefore exactly the error vector of the one read it fails, and one word can
 carry two errors, one in its D read and one in its not D read. The model lists
 only the first 16 failing reads of a memory (``cmb_model_get_fail_read``), so
-the plan keeps every memory at 16 or fewer, and a run beyond that fails. The sets are picked from the data columns of H. On the
-(13, 8) code, for example, data bits 0, 1 and 2 have the columns 07, 0b and
-0d, which XOR to 01, the column of check bit 8. Those three bits therefore
-give a miscorrected codeword, and with bit 8 added the syndrome is 0 and the
-error goes undetected. The planned words are these (bits of codeword 1 of ea
-count from 13, and the word addresses move by five times the seed):
+the plan keeps every memory at 16 or fewer, and a run beyond that fails. The
+sets are picked from the data columns of H. On the (13, 8) code, for example,
+data bits 0, 1 and 2 have the columns 07, 0b and 0d, which XOR to 01, the
+column of check bit 8. Those three bits therefore give a miscorrected
+codeword, and with bit 8 added the syndrome is 0 and the error goes
+undetected. The planned words are these (bits of codeword 1 of ea count from
+13, and the word addresses move by five times the seed):
 
 .. list-table:: Planned errors of the class tests
    :header-rows: 1
@@ -1475,7 +1476,8 @@ against its own. After the run it makes the usual checks of
 
 Only CE and UNDETECTED are run into saturation, on ea. Each of the other
 counters would take 32,768 more failing reads of ea (about 33,000 cycles),
-and a counter of eb, with one codeword, 65,535 reads. 
+and a counter of eb, with one codeword, 65,535 reads.
+
 As a probe of these tests, each mutant of the collar's ECC stages (M500 to
 M519) and of MODE.ECC_LOG and RESULT_ECC in the register block (M530 to M543)
 was applied to a copy of the tree, and the seven four-state ``top_ecc_``
