@@ -72,6 +72,7 @@ endfunction
 `include "tests/cmb_tb_tests_tran_word.svh"
 `include "tests/cmb_tb_tests_tran_restore.svh"
 `include "tests/cmb_tb_tests_ecc_run.svh"
+`include "tests/cmb_tb_tests_ecc.svh"
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))
