@@ -2085,17 +2085,17 @@ reached it in any test of the coverage run.
    * - label
      - event
    * - ``c_program_ram_buf``, ``c_program_ram_fifo``, ``c_program_ram_rf``,
-       ``c_program_ram_ta``, ``c_program_ram_tb``, ``c_program_ram_tc``,
+       ``c_program_ram_spad``, ``c_program_ram_ta``, ``c_program_ram_tb``, ``c_program_ram_tc``,
        ``c_program_ram_td``
      - a session that ends without ABORT with the user program selected and
        a memory of that type enabled
    * - ``c_program_mats_buf``, ``c_program_mats_fifo``,
-       ``c_program_mats_rf``, ``c_program_mats_ta``, ``c_program_mats_tb``,
+       ``c_program_mats_rf``, ``c_program_mats_spad``, ``c_program_mats_ta``, ``c_program_mats_tb``,
        ``c_program_mats_tc``, ``c_program_mats_td``
      - a session that ends without ABORT with MATS+ selected and a memory
        of that type enabled
    * - ``c_program_march_buf``, ``c_program_march_fifo``,
-       ``c_program_march_rf``, ``c_program_march_ta``,
+       ``c_program_march_rf``, ``c_program_march_spad``, ``c_program_march_ta``,
        ``c_program_march_tb``, ``c_program_march_tc``,
        ``c_program_march_td``
      - a session that ends without ABORT with March C- selected and a
@@ -2205,7 +2205,7 @@ reached it in any test of the coverage run.
    * - ``c_rom_{mats,march,march_lr,lr_ucfdst,cm_ucfst,cm_rcfst,cm_crcfst,cm_ccfst,lr_crcfdst}_{adjacent,interleaved,subarray}``
      - a session that ends without ABORT with that ROM program selected and
        a memory of that organization enabled
-   * - ``c_fault_{stuck_at,transition,addr_none,addr_multi,addr_alias,state_cpl,idem_cpl,disturb_cpl,read_disturb,retention,cr_state,cr_disturb,c_state}_{buf,fifo,rf,ta,tb,tc,td}``
+   * - ``c_fault_{stuck_at,transition,addr_none,addr_multi,addr_alias,state_cpl,idem_cpl,disturb_cpl,read_disturb,retention,cr_state,cr_disturb,c_state}_{buf,fifo,rf,spad,ta,tb,tc,td}``
      - a session that ends without ABORT with a memory of that type enabled
        that holds a fault of that kind (``cmb_cover_faults``)
    * - ``c_ecc_record_log``, ``c_ecc_record_plain``
