@@ -47,6 +47,7 @@ module cmb_prog_check
 
   // Loop count of a loop-begin element against the levels that the pattern check compares
   typedef struct packed {
+    logic signed [8:0] last;
     logic signed [3:0] reach_2;
     logic signed [3:0] reach_3;
     logic signed [3:0] reach_5;
@@ -203,6 +204,7 @@ module cmb_prog_check
       end
       info.write_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b0);
       info.write_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b1);
+      info.after.last = $signed({1'b0, elem.loop_count}) - 9'sd1;
       info.after.reach_2 = reach(elem.loop_count, 2);
       info.after.reach_3 = reach(elem.loop_count, 3);
       info.after.reach_5 = reach(elem.loop_count, 5);
@@ -360,7 +362,7 @@ module cmb_prog_check
       .write_start(head.write_start),
       .write_open (head.write_open),
       .after_mode (head.loop_mode),
-      .after_count(head.loop_count),
+      .after_last (head.after.last),
       .reach_2    (head.after.reach_2),
       .reach_3    (head.after.reach_3),
       .reach_5    (head.after.reach_5),

@@ -441,6 +441,18 @@ module cmb_sched_launch
 
   assign launching  = (state == LS_LAUNCH) && !hold && ctx_found && (batch_collars != '0);
 
+  // The free budget can only grow before LS_SELECT, by this cycle's release, so the fit of k
+  // memories is settled in LS_FORM from budget_next. The fit is read only in LS_SELECT, straight
+  // after it is loaded, so it takes no reset or clear. That keeps rst_n off its wide enable.
+  always_ff @(posedge clk) begin
+    if (state == LS_FORM) begin
+      for (int k = 0; k <= NC; k++) begin
+        count_fits[k] <= ((sel_paired ? PAIR_MULTIPLE[sel_type][k] : MULTIPLE[sel_type][k]) <=
+                          budget_next);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= LS_WAIT;
@@ -454,7 +466,6 @@ module cmb_sched_launch
       batch_pending <= '0;
       batch_cycles <= '0;
       batch_collars <= '0;
-      count_fits <= '0;
       batch_weight <= '0;
       end_low <= '0;
       end_base <= '0;
@@ -505,15 +516,9 @@ module cmb_sched_launch
           state <= (pick_valid && !hold) ? LS_FORM : LS_WAIT;
         end
 
-        // The free budget can only grow before LS_SELECT, by this cycle's
-        // release, so the fit of k memories is settled here from budget_next.
         LS_FORM: begin
           batch_pending <= pending[sel_group*NC+:NC] & TYPE_MASK[sel_group][sel_type];
-          batch_cycles  <= type_cycles[sel_type];
-          for (int k = 0; k <= NC; k++) begin
-            count_fits[k] <= ((sel_paired ? PAIR_MULTIPLE[sel_type][k] : MULTIPLE[sel_type][k]) <=
-                              budget_next);
-          end
+          batch_cycles <= type_cycles[sel_type];
           state <= LS_SELECT;
         end
 
