@@ -115,9 +115,8 @@ module cmb_prog_pattern
     pattern_t expected;
     pattern_t left;
     exit_t    write_own;
-    exit_t    write_open_loop;
-    exit_t    kept_own;
-    exit_t    kept_open_loop;
+    exit_t    write_loop;
+    exit_t    kept_loop;
     exit_t    leaves;
     logic     read_bad;
     logic     wrap_bad;
@@ -140,15 +139,14 @@ module cmb_prog_pattern
     // An organization that reads in the body without writing keeps its pattern past the loop
     assign wrote_next[o] = in_loop && ((body_wrote[o] && !loop_begin) || (runs && has_write));
 
-    // After the loop. Every source and count is worked out in parallel and picked last, so
-    // the level adder does not wait for the queue head's selects. Only a loop end that its own
-    // element writes takes the written pattern, which is then the open one.
+    // After the loop. Each source and count is worked out in parallel and picked last, so the
+    // level adder does not wait for the queue head's selects. A loop end that writes the
+    // organization leaves its open write pattern. One that does not can only close a loop begun
+    // earlier, because a single-element loop that does not write it leaves its pattern alone.
     assign write_own = exit_of(write_open, after_mode, after_last, own_2, own_3, own_5);
-    assign write_open_loop = exit_of(write_open, loop_mode, loop_last, open_2, open_3, open_5);
-    assign kept_own = exit_of(kept[o], after_mode, after_last, own_2, own_3, own_5);
-    assign kept_open_loop = exit_of(kept[o], loop_mode, loop_last, open_2, open_3, open_5);
-    assign leaves = (runs && has_write) ? (loop_begin ? write_own : write_open_loop) :
-        (loop_begin ? kept_own : kept_open_loop);
+    assign write_loop = exit_of(write_open, loop_mode, loop_last, open_2, open_3, open_5);
+    assign kept_loop = exit_of(kept[o], loop_mode, loop_last, open_2, open_3, open_5);
+    assign leaves = (runs && has_write) ? (loop_begin ? write_own : write_loop) : kept_loop;
 
     assign kept_next[o] = (loop_end && wrote_next[o]) ? leaves.after : left;
     assign end_bad = is_end && (kept[o] != SOLID_D);
