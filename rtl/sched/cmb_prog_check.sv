@@ -198,9 +198,12 @@ module cmb_prog_check
       // Patterns of the first read and the last write
       info.read_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, elem.ops[0].src, 1'b0);
       info.read_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, elem.ops[0].src, 1'b1);
+
+      // Next iteration's read, index + 1 - previous, taken from the index beside the open form
       info.read_next = info.read_open;
       if (info.read_open.relative) begin
-        info.read_next.level = info.read_open.level + 1;
+        info.read_next.level = $signed({1'b0, elem.bg_index}) +
+            $signed({1'b0, !elem.ops[0].src[1]});
       end
       info.write_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b0);
       info.write_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b1);
