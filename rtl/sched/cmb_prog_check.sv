@@ -291,7 +291,9 @@ module cmb_prog_check
   elem_info_t               queue         [DEPTH];
   logic       [INDEX_W-1:0] queue_head;
   logic       [INDEX_W-1:0] queue_tail;
+  elem_info_t               entry;
   elem_info_t               head;
+  logic       [INDEX_W-1:0] head_next;
   order_t                   order;
   logic                     take;
   logic                     pattern_bad;
@@ -300,7 +302,7 @@ module cmb_prog_check
   logic       [        7:0] hammer_repeat;
 
   // Queue of decoded elements
-  assign head = queue[queue_head];
+  assign entry = decode(rsp_elem, transparent);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -324,8 +326,19 @@ module cmb_prog_check
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue[queue_tail] <= decode(rsp_elem, transparent);
+      queue[queue_tail] <= entry;
     end
+  end
+
+  // The head record has a register of its own, loaded with the entry that will be at the head,
+  // so the checks at the head start from a flop. Read through the queue's mux, whose select fans
+  // out to every bit of the record, the kept-pattern update missed the clock in the chip build.
+  // The load ignores a flush or START, which empty the queue, because nothing reads the head of
+  // an empty queue and the first push after them loads it again.
+  assign head_next = pop ? queue_head + INDEX_W'(1) : queue_head;
+
+  always_ff @(posedge clk) begin
+    head <= (push && (queue_tail == head_next)) ? entry : queue[head_next];
   end
 
   // Check at the queue head. The pattern verdict does not fit in the cycle with the queue read and
