@@ -140,8 +140,33 @@ pattern as it was (a flag per organization, ``body_wrote``, tells them apart):
 
 The compares against L + C are done as L against a threshold (2, 3 or 5
 minus C, at least -1) that the decode works out from the loop-begin element's
-count, so the verdict needs no adder. The adder for L + C - 1 feeds only the
-kept pattern. END is refused unless all three organizations hold solid D.
+count, so the verdict needs no adder. The decode also works out C - 1, so the
+adder for L + C - 1 has two operands, and it feeds only the kept pattern. END
+is refused unless all three organizations hold solid D.
+
+The pattern after the loop is worked out for three cases side by side, and the
+case is picked at the end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - pattern L
+     - count C and mode
+   * - loop end writes the organization, single-element loop
+     - the element's open write pattern
+     - the element's own
+   * - loop end writes the organization, loop begun earlier
+     - the element's open write pattern
+     - the open loop's registers
+   * - loop end does not write the organization
+     - the kept pattern
+     - the open loop's registers
+
+A single-element loop that does not write an organization has not written it
+in the body either, so that organization keeps its pattern and no fourth case
+is needed. This keeps the head's selects out of the way of the adder and the
+compares behind it.
 
 Take select 14 on its loop element ⇕(rP, w¬D, r¬D, wD, rD), set 4, loop index
 1, class 1, count mode 1 and count 1. After element 6 every organization
@@ -154,18 +179,28 @@ types take no part and stay at solid D, and END passes. With ⇕(rD, w¬D, r¬D)
 as the body, the kept pattern would be the inverse of level 1 relative
 against a next read of level 2 relative, and the loop end would refuse it.
 
-The state is 127 flops: per organization the kept pattern, the
-next-iteration read and a flag for having taken part in the current body,
-and the loop count, count mode and thresholds of the open loop. START clears
-only the kept patterns, since the rest is read inside a loop after its begin
-element has loaded it. The queue holds about 100 more bits per entry.
+The state is 131 flops: per organization the kept pattern, the
+next-iteration read and flags for having taken part in and written in the
+current body, and the loop count less one, count mode and thresholds of the
+open loop. START clears only the kept patterns, since the rest is read inside
+a loop after its begin element has loaded it. The queue holds about 110 more
+bits per entry.
 
-The pattern verdict does not fit in the cycle of the queue read. The head
-record leaves the 4:1 queue mux, picks its form and goes through the 17-bit
-equalities and the small compares, and with the enables of the state behind
-them this path missed the 2,353 ps clock by 25.5 ps in synthesis of
-``cmb_scheduler`` alone (``make synth-unit SYN_LIST=rtl/chip.f
-UNIT=cmb_scheduler``). We therefore register the verdict, but we do not make
+The record at the queue head is held in a register of its own
+(``head``). Each cycle it is loaded with the entry that will be at the head
+next, taken from the queue or, when the push lands there, straight from the
+decode. So the checks at the head start from a flop and not from the queue's
+read mux, whose select fans out to every bit of the record. A flush or START
+empties the queue, and the load then ignores them, because nothing reads the
+head of an empty queue and the first push after them loads it again.
+
+The pattern verdict does not fit in the same cycle as the rules on the
+element's place. When the head was still read through the queue's mux, the
+record went on to pick its form and through the 17-bit equalities and the
+small compares, and with the enables of the state behind them this path
+missed the 2,353 ps clock by 25.5 ps in synthesis of ``cmb_scheduler`` alone
+(``make synth-unit SYN_LIST=rtl/chip.f UNIT=cmb_scheduler``). We therefore
+register the verdict, but we do not make
 the head wait for it. An element is taken as soon as the other rules pass,
 it moves the carried state, and its pattern verdict (``pattern_err``) comes
 out in the next cycle, while the element sits in stage A of the pass. On a
@@ -181,6 +216,16 @@ the drain and the report already see it. The pass reads one element per
 cycle in both modes, and with TRANSPARENT clear the verdict is ignored.
 Every sum that needs an adder is decoded on arrival or feeds only a
 register.
+
+The kept-pattern update is the check's longest path, because it carries the
+level adder and its compares into the kept patterns. Three measures keep it
+short: the head register, the three after-loop cases side by side, and C - 1
+decoded on arrival. The decode also forms the next-iteration read level
+straight from the element's index (index + 1, less one for a P or ¬P source) beside
+the open pattern, and not as one plus the open level. The plan's worst setup
+slack is 254.3 ps in the chip build (``make synth BUILD=chip``, at a type's
+cost accumulator) and 221.5 ps in synthesis of the scheduler alone (``make
+synth-unit SYN_LIST=rtl/chip.f UNIT=cmb_scheduler``, at the head register).
 
 Each element that passes adds its cost to one accumulator per type present
 in the build:
@@ -398,6 +443,11 @@ The launcher takes six cycles per launch, one per state:
      - looks up the batch weight from its type and size
    * - ``LS_LAUNCH``
      - launches, takes the weight off the free budget and records the end
+
+The fit flags of ``LS_FORM`` (``count_fits``) take no reset and no clear,
+because ``LS_SELECT`` reads them only in the cycle after ``LS_FORM`` has
+loaded them. With a reset, ``rst_n`` reached their wide load enable and was
+the worst path of the scheduler synthesized alone.
 
 The earliest end of the running batches is a minimum over every context in
 four stages: per pair of contexts, per group, per block of four groups, and
