@@ -217,12 +217,12 @@ cycle in both modes, and with TRANSPARENT clear the verdict is ignored.
 Every sum that needs an adder is decoded on arrival or feeds only a
 register.
 
-The kept-pattern update is the check's longest path, because it carries the
-level adder and its compares into the kept patterns. Three measures keep it
-short: the head register, the three after-loop cases side by side, and C - 1
-decoded on arrival. The decode also forms the next-iteration read level
-straight from the element's index (index + 1, less one for a P or ¬P source) beside
-the open pattern, and not as one plus the open level. The plan's worst setup
+The kept-pattern update carries the level adder and its compares into the
+kept patterns, so it is kept short in three ways: the head register, the three
+after-loop cases side by side, and C - 1 decoded on arrival. The decode also
+forms the next-iteration read level straight from the element's index
+(index + 1, less one for a P or ¬P source) beside the open pattern, and not
+as one plus the open level. The plan's worst setup
 slack is 254.3 ps in the chip build (``make synth BUILD=chip``, at a type's
 cost accumulator) and 221.5 ps in synthesis of the scheduler alone (``make
 synth-unit SYN_LIST=rtl/chip.f UNIT=cmb_scheduler``, at the head register).
