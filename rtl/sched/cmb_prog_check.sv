@@ -203,7 +203,7 @@ module cmb_prog_check
       info.read_next = info.read_open;
       if (info.read_open.relative) begin
         info.read_next.level = $signed({1'b0, elem.bg_index}) +
-            $signed({1'b0, !elem.ops[0].src[1]});
+            $signed((BG_INDEX_W + 1)'(!elem.ops[0].src[1]));
       end
       info.write_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b0);
       info.write_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b1);
