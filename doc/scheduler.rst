@@ -804,14 +804,12 @@ testbench's own reference of the rules (``ref_refused`` in
 ``tb_sched_transparent.svh``), and for the listed programs the reference must
 also agree with the verdict written beside the case.
 
-Two cases of the after-loop pattern are not reached by these programs, and the
-planted faults M563 and M567 survive every pattern test. No program has a
-loop of more than one element under a fixed count whose body leaves a relative
-pattern that is still in range after the loop, so the open loop's count is
-never seen in the result. No program has a loop end that takes part in an
-organization without writing it, or writes without that organization taking
-part, after the body wrote it, so the pick between the written and the kept
-pattern is not tested at the loop end.
+Two cases of the after-loop pattern are not made visible by these programs.
+The planted faults M563 (the open loop's count taken as 1) and M567 (the
+written pattern picked at a loop end whose element takes part in an
+organization or writes, but not both) survive ``sched_tran_pattern``,
+``sched_mix_pattern`` and ``sched_tran_pattern_vl``. So no program's verdict
+depends on the count of a loop of more than one element, or on that pick.
 
 The testbench also checks that the scheduler keeps going. After every event
 that can change what the launcher sees (a launch, a ``ctx_done`` with its
