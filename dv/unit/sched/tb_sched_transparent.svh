@@ -363,12 +363,12 @@
     return e;
   endfunction
 
-  // Programs of the pattern test. Every case starts from the predictions. Cases 0 to 8 and 36
-  // to 38 are accepted by the specification, the others refused.
-  localparam int unsigned PATTERN_CASES = 40;
+  // Programs of the pattern test. Every case starts from the predictions. Cases 0 to 8, 36 to 38
+  // and 40 are accepted by the specification, the others refused.
+  localparam int unsigned PATTERN_CASES = 41;
 
   function automatic bit pattern_accepted(int unsigned k);
-    return k < 9 || (k >= 36 && k <= 38);
+    return k < 9 || (k >= 36 && k <= 38) || k == 40;
   endfunction
 
   function automatic int unsigned pick_accepted();
@@ -469,12 +469,13 @@
   // Refused cases from 12 on: 12 to 23 and 35 start from select 12, 24 to 34 from the
   // predictions alone
   task automatic pattern_case_refused(int unsigned k, output string label);
-    op_t w0, w1, r0, r1, rp, wp;
+    op_t w0, w1, r0, r1, rp, rnp, wp;
     w0 = mk_op(1, SRC_D);
     w1 = mk_op(1, SRC_ND);
     r0 = mk_op(0, SRC_D);
     r1 = mk_op(0, SRC_ND);
     rp = mk_op(0, SRC_P);
+    rnp = mk_op(0, SRC_NP);
     wp = mk_op(1, SRC_P);
     case (k)
       12: begin
@@ -622,6 +623,19 @@
                               1, 1, LOOP_LOG2B, 1);
         ram_prog[3] = word_elem(ORDER_UP, 2, r1, w0, '0, '0, '0, BG_SOLID, BGM_FIXED, 0);
         ram_prog[4] = mk_end();
+      end
+
+      // The loop end reads without writing, so the level after the loop comes from the kept
+      // pattern and the count of the loop's first element
+      40: begin
+        label = "two-element set 6 loop of count 3, read-only loop end";
+        ram_prog[2] = word_elem(ORDER_UP, 2, r0, w1, '0, '0, '0, BG_SOLID, BGM_FIXED, 0, INTRA_RESTRICTED);
+        ram_prog[3] = looping(word_elem(ORDER_EITHER, 2, rnp, w1, '0, '0, '0, BG_CRCFST, BGM_LOOP, 1,
+                                        INTRA_RESTRICTED), 1, 0, LOOP_FIXED, 3);
+        ram_prog[4] = looping(word_elem(ORDER_EITHER, 1, r1, '0, '0, '0, '0, BG_CRCFST, BGM_LOOP, 1,
+                                        INTRA_RESTRICTED), 0, 1, LOOP_FIXED, 0);
+        ram_prog[5] = word_elem(ORDER_UP, 2, rnp, w0, '0, '0, '0, BG_CRCFST, BGM_FIXED, 4, INTRA_RESTRICTED);
+        ram_prog[6] = mk_end();
       end
       default: ;
     endcase
