@@ -795,21 +795,15 @@ check the cycles and the refusals alone. In every test the testbench's groups
 report random grant-event counts, and it checks the registered sum and the
 mode bits on every launch port.
 
-The ``sched_*_pattern`` tests run 38 programs, 11 that the specification
-accepts (among them select 14, a fixed-index pair on set 4 and loops of count
-mode 0 over sets 4, 5 and 6) and one or more for each refusal of "Transparent
+The ``sched_*_pattern`` tests run 41 programs, 13 that the specification
+accepts (among them select 14, a fixed-index pair on set 4, loops of count
+mode 0 over sets 4, 5 and 6, and a two-element loop of count 3 on set 6 whose
+loop end only reads) and one or more for each refusal of "Transparent
 programs", then random one-field changes to the accepted ones. Each program
 runs with TRANSPARENT set and clear. The expected verdict comes from the
 testbench's own reference of the rules (``ref_refused`` in
 ``tb_sched_transparent.svh``), and for the listed programs the reference must
 also agree with the verdict written beside the case.
-
-Two cases of the after-loop pattern are not made visible by these programs.
-The planted faults M563 (the open loop's count taken as 1) and M567 (the
-written pattern picked at a loop end whose element takes part in an
-organization or writes, but not both) survive ``sched_tran_pattern``,
-``sched_mix_pattern`` and ``sched_tran_pattern_vl``. So no program's verdict
-depends on the count of a loop of more than one element, or on that pick.
 
 The testbench also checks that the scheduler keeps going. After every event
 that can change what the launcher sees (a launch, a ``ctx_done`` with its
