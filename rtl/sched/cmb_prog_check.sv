@@ -47,6 +47,7 @@ module cmb_prog_check
 
   // Loop count of a loop-begin element against the levels that the pattern check compares
   typedef struct packed {
+    logic signed [8:0] last;
     logic signed [3:0] reach_2;
     logic signed [3:0] reach_3;
     logic signed [3:0] reach_5;
@@ -197,12 +198,16 @@ module cmb_prog_check
       // Patterns of the first read and the last write
       info.read_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, elem.ops[0].src, 1'b0);
       info.read_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, elem.ops[0].src, 1'b1);
+
+      // Next iteration's read, index + 1 - previous, taken from the index beside the open form
       info.read_next = info.read_open;
       if (info.read_open.relative) begin
-        info.read_next.level = info.read_open.level + 1;
+        info.read_next.level = $signed({1'b0, elem.bg_index}) +
+            $signed((BG_INDEX_W + 1)'(!elem.ops[0].src[1]));
       end
       info.write_start = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b0);
       info.write_open = pattern_of(elem.bg_set, elem.bg_mode, elem.bg_index, write_src, 1'b1);
+      info.after.last = $signed({1'b0, elem.loop_count}) - 9'sd1;
       info.after.reach_2 = reach(elem.loop_count, 2);
       info.after.reach_3 = reach(elem.loop_count, 3);
       info.after.reach_5 = reach(elem.loop_count, 5);
@@ -286,7 +291,9 @@ module cmb_prog_check
   elem_info_t               queue         [DEPTH];
   logic       [INDEX_W-1:0] queue_head;
   logic       [INDEX_W-1:0] queue_tail;
+  elem_info_t               entry;
   elem_info_t               head;
+  logic       [INDEX_W-1:0] head_next;
   order_t                   order;
   logic                     take;
   logic                     pattern_bad;
@@ -295,7 +302,7 @@ module cmb_prog_check
   logic       [        7:0] hammer_repeat;
 
   // Queue of decoded elements
-  assign head = queue[queue_head];
+  assign entry = decode(rsp_elem, transparent);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -319,8 +326,19 @@ module cmb_prog_check
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue[queue_tail] <= decode(rsp_elem, transparent);
+      queue[queue_tail] <= entry;
     end
+  end
+
+  // The head record has a register of its own, loaded with the entry that will be at the head,
+  // so the checks at the head start from a flop. Read through the queue's mux, whose select fans
+  // out to every bit of the record, the kept-pattern update missed the clock in the chip build.
+  // The load ignores a flush or START, which empty the queue, because nothing reads the head of
+  // an empty queue and the first push after them loads it again.
+  assign head_next = pop ? queue_head + INDEX_W'(1) : queue_head;
+
+  always_ff @(posedge clk) begin
+    head <= (push && (queue_tail == head_next)) ? entry : queue[head_next];
   end
 
   // Check at the queue head. The pattern verdict does not fit in the cycle with the queue read and
@@ -360,7 +378,7 @@ module cmb_prog_check
       .write_start(head.write_start),
       .write_open (head.write_open),
       .after_mode (head.loop_mode),
-      .after_count(head.loop_count),
+      .after_last (head.after.last),
       .reach_2    (head.after.reach_2),
       .reach_3    (head.after.reach_3),
       .reach_5    (head.after.reach_5),
