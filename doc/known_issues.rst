@@ -69,6 +69,13 @@ Scheduling
        intra-word classes meet it on th (8 idle cycles after 6 skipped
        read-only passes, 40 after 12). The model leaves these cycles out, so
        ``tran_word_random`` checks gaps as minimums
+   * - The program check's head register, its three-case after-loop pattern
+       and the early pop at START are shown equal to the earlier check by
+       the tests and the bounded plan proof only
+     - an equivalence run between the two checks (10 steps) gave no answer
+       in 900 s. A refused element still updates the carried order and
+       pattern state in the cycle before its verdict; the pass stops in the
+       next cycle, and neither the bench nor ``plan_bmc`` shows an effect
 
 Proofs
 ------
@@ -375,6 +382,36 @@ Transparent in-field test
        ``cmb_collar_front.sv``
      - both rows moved there when the collars' shared front end was split
        out; rows are not removed from the table
+
+ECC-aware testing
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - Only the CE and UNDETECTED counters are driven to saturation at the
+       top level (``top_ecc_saturation``, on ea)
+     - each further counter takes about 33,000 to 65,000 failing reads more;
+       every counter's saturation, with steps of one and two, is checked in
+       the collar's ECC bench (``collar_ecc``)
+   * - The testbench's own syndrome checks by H cover a memory only where it
+       fails 16 reads or fewer
+     - the model lists the first 16 failing reads of a memory; the full-log
+       and saturation runs are checked against the model's records and
+       counters only
+   * - Mutant rows M502 and M508 (the collar's busy over the ECC stage) are
+       not killed by the top-level ECC tests
+     - their own test is the collar's ECC bench, which checks busy in every
+       cycle; at the top a one-cycle shorter busy hides behind the pass end
+   * - The ECC cover points read ECC_LOG at the group
+     - a MODE write after DONE while records are still queued would count
+       those records under the new value; no test does this
+   * - A type with a code pushes its fail queue one cycle later, so after a
+       transparent ABORT one more failing read can go without a record
+     - the specification lets a failing read issued up to 16 cycles before
+       the ABORT make a record or none
 
 Fuse, chip build and sign-off
 -----------------------------
