@@ -136,8 +136,8 @@ in every case:
    * - 1
      - 11 (rf, ta, td, la, lc, ld)
      - 12 (tf)
-     - 12 (lb)
-     - 13 (fifo, ea)
+     -
+     - 13 (fifo, ea, lb)
    * - 2
      - 12 (tc, te)
      - 13 (buf, tg)
