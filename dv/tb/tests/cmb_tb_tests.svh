@@ -71,8 +71,8 @@ endfunction
 `include "tests/cmb_tb_tests_tran_grant.svh"
 `include "tests/cmb_tb_tests_tran_word.svh"
 `include "tests/cmb_tb_tests_tran_restore.svh"
-`include "tests/cmb_tb_tests_ecc_run.svh"
 `include "tests/cmb_tb_tests_ecc.svh"
+`include "tests/cmb_tb_tests_ecc_run.svh"
 
 `CMB_TEST("registers",             test_registers())
 `CMB_TEST("mats",                  test_march(1, test_seed))

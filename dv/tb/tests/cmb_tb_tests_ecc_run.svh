@@ -13,43 +13,11 @@ function automatic logic [31:0] ecc_run_log(input bit ecc_log);
   return 32'(ecc_log) << ECC_RUN_LOG_BIT;
 endfunction
 
-// Columns of H per type
-logic [ECC_MAX_R-1:0] ecc_run_h [NUM_TYPES][72];
-bit                   ecc_run_h_ready [NUM_TYPES];
-
-function automatic void ecc_run_h_fill(input int unsigned type_id);
-  if (ecc_run_h_ready[type_id]) return;
-  for (int j = 0; j < int'(MEM_TYPES[type_id].ecc_n); j++) begin
-    ecc_run_h[type_id][j] = ecc_column(ecc_r(type_id), MEM_TYPES[type_id].ecc_k, j);
-  end
-  ecc_run_h_ready[type_id] = 1'b1;
-endfunction
-
 // Class and syndrome of codeword w
 function automatic logic [9:0] ecc_run_codeword(input int unsigned type_id, input int word,
                                                 input bit [DATA_W-1:0] error);
-  int                   n;
-  int                   weight;
-  bit                   column;
-  logic [ECC_MAX_R-1:0] syndrome;
-  logic [1:0]           code;
-  ecc_run_h_fill(type_id);
-  n        = int'(MEM_TYPES[type_id].ecc_n);
-  syndrome = '0;
-  weight   = 0;
-  for (int j = 0; j < n; j++) begin
-    if (error[word*n+j]) begin
-      syndrome ^= ecc_run_h[type_id][j];
-      weight++;
-    end
-  end
-  column = 1'b0;
-  for (int j = 0; j < n; j++) column |= ecc_run_h[type_id][j] == syndrome;
-  if (weight == 0) code = 2'd0;
-  else if (weight == 1) code = 2'd1;
-  else if (weight >= 3 && (syndrome == '0 || column)) code = 2'd3;
-  else code = 2'd2;
-  return {code, 8'(syndrome)};
+  return {2'(ecc_checks::class_of(type_id, word, error)),
+          8'(ecc_checks::syndrome_of(type_id, word, error))};
 endfunction
 
 // Counter of codeword w, -1 if clean
@@ -69,30 +37,9 @@ endfunction
 function automatic logic [19:0] ecc_run_field(input int mem, input bit [DATA_W-1:0] error,
                                               input bit ecc_log);
   int unsigned type_id;
-  logic [19:0] field;
-  int          low;
-  int          high;
-  int          count;
   type_id = type_of(mem);
-  field   = '0;
-  if (ecc_log && has_ecc(type_id)) begin
-    for (int w = 0; w < int'(MEM_TYPES[type_id].ecc_words); w++) begin
-      field[10*w+:10] = ecc_run_codeword(type_id, w, error);
-    end
-    return field;
-  end
-  low   = -1;
-  high  = 0;
-  count = 0;
-  for (int b = 0; b < DATA_W; b++) begin
-    if (error[b]) begin
-      if (low < 0) low = b;
-      high = b;
-      count++;
-    end
-  end
-  if (count > 15) count = 15;
-  return {4'(count), 8'(high), 8'(low)};
+  if (ecc_log && has_ecc(type_id)) return ecc_checks::field_of(type_id, error);
+  return ecc_checks::compressed_of(error);
 endfunction
 
 // Fault plan: stuck bits per word

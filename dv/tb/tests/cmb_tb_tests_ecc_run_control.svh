@@ -194,7 +194,6 @@ function automatic void ecc_run_count_fields(input logic [NUM_MEMS-1:0] enables,
     int unsigned type_id;
     type_id = type_of(m);
     if (!enables[m] || !has_ecc(type_id)) continue;
-    ecc_run_h_fill(type_id);
     for (int r = 0; r < diag_seen[m].size(); r++) begin
       bit [95:0] record;
       record = diag_seen[m][r];
@@ -204,8 +203,7 @@ function automatic void ecc_run_count_fields(input logic [NUM_MEMS-1:0] enables,
         bit         column;
         syndrome = record[64+10*w+:8];
         code     = record[72+10*w+:2];
-        column   = 1'b0;
-        for (int j = 0; j < int'(MEM_TYPES[type_id].ecc_n); j++) column |= ecc_run_h[type_id][j] == syndrome;
+        column   = ecc_checks::is_column(type_id, int'(syndrome));
         if ((code == 2'd0 && syndrome != '0) || (code == 2'd1 && !column) ||
             (code == 2'd2 && (syndrome == '0 || column)) ||
             (code == 2'd3 && syndrome != '0 && !column) || (syndrome >> ecc_r(type_id)) != '0) begin
