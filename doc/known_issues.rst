@@ -337,11 +337,11 @@ Transparent in-field test
        itself and the first element on such a set can never read the solid
        pattern that the elements before it left; the check refuses every
        such program at that element
-   * - CI time on eight cores is known only from the shared machine:
-       ``.ci/run`` took 34.4 minutes there (121 CPU minutes) at load
-       averages between 13 and 88, against the aim of 30 minutes
-     - no idle eight-core machine was available; on two cores the same
-       tree took 53.4 minutes (doc/verification.rst)
+   * - CI time on two cores is known only for an earlier tree (53.4
+       minutes, branch ``ci`` at ``3cfcc02``); this tree adds the tb_ecc
+       build, 23 top-level ECC tests and 43 mutant rows
+     - the two-core run was not repeated; on eight cores this tree took
+       21.2 minutes (README), and its tests 6,331 CPU seconds
    * - The reference model does not model a transparent ABORT and its
        restore pass, the request and grant handshake or the period timer
      - the tests check these against the specification's rules directly:
