@@ -339,7 +339,8 @@ Transparent in-field test
        such program at that element
    * - CI time on two cores is known only for an earlier tree (53.4
        minutes, branch ``ci`` at ``3cfcc02``); this tree adds the tb_ecc
-       build, 23 top-level ECC tests and 43 mutant rows
+       build and its 23 top-level tests, and runs 240 mutant rows against
+       147 then
      - the two-core run was not repeated; on eight cores this tree took
        21.2 minutes (README), and its tests 6,331 CPU seconds
    * - The reference model does not model a transparent ABORT and its
