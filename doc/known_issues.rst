@@ -437,6 +437,17 @@ Fuse, chip build and sign-off
      - synthesis counts wide nets as buffered in the part's own run but not
        in the joined netlist, so ``make synth-join`` judges border paths
        only and paths inside a part are judged by that part's own run
+   * - ``make synth-join BUILD=chip`` fails on this tree: -197.5 ps (TNS
+       -23,276.1 ps) inside the top part, from the plan's type-accumulation
+       flops through the pop decision and the program check's queue-read
+       select (fan-outs of 99 and 113) into its head register
+     - the top part's own run meets by 55.7 ps (``make synth-split``) and
+       the whole chip in one run by 87.9 ps with every scheduler endpoint at
+       194.0 ps or more (``make synth``), so this is the joined netlist's
+       unbuffered wide nets as above, but the top part's margin is under
+       50 ps; taking the pop out of the head's select (two head entries
+       read ahead, the pop choosing between them) is the planned fix, not
+       made yet
    * - A group without repairable collars passes ``chain.si`` to
        ``chain.so`` with no flop; no shipped table has one
      - a flop there would delay ``so`` by a cycle, which the fuse walk's
