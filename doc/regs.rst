@@ -141,7 +141,7 @@ IMAGE_ERR on the fuse controller's pulses, and NOT_READY and CMD_ERR on
 refused commands. IRQ_STATUS.ERROR sets on every such event,
 even when the ERROR bit was already set, so a new error after the host cleared
 only IRQ_STATUS still raises the interrupt. IRQ_STATUS.DONE sets on
-``ctrl.done_pulse``, and IRQ_STATUS.LOG_FULL never sets in this release.
+``ctrl.done_pulse``, and IRQ_STATUS.LOG_FULL each time STATUS.LOG_FULL sets.
 
 Both registers are write-one-to-clear. When an event and a clear of the same
 bit fall in the same cycle, the event wins, so no event is lost. ``irq`` is a
@@ -360,7 +360,11 @@ PROG_SEL picks the program that every port reads:
    * - 11, inter-port test (length 19)
      - ROM element
      - END
-   * - 12 to 15
+   * - 12 to 14, transparent March C-, transparent March LR and transparent
+       March C- with uCFst (lengths 8, 8 and 9)
+     - ROM element
+     - END
+   * - 15
      - reserved kind (3), all other fields 0
      - reserved kind (3)
 
