@@ -1998,7 +1998,7 @@ The built-in ROM program (select 10) reads every word twice, ascending and
 then descending in fast-column order, so its signature is fixed by the ROM's
 content and type. Each ROM instance of a build has its golden signature under
 that program in the build's instance table (``rom_golden`` in
-``cmb_cfg_pkg``). When a ROM's pass ends, after its last read has been
+``cmb_cfg_pkg``). When a ROM's launch ends, after its last read has been
 compressed, its verdict is taken only if PROG_SEL was 10 at START and the
 launch was not aborted:
 
@@ -2011,7 +2011,7 @@ gives no verdict and no record, and the host compares RESULT_COLFAIL with its
 own figure. A pass that holds for PAUSE, for a full log or for a queue
 threshold compresses exactly the same words as one that does not.
 
-An ABORT accepted while a ROM's pass has not ended drops the verdict: FAIL
+An ABORT accepted while a ROM's launch has not ended drops the verdict: FAIL
 stays 0 and no record is made, and S keeps the words compressed up to the
 stop. For a pass whose last read was issued within 30 cycles of the cycle in
 which the ABORT is accepted, either outcome may be seen: no verdict, or the
@@ -2210,7 +2210,7 @@ launch and its memory number. Its address and syndrome fields carry the low
 ROM is narrower than 32 bits): word 0 bits 30:18 hold D[12:0], and word 2
 bits 18:0 hold D[31:13] (lowest failing bit D[20:13], highest failing bit
 D[28:21], count D[31:29], and word 2 bit 19 is 0). A ROM's record is made
-when its pass ends, so it follows every record of its session's SRAM reads
+when its launch ends, so it follows every record of its session's SRAM reads
 only in time, and its order against other memories' records is free as
 usual.
 
