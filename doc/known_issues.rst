@@ -12,6 +12,18 @@ Scheduling
 
    * - item
      - reason
+   * - Scheduling target missed at every budget where the weights cannot
+       fill it, which the event-model sweep finds at 233 of its 3,307
+       budgets (chip 65 of 985 under March C- and again under MATS+, rand_a
+       35 of 601, rand_b 12 of 327, rand_c 30 of 246, rand_d 22 of 147 under
+       MATS+, tb_one 0 of 4 and tb_mix 4 of 12)
+     - the proved lower bound is itself above 1.15 of the bound there
+       (``below_best`` in ``dv/unit/sched/rule_model.py TABLE --sweep``).
+       On the chip table at budget 378, for example, all 32 caches (weight 6,
+       8,192 cycles under a one-op program) must run through the middle of
+       any schedule shorter than 12,288 cycles. That leaves room for 23 of
+       the 48 spads at a time, so no schedule takes less than 12,288 cycles
+       against a bound of 9,536 (1.289), and March C- scales both by ten
    * - ``sched_chip_marchc_b8``: scheduling target missed on the chip table
        at budget 8 (1.164 of the bound against 1.15)
      - the weights cannot fill this budget; the best schedule possible takes
