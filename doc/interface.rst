@@ -1039,14 +1039,20 @@ value is refused and sets ERROR.CMD_ERR.
        complete, memories return to functional mode, no further batch
        launches (pending re-tests included), then BUSY clears and ABORTED and
        DONE set (IRQ_STATUS.DONE rises). Repair passes cut short are dropped,
-       see "Repair passes". While idle: no effect.
+       see "Repair passes". A batch can still launch in the cycle in which
+       the command is accepted, so ``mem_test`` can rise up to 5 cycles after
+       that cycle. It counts as launched and issues no op. While idle: no
+       effect.
    * - 2
      - PAUSE
      - While busy: every context holds at its next op boundary; a context in a
        retention delay keeps counting and holds at the first op after the
-       delay; no batch launches. PAUSED sets once every running context is
-       held with nothing in flight and no repair analysis is still finishing.
-       While idle or paused: no effect.
+       delay; no batch launches. A batch can still launch in the cycle in
+       which the command is accepted, so ``mem_test`` can rise up to 5 cycles
+       after that cycle. It counts as launched and holds before its first op.
+       PAUSED sets once every running context is held with nothing in flight
+       and no repair analysis is still finishing. While idle or paused: no
+       effect.
    * - 3
      - RESUME
      - While paused or pausing: issue and launches go on from where they
@@ -1086,9 +1092,10 @@ STATUS.PASS is set with DONE when no memory failed, the test was not
 aborted and no memory reported GRANT_TIMEOUT or GRANT_LOST. STATUS.FAIL is set as soon as any memory fails. In repair mode a
 memory that REPAIRED marks does not count as failed for STATUS.PASS,
 STATUS.FAIL and GROUP_FAIL, as "Repair passes" explains. STATUS.ERROR is the OR
-of the ERROR register. The test cycle count runs from the cycle after START is
-accepted to the cycle in which DONE sets, and holds its value until the next
-START.
+of the ERROR register. The test cycle count is the number of cycles from the
+second cycle after the one in which START is accepted to the cycle before DONE
+sets (D - 2 when DONE sets D cycles after START's cycle), and it holds its
+value until the next START.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
@@ -2120,9 +2127,10 @@ ABORT
    earlier passes stay in the repair register. Memories waiting on the
    pending list for a re-test are not launched, keep the flags of their last
    pass (neither REPAIRED nor UNREPAIRABLE), and keep their soft repair. For
-   a pass whose last op was issued within a few cycles of the ABORT, either
-   outcome may be seen: dropped, or analysed and soft-repaired with the
-   re-test not run.
+   a pass whose end (its last op, or the end of a retention delay that ends
+   the program) lies within 8 cycles of the cycle in which the ABORT is
+   accepted, either outcome may be seen: dropped, or analysed and
+   soft-repaired with the re-test not run.
 PAUSE
    Running passes hold at their next op boundary, and the RA keeps its state,
    so a pass after RESUME is analysed as if it had not stopped. A pass that
@@ -3006,7 +3014,12 @@ In INFIELD mode, at each launch of a memory:
    of the launch (0 counts as 1) times out. Its request falls in the next
    cycle, it takes part in nothing for the rest of the launch, and its
    results show GRANT_TIMEOUT set and TESTED clear. A batch in which every
-   memory timed out ends without issuing an op.
+   memory timed out ends without issuing an op. The deadline counts from the
+   launch, the cycle in which the collar first samples the grant. With the
+   grant low there, the request rises in the next cycle and, without a
+   grant, falls after GRANT_TIMEOUT - 2 cycles. A grant sampled high at one
+   of the first GRANT_TIMEOUT - 3 rising edges after the request rose is
+   taken. With GRANT_TIMEOUT 2 or less the request never rises.
 #. A grant sampled low while the request is high and the macro is taken is
    the functional side's protocol error. The memory reports GRANT_LOST and
    keeps the macro until its pass ends.
