@@ -2045,7 +2045,7 @@ threshold compresses exactly the same words as one that does not.
 
 An ABORT accepted while a ROM's launch has not ended drops the verdict: FAIL
 stays 0 and no record is made, and S keeps the words compressed up to the
-stop. For a pass whose last read was issued within 30 cycles of the cycle in
+stop. For a launch whose last read was issued within 30 cycles of the cycle in
 which the ABORT is accepted, either outcome may be seen: no verdict, or the
 full verdict. A system reset
 clears S and the verdict, and no record of the stopped pass is ever logged.
