@@ -29,9 +29,9 @@ lint_off -rule UNUSEDPARAM -file "*dv/tests/cases/sched_tables/*/cmb_cfg_pkg.sv"
 // an address.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/cmb_ram.sv"
 
-// The layout types have no spares and the platform macros no test pin, so the repair port and
-// mem_test of cmb_top end unconnected in the layout top.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/cmb_pnr_top.sv"
+// The platform macros have no test pin and nothing else in the layout top reads mem_test, so that
+// output of cmb_top is left open there.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/cmb_pnr_top.sv" -match "*'mem_test'"
 
 // A group without spares has no chain segment; its registered chain controls then go unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/group/cmb_group.sv" -match "*chain_*"
