@@ -92,3 +92,39 @@ proc report_ports {out} {
   close $port_report
   return {}
 }
+
+# Every timed path between two clocks, one line per endpoint in crossings.txt,
+# and the count and worst slack of each pair of clocks in the summary. Paths
+# that the constraints cut do not appear.
+proc report_crossings {summary out} {
+  set report [open $out/crossings.txt w]
+  foreach launch [all_clocks] {
+    foreach capture [all_clocks] {
+      set from [get_full_name $launch]
+      set to [get_full_name $capture]
+      if {$from eq $to} {
+        continue
+      }
+      report_checks -from [get_clocks $from] -to [get_clocks $to] -format end -path_count 100000 \
+        > $out/crossing.tmp
+      set handle [open $out/crossing.tmp r]
+      set text [read $handle]
+      close $handle
+      set count 0
+      set worst {}
+      foreach {match endpoint slack startpoint} \
+        [regexp -all -inline -line {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $text] {
+        puts $report [format "%-4s -> %-4s %10.1f  %s  from %s" $from $to $slack $endpoint $startpoint]
+        incr count
+        if {$worst eq {} || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      set figure [expr {$worst eq {} ? "none" : [format %.1f $worst]}]
+      puts $summary "crossing $from $to endpoints $count worst_setup_slack $figure"
+    }
+  }
+  file delete $out/crossing.tmp
+  close $report
+  return {}
+}

@@ -97,6 +97,7 @@ if {[llength [dict get $settings ideal]] > 0} {
 }
 set failures [concat $failures [report_counts $summary $out]]
 set clock_failures [report_clocks $summary $out]
+report_crossings $summary $out
 if {[dict get $settings verdict] eq "borders"} {
   foreach failure $clock_failures {
     puts $summary "inside a part, judged by its own run: $failure"

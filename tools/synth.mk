@@ -63,6 +63,11 @@ define syn_run
 	  echo "result fail: no summary, see $(4)/synth.log" >> $(4)/summary.txt; \
 	  status=1; \
 	fi; \
+	if grep -q "SDC-002" $(4)/synth.log; then \
+	  grep "SDC-002" $(4)/synth.log | head -20; \
+	  sed -i "s/^result pass$$/result fail: constraints not applied (SDC-002)/" $(4)/summary.txt; \
+	  status=1; \
+	fi; \
 	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(4)/summary.txt; \
 	awk '/^peak_memory_mb/ {print $$1, int($$2 / 1024)}' $(4)/memory.txt >> $(4)/summary.txt; \
 	grep -o "\[FLOW-040\] .*" $(4)/synth.log | sed "s/^.FLOW-040. /estimate /" >> $(4)/summary.txt; \
@@ -141,6 +146,11 @@ define syn_time
 	if [ ! -s $(1)/summary.txt ]; then \
 	  grep -E "ERROR|Error" $(1)/time.log | head -20; \
 	  echo "result fail: no summary, see $(1)/time.log" >> $(1)/summary.txt; \
+	  status=1; \
+	fi; \
+	if grep -q "SDC-002" $(1)/time.log; then \
+	  grep "SDC-002" $(1)/time.log | head -20; \
+	  sed -i "s/^result pass$$/result fail: constraints not applied (SDC-002)/" $(1)/summary.txt; \
 	  status=1; \
 	fi; \
 	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(1)/summary.txt; \

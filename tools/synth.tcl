@@ -142,6 +142,7 @@ puts $summary "blackbox [join [dict get $settings blackbox] ,]"
 puts $summary "cells $cells"
 set failures [concat $failures [report_counts $summary $out]]
 set failures [concat $failures [report_clocks $summary $out]]
+report_crossings $summary $out
 report_units $out
 report_ports $out
 
