@@ -19,6 +19,10 @@ if {[llength $clock_ports] == 0} {
 }
 set_clock_uncertainty -setup 50 [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
+
+# Every port below gets delays on both clocks, which gives paths between the
+# clocks no meaning in a unit run, so none is timed here. The builds' own
+# constraints bound the JTAG bridge's crossings.
 if {[llength $clock_ports] == 2} {
   set_clock_groups -asynchronous -name cmb_async -group [get_clocks clk] -group [get_clocks tck]
 }

@@ -10,10 +10,23 @@ create_clock -name tck -period $tck_period [get_ports tck]
 set_clock_uncertainty -setup 50 [get_clocks {clk tck}]
 set_clock_uncertainty -hold 20 [get_clocks {clk tck}]
 
-# Every signal between clk and tck passes a cmb_sync or cmb_reset_sync
-# synchronizer, and the JTAG bridge holds its request and answer fields stable
-# around the synchronized handshake, so no path between them is timed.
-set_clock_groups -asynchronous -name cmb_async -group [get_clocks clk] -group [get_clocks tck]
+# clk and tck come from unrelated sources, so no path between them has a
+# meaningful clock relation. The JTAG bridge's request and acknowledge go
+# through cmb_sync synchronizers, whose first flops are not timed. Its request
+# fields (write, address, write data) are taken on clk without a synchronizer,
+# at the earliest on the third clk edge after the TCK edge that raises the
+# request, and its answer (error, read data) on tck, at the earliest on the
+# third TCK edge after the clk edge that raises the acknowledge. We bound each
+# such path to one period of the capturing clock without clock latency, which
+# leaves a period for the synchronizer and the skew between the two trees.
+# Hold is not checked between the clocks, because each field stays unchanged
+# for several periods after it is taken.
+set_max_delay $clk_period -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk]
+set_max_delay $tck_period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -from [get_clocks tck] -to [get_cells -hierarchical *u_req_sync.*]
+set_false_path -from [get_clocks clk] -to [get_cells -hierarchical *u_tck_sync.*]
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports {clk tck}]]
