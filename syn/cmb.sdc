@@ -36,6 +36,7 @@ set_load 2.0 [all_outputs]
 set host_max   [expr {0.40 * $clk_period}]
 set port_min   [expr {0.05 * $clk_period}]
 set func_max   [expr {0.35 * $clk_period}]
+set func_take  [expr {0.45 * $clk_period}]
 set macro_max  [expr {0.45 * $clk_period}]
 
 # APB, eFuse and status
@@ -56,14 +57,14 @@ set_output_delay -clock clk -min $port_min $host_out
 set func_in  [get_ports {func_rd_en func_rd_addr func_wr_en func_wr_addr func_wr_data func_wr_mask}]
 set_input_delay  -clock clk -max $func_max $func_in
 set_input_delay  -clock clk -min $port_min $func_in
-set_output_delay -clock clk -max $macro_max [get_ports func_rd_data]
+set_output_delay -clock clk -max $func_take [get_ports func_rd_data]
 set_output_delay -clock clk -min $port_min [get_ports func_rd_data]
 
-# Request and grant with the functional logic, which launches the grant and
-# samples the request as it does its own bus
+# Request and grant. The functional logic launches the grant as it launches
+# its requests and takes the request 45% before the edge, as it takes read data.
 set_input_delay  -clock clk -max $func_max [get_ports mem_grant]
 set_input_delay  -clock clk -min $port_min [get_ports mem_grant]
-set_output_delay -clock clk -max $func_max [get_ports mem_req]
+set_output_delay -clock clk -max $func_take [get_ports mem_req]
 set_output_delay -clock clk -min $port_min [get_ports mem_req]
 
 # Macro side. Read data arrive after the macro's access time.

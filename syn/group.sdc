@@ -12,6 +12,7 @@ set_load 2.0 [all_outputs]
 set port_min  [expr {0.05 * $clk_period}]
 set unit_max  [expr {0.30 * $clk_period}]
 set func_max  [expr {0.35 * $clk_period}]
+set func_take [expr {0.45 * $clk_period}]
 set macro_max [expr {0.45 * $clk_period}]
 set reset_max [expr {0.10 * $clk_period}]
 
@@ -25,18 +26,25 @@ set macro_out [get_ports {mem_test mem_rd_en mem_rd_addr mem_wr_en mem_wr_addr m
                           mem_rep_row_en mem_rep_row mem_rep_col_en mem_rep_col_io}]
 set_input_delay  -clock clk -max $func_max $func_in
 set_input_delay  -clock clk -min $port_min $func_in
-set_output_delay -clock clk -max $macro_max $func_out
+set_output_delay -clock clk -max $func_take $func_out
 set_output_delay -clock clk -min $port_min $func_out
 set_input_delay  -clock clk -max $macro_max $macro_in
 set_input_delay  -clock clk -min $port_min $macro_in
 set_output_delay -clock clk -max $macro_max $macro_out
 set_output_delay -clock clk -min $port_min $macro_out
 
+# Request and grant. The functional logic launches the grant as it launches
+# its requests and takes the request 45% before the edge, as it takes read data.
+set_input_delay  -clock clk -max $func_max [get_ports mem_grant]
+set_input_delay  -clock clk -min $port_min [get_ports mem_grant]
+set_output_delay -clock clk -max $func_take [get_ports mem_req]
+set_output_delay -clock clk -min $port_min [get_ports mem_req]
+
 # The scheduler, program store, fail log, fuse chain and reset synchronizer
 # register what they send to a group and what they take from it, so the other
 # ports get 30% of the period on the far side, as in unit.sdc.
-set unit_in  [delete_from_list [all_inputs] [concat [get_ports {clk rst_n}] $func_in $macro_in]]
-set unit_out [delete_from_list [all_outputs] [concat $func_out $macro_out]]
+set unit_in  [delete_from_list [all_inputs] [concat [get_ports {clk rst_n mem_grant}] $func_in $macro_in]]
+set unit_out [delete_from_list [all_outputs] [concat [get_ports mem_req] $func_out $macro_out]]
 set_input_delay  -clock clk -max $unit_max $unit_in
 set_input_delay  -clock clk -min $port_min $unit_in
 set_output_delay -clock clk -max $unit_max $unit_out

@@ -33,10 +33,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_input
 set_load 2.0 [all_outputs]
 
 # Budgets as shares of the clk period
-set host_max [expr {0.40 * $clk_period}]
-set port_min [expr {0.05 * $clk_period}]
-set func_max [expr {0.35 * $clk_period}]
-set read_max [expr {0.45 * $clk_period}]
+set host_max  [expr {0.40 * $clk_period}]
+set port_min  [expr {0.05 * $clk_period}]
+set func_max  [expr {0.35 * $clk_period}]
+set func_take [expr {0.45 * $clk_period}]
+set macro_max [expr {0.45 * $clk_period}]
 
 # APB, eFuse and status
 set host_in  [get_ports {paddr psel penable pwrite pwdata pstrb pprot efuse_rdata}]
@@ -53,22 +54,20 @@ set_output_delay -clock clk -min $port_min $host_out
 set func_in [get_ports {func_rd_en func_rd_addr func_wr_en func_wr_addr func_wr_data func_wr_mask}]
 set_input_delay  -clock clk -max $func_max $func_in
 set_input_delay  -clock clk -min $port_min $func_in
-set_output_delay -clock clk -max $read_max [get_ports func_rd_data]
+set_output_delay -clock clk -max $func_take [get_ports func_rd_data]
 set_output_delay -clock clk -min $port_min [get_ports func_rd_data]
 
-# Request and grant of each memory, exchanged with the functional logic: the
-# grant arrives with the functional requests' budget and goes to a collar
-# register, and the functional logic takes the registered request 45% before
-# the edge, as it takes read data
+# Request and grant. The functional logic launches the grant as it launches
+# its requests and takes the request 45% before the edge, as it takes read data.
 set_input_delay  -clock clk -max $func_max [get_ports mem_grant]
 set_input_delay  -clock clk -min $port_min [get_ports mem_grant]
-set_output_delay -clock clk -max $read_max [get_ports mem_req]
+set_output_delay -clock clk -max $func_take [get_ports mem_req]
 set_output_delay -clock clk -min $port_min [get_ports mem_req]
 
 # Repair port of the memory with spares, which goes to the macro's repair pins
 # outside this top with the budget of the mem_* outputs in cmb.sdc
 set repair_out [get_ports {rep_row_en rep_row rep_col_en rep_col_io}]
-set_output_delay -clock clk -max $read_max $repair_out
+set_output_delay -clock clk -max $macro_max $repair_out
 set_output_delay -clock clk -min $port_min $repair_out
 
 # JTAG. The tester changes TMS and TDI after the falling edge of tck and
