@@ -80,7 +80,9 @@ if {[catch {drt::check_drc -output_file $final_file} message] || ![file exists $
   }
 }
 
-# Worst setup and hold slack per corner, from the worst path of each
+# Worst setup and hold slack per corner. The report holds the worst path of
+# each path group (each clock, and the delay limits between the clocks), so
+# the lowest of them counts.
 foreach corner $::env(CORNERS) {
   foreach {kind limit} {setup max hold min} {
     set path_file $reports/check_${kind}_$corner.txt
@@ -88,7 +90,13 @@ foreach corner $::env(CORNERS) {
     set handle [open $path_file r]
     set text [read $handle]
     close $handle
-    if {![regexp {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $text match slack]} {
+    set slack {}
+    foreach {match figure verdict} [regexp -all -inline {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $text] {
+      if {$slack eq {} || $figure < $slack} {
+        set slack $figure
+      }
+    }
+    if {$slack eq {}} {
       lappend failures "no $kind slack at $corner"
       puts $summary "${kind}_slack_$corner none"
       continue
