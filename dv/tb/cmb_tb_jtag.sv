@@ -89,6 +89,23 @@ module cmb_tb_jtag
       #(half_period);
     endtask
 
+    // TRST asserted and released with TCK running and TMS high, which leaves
+    // the TAP in Test-Logic-Reset
+    static task pulse_trst_clocked(input int cycles);
+      logic unused;
+      lock();
+      trst_n = 1'b0;
+      in_reset = 1'b1;
+      repeat (cycles) clock(1'b1, 1'b0, unused);
+      if (tdo_en !== 1'b0) begin
+        $error("jtag: tdo_en %b in TRST", tdo_en);
+        errors++;
+      end
+      trst_n = 1'b1;
+      repeat (cycles) clock(1'b1, 1'b0, unused);
+      unlock();
+    endtask
+
     // Five TMS-high clocks reach Test-Logic-Reset, then Run-Test/Idle
     static task reset_tap();
       logic unused;
@@ -248,6 +265,10 @@ module cmb_tb_jtag
 
   task automatic pulse_trst(input real width = 50.0);
     jtag_tasks::pulse_trst(width);
+  endtask
+
+  task automatic pulse_trst_clocked(input int cycles);
+    jtag_tasks::pulse_trst_clocked(cycles);
   endtask
 
   task automatic reset_tap();
