@@ -1998,6 +1998,15 @@ Fuse tests
        from a random two-state start and in Verilator, where only the
        unknown-value check is left out
      -
+   * - ``powerup_jtag``
+     - tb_rom
+     - TCK held low from power-up until ``repair_ready``, then Test-Logic-Reset
+       and REGACC: the first capture is not done with address and data 0, and
+       two writes to BUDGET run (pending, then OK) and read back by JTAG and
+       APB; the same after TRST with TCK running. It runs from an unknown
+       start and from several random starts in both simulators, some of
+       which leave a pending status stored in the bridge's TCK half
+     -
 
 The fuse tests take every expected array word, decode and burn result from
 the model's encoder and decoder (doc/model.rst), and compare the repair ports

@@ -50,6 +50,7 @@ endfunction
 `include "tests/cmb_tb_tests_fuse_insert.svh"
 `include "tests/cmb_tb_tests_coverage.svh"
 `include "tests/cmb_tb_tests_powerup.svh"
+`include "tests/cmb_tb_tests_powerup_jtag.svh"
 `include "tests/cmb_tb_tests_chip.svh"
 `include "tests/cmb_tb_tests_repair_model.svh"
 `include "tests/cmb_tb_tests_review.svh"
@@ -131,6 +132,7 @@ endfunction
 `CMB_TEST("elements",              test_elements(test_seed))
 `CMB_TEST("word_classes",          test_word_classes(test_seed))
 `CMB_TEST("powerup",               test_powerup(test_seed))
+`CMB_TEST("powerup_jtag",          test_powerup_jtag(test_seed))
 `CMB_TEST("chip_load",             test_chip_load(test_seed))
 `CMB_TEST("chip_repair",           test_chip_repair(test_seed))
 `CMB_TEST("chip_burn",             test_chip_burn(test_seed))
