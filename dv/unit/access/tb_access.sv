@@ -494,6 +494,34 @@ module tb_access;
     select_instruction(IR_REGACC);
   endtask
 
+  // Power-up with TCK stopped through both resets, then TAP reset by TMS and REGACC
+  task automatic power_up_tck_stopped();
+    rst_n   = 1'b1;
+    trst_n  = 1'b1;
+    tck     = 1'b0;
+    tms     = 1'b1;
+    tdi     = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+    clear_shadows();
+    expect_idle(JST_NONE, '0, '0);
+    #0.1;
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+    #50;
+    trst_n = 1'b1;
+    repeat (6) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (200) @(negedge clk);
+    tap_reset_by_tms();
+    select_instruction(IR_REGACC);
+  endtask
+
   // Tests
   task automatic test_idcode_bypass();
     logic [63:0] data_out;
@@ -973,6 +1001,24 @@ module tb_access;
     jtag_poll();
   endtask
 
+  // The first capture after the power-up shows not done, and the first write runs
+  task automatic test_powerup_tck_stopped();
+    jtag_status_e          status;
+    logic [REG_ADDR_W-1:0] cap_address;
+    logic [REG_DATA_W-1:0] cap_data;
+    regacc_scan(JCMD_WRITE, JTAG_BASE + 12'h14, 32'h1414_1414, 1'b0, status, cap_address, cap_data);
+    if (status != JST_NONE || cap_address != '0 || cap_data != '0) begin
+      fail($sformatf("first capture after power-up %s %h %h, expected JST_NONE 0 0", status.name(),
+                     cap_address, cap_data));
+    end
+    check_answer(status, cap_address, cap_data);
+    jtag_outstanding = 1'b1;
+    jtag_request     = '{1'b1, JTAG_BASE + 12'h14, 32'h1414_1414, 4'hF, '0, 1'b0};
+    jtag_poll();
+    jtag_access(JCMD_READ, JTAG_BASE + 12'h14, '0, 1'b0);
+    jtag_poll();
+  endtask
+
   task automatic test_random_mix();
     u_regs.apb_delay_max  = $urandom_range(20, 0);
     u_regs.jtag_delay_max = $urandom_range(80, 0);
@@ -1005,24 +1051,29 @@ module tb_access;
     if (!$value$plusargs("test=%s", name)) begin
       name = "random_mix";
     end
-    start_up();
+    if (name == "powerup_tck_stopped") begin
+      power_up_tck_stopped();
+    end else begin
+      start_up();
+    end
     case (name)
-      "idcode_bypass":      test_idcode_bypass();
-      "jtag_basic":         test_jtag_basic();
-      "apb_basic":          test_apb_basic();
-      "sys_reset_waiting":  test_reset_waiting(0);
-      "trst_waiting":       test_reset_waiting(1);
-      "tlr_waiting":        test_reset_waiting(2);
-      "sys_reset_answered": test_reset_answered(0);
-      "trst_answered":      test_reset_answered(1);
-      "tlr_answered":       test_reset_answered(2);
-      "reset_tck_stopped":  test_reset_tck_stopped();
-      "first_cycle":        test_first_cycle();
-      "trst_shift_ir":      test_trst_shift_ir();
-      "back_to_back":       test_back_to_back();
-      "tap_paths":          test_tap_paths();
-      "random_mix":         test_random_mix();
-      default:              fail($sformatf("unknown test %s", name));
+      "idcode_bypass":       test_idcode_bypass();
+      "jtag_basic":          test_jtag_basic();
+      "apb_basic":           test_apb_basic();
+      "sys_reset_waiting":   test_reset_waiting(0);
+      "trst_waiting":        test_reset_waiting(1);
+      "tlr_waiting":         test_reset_waiting(2);
+      "sys_reset_answered":  test_reset_answered(0);
+      "trst_answered":       test_reset_answered(1);
+      "tlr_answered":        test_reset_answered(2);
+      "reset_tck_stopped":   test_reset_tck_stopped();
+      "first_cycle":         test_first_cycle();
+      "trst_shift_ir":       test_trst_shift_ir();
+      "back_to_back":        test_back_to_back();
+      "tap_paths":           test_tap_paths();
+      "random_mix":          test_random_mix();
+      "powerup_tck_stopped": test_powerup_tck_stopped();
+      default:               fail($sformatf("unknown test %s", name));
     endcase
     repeat (20) @(negedge clk);
     $display("%0d JTAG scans (%0d pending), %0d JTAG and %0d APB accesses executed", jtag_scans,
