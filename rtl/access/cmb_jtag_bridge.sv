@@ -42,24 +42,25 @@ module cmb_jtag_bridge
   } sys_state_e;
 
   // TCK side state
-  logic                          tck_req;
-  logic                          tck_write;
-  logic         [REG_ADDR_W-1:0] tck_addr;
-  logic         [REG_DATA_W-1:0] tck_wdata;
-  jtag_status_e                  result_status;
-  logic         [REG_ADDR_W-1:0] result_addr;
-  logic         [REG_DATA_W-1:0] result_rdata;
-  logic                          ack_seen;
-  logic                          sys_reset_seen;
-  logic                          start_access;
+  logic                        tck_req;
+  logic                        tck_write;
+  logic       [REG_ADDR_W-1:0] tck_addr;
+  logic       [REG_DATA_W-1:0] tck_wdata;
+  logic                        result_done;
+  logic                        result_err;
+  logic       [REG_ADDR_W-1:0] result_addr;
+  logic       [REG_DATA_W-1:0] result_rdata;
+  logic                        ack_seen;
+  logic                        sys_reset_seen;
+  logic                        start_access;
 
   // System side state
-  sys_state_e                    sys_state;
-  logic                          sys_blocked;
-  logic                          sys_ack;
-  logic                          sys_err;
-  logic         [REG_DATA_W-1:0] sys_rdata;
-  logic                          req_seen;
+  sys_state_e                  sys_state;
+  logic                        sys_blocked;
+  logic                        sys_ack;
+  logic                        sys_err;
+  logic       [REG_DATA_W-1:0] sys_rdata;
+  logic                        req_seen;
 
   // Crossings
   cmb_sync #(
@@ -89,10 +90,10 @@ module cmb_jtag_bridge
   // The request alone is the TCK side state; a new one never rises while ack is high
   always_ff @(posedge tck) begin
     if (sys_reset_seen) begin
-      tck_req       <= 1'b0;
-      result_status <= JST_NONE;
-      result_addr   <= '0;
-      result_rdata  <= '0;
+      tck_req      <= 1'b0;
+      result_done  <= 1'b0;
+      result_addr  <= '0;
+      result_rdata <= '0;
     end else if (!tck_req) begin
       if (start_access && !ack_seen) begin
         tck_req      <= 1'b1;
@@ -100,8 +101,9 @@ module cmb_jtag_bridge
         result_rdata <= '0;
       end
     end else if (ack_seen) begin
-      tck_req       <= 1'b0;
-      result_status <= sys_err ? JST_ERR : JST_OK;
+      tck_req     <= 1'b0;
+      result_done <= 1'b1;
+      result_err  <= sys_err;
       if (!tck_write) begin
         result_rdata <= sys_rdata;
       end
@@ -117,10 +119,23 @@ module cmb_jtag_bridge
     end
   end
 
-  // Pending from req high until the system side has taken ack down again
-  assign cap_status = (tck_req || ack_seen) ? JST_PENDING : result_status;
-  assign cap_addr   = result_addr;
-  assign cap_rdata  = result_rdata;
+  // Pending comes from the handshake alone, from req high until the system side has
+  // taken ack down again. The stored answer has no pending code, so its power-up value
+  // never reads pending, and the TAP hides the rest of it until the first access.
+  always_comb begin
+    if (tck_req || ack_seen) begin
+      cap_status = JST_PENDING;
+    end else if (!result_done) begin
+      cap_status = JST_NONE;
+    end else if (result_err) begin
+      cap_status = JST_ERR;
+    end else begin
+      cap_status = JST_OK;
+    end
+  end
+
+  assign cap_addr  = result_addr;
+  assign cap_rdata = result_rdata;
 
   // System side. After reset it waits to see req low once, so a request left high
   // from before the reset never runs, and sys_blocked tells the TCK side meanwhile.
