@@ -37,6 +37,7 @@ module cmb_access_bridge_checker (
   input logic [44:0] tck_fields,
   input logic        ack_seen,
   input logic        sys_reset_seen,
+  input logic        cap_pending,
   input logic        req_seen,
   input logic        sys_ack,
   input logic        sys_idle,
@@ -81,6 +82,10 @@ module cmb_access_bridge_checker (
 
   a_fields_stable: assert property (@(posedge tck)
     tck_req ##1 tck_req |-> $stable(tck_fields));
+
+  // Pending only while the handshake is open, from any power-up state
+  a_pending_open: assert property (@(posedge tck)
+    cap_pending |-> tck_req || ack_seen);
 
   // The TAP hands over an access only when the bridge is idle
   a_start_idle: assert property (@(posedge tck) disable iff (sys_reset_seen)
@@ -178,6 +183,7 @@ bind cmb_jtag_bridge cmb_access_bridge_checker u_checker (
   .tck_fields    ({tck_write, tck_addr, tck_wdata}),
   .ack_seen      (ack_seen),
   .sys_reset_seen(sys_reset_seen),
+  .cap_pending   (cap_status == JST_PENDING),
   .req_seen      (req_seen),
   .sys_ack       (sys_ack),
   .sys_idle      (sys_state == SYS_IDLE),
