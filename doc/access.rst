@@ -217,6 +217,25 @@ controller is in Test-Logic-Reset, which it always passes through on the first
 edge after TRST. The shift registers have no reset, because every scan loads
 them at Capture before they are used.
 
+Power-up
+~~~~~~~~
+
+TCK may be stopped from power-on until well after the system reset, so the
+TCK side can start from any state and never see ``sys_blocked``. Nothing it
+shows depends on that state. The stored answer is kept as a done flag
+(``result_done``), an error flag, the address and the read data. It has no
+code for pending, which comes only from ``tck_req`` and ``ack_seen``. Whatever
+the stored answer holds, the TAP hides it after its reset, and the first
+access replaces it.
+
+The handshake flops recover on their own once TCK runs. The acknowledge chain
+flushes within two edges. A request that powers up high keeps the system side
+blocked, as one left open over a system reset does, until the TCK side sees
+``sys_reset_seen`` and drops it, with the status at not done. A request that
+powers up low lets the system side leave its block a few ``clk`` cycles after
+the reset. So the first REGACC capture after a power-up with TCK stopped shows
+not done with address and data 0, and the first read or write runs.
+
 APB slave
 ---------
 
@@ -269,7 +288,8 @@ every access it executes. The JTAG driver works at bit level on the pins at
 executed accesses per master, against expectations kept by the testbench. The
 checkers in ``dv/checkers/cmb_access_checker.sv`` hold the concurrent
 assertions: the APB rules, the register-bus handshake, both sides of the
-four-phase handshake, and one register access per request or transfer.
+four-phase handshake, pending only while that handshake is open, and one
+register access per request or transfer.
 
 .. list-table:: Tests (``dv/unit/access/tests.list``)
    :header-rows: 1
@@ -303,10 +323,15 @@ four-phase handshake, and one register access per request or transfer.
        a DR scan
    * - ``random_mix``
      - random APB and JTAG traffic on three seeds
+   * - ``powerup_tck_stopped``
+     - power-up with TCK stopped through TRST and the system reset, then a
+       TAP reset by TMS, a write, a read and polls
 
 Every test runs in the four-state simulator and in Verilator from a random
 initial state, and three more start the bridge, the TAP and the APB slave
-from a random two-state state.
+from a random two-state state. ``powerup_tck_stopped`` runs only from a
+random state: in the four-state simulator on four seeds with the bridge
+random and one with the TAP random, and in Verilator on four seeds.
 
 The same folder holds the register block's own testbench (``tb_regs``, the
 ``access_regs_*`` tests), which doc/regs.rst describes.

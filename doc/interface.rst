@@ -767,6 +767,10 @@ Power-up, before the first clock edge
    only, and ``tdo`` and ``tdo_en`` belong to ``trst_n``. The
    ``efuse_addr`` and ``efuse_bit`` values matter only under a strobe.
 
+   TCK may stay stopped from power-on until after the system reset. The first
+   REGACC capture after the TAP reset then shows not done (``JST_NONE``) with
+   address and data 0, and the first read or write runs.
+
 Repair-ready
    ``repair_ready`` rises after the power-up repair load that follows every
    system reset (see "Power-up load" below). Until then START and BURN are
