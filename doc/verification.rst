@@ -144,6 +144,12 @@ Per-cycle checks
      - in test mode every write matches the next predicted op in address,
        data (unused bits 0) and mask; every read matches in address, and its
        data at the latency is compared with the expected data
+   * - unused bits
+     - in every cycle with ``mem_test`` high the bits a memory does not use
+       are 0, neither 1 nor unknown: ``mem_wr_data`` above the type's width,
+       ``mem_wr_mask`` above its mask bytes (all of it without a write
+       mask), both addresses above the bits its depth needs, and the repair
+       port beyond its spares
    * - functional mode
      - with ``mem_test`` low every ``mem_*`` request equals its ``func_*``
        input, and ``func_rd_data`` equals ``mem_rd_data``

@@ -80,6 +80,18 @@ module cmb_tb_op_monitor
   localparam bit [DATA_W-1:0] WIDTH_MASK = (WIDTH == DATA_W) ? '1 : ((DATA_W'(1) << WIDTH) - 1);
   localparam int unsigned ERROR_PRINTS = 8;
 
+  // Bits of each port that the type uses. The collar must drive every other bit 0 in test mode.
+  localparam int unsigned ADDR_BITS = (KIND.depth > 1) ? $clog2(KIND.depth) : 1;
+  localparam bit [ADDR_W-1:0] ADDR_USED = (ADDR_BITS >= ADDR_W) ? '1 : ((ADDR_W'(1) << ADDR_BITS) - 1);
+  localparam bit [MASK_W-1:0] MASK_USED = (KIND.mask_bytes >= MASK_W) ? '1 :
+                                          ((MASK_W'(1) << KIND.mask_bytes) - 1);
+  localparam bit [MAX_SPARE_ROWS-1:0] ROW_EN_USED = (MAX_SPARE_ROWS'(1) << KIND.spare_rows) - 1;
+  localparam bit [MAX_SPARE_COLS-1:0] COL_EN_USED = (MAX_SPARE_COLS'(1) << KIND.spare_cols) - 1;
+  localparam int unsigned ROWS_W = MAX_SPARE_ROWS * ROW_W;
+  localparam int unsigned COLS_W = MAX_SPARE_COLS * IO_W;
+  localparam bit [ROWS_W-1:0] ROW_USED = (ROWS_W'(1) << (KIND.spare_rows * ROW_W)) - 1;
+  localparam bit [COLS_W-1:0] COL_USED = (COLS_W'(1) << (KIND.spare_cols * IO_W)) - 1;
+
   typedef struct {
     longint          due;
     int              index;
@@ -169,6 +181,38 @@ module cmb_tb_op_monitor
   function automatic void report(input string message);
     errors++;
     if (errors <= ERROR_PRINTS) $error("mem %0d at cycle %0d: %s", MEM, cycle, message);
+  endfunction
+
+  // Lowest unused bit of a port that is not 0
+  function automatic void unused_bit(input string port, input logic [DATA_W-1:0] value,
+                                     input logic [DATA_W-1:0] used);
+    logic [DATA_W-1:0] stray;
+    stray = value & ~used;
+    if (stray === '0) return;
+    if (errors >= ERROR_PRINTS) begin
+      errors++;
+      return;
+    end
+    for (int b = 0; b < DATA_W; b++) begin
+      if (stray[b] !== 1'b0) begin
+        report($sformatf("test mode: %s bit %0d is %b, unused bits %h", port, b, stray[b],
+                         value & ~used));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void check_unused();
+    if (!ROM) begin
+      unused_bit("mem_wr_data", mem_wr_data, WIDTH_MASK);
+      unused_bit("mem_wr_mask", DATA_W'(mem_wr_mask), DATA_W'(MASK_USED));
+      unused_bit("mem_wr_addr", DATA_W'(mem_wr_addr), DATA_W'(ADDR_USED));
+    end
+    unused_bit("mem_rd_addr", DATA_W'(mem_rd_addr), DATA_W'(ADDR_USED));
+    unused_bit("mem_rep_row_en", DATA_W'(rep_row_en), DATA_W'(ROW_EN_USED));
+    unused_bit("mem_rep_row", DATA_W'(rep_row), DATA_W'(ROW_USED));
+    unused_bit("mem_rep_col_en", DATA_W'(rep_col_en), DATA_W'(COL_EN_USED));
+    unused_bit("mem_rep_col_io", DATA_W'(rep_col_io), DATA_W'(COL_USED));
   endfunction
 
   // Next op of the stream, checked against the pins
@@ -311,6 +355,14 @@ module cmb_tb_op_monitor
       // Test mode: the model's op stream, in order
       if (mem_test === 1'b1) begin
         test_cycles++;
+
+        // Unused bits, one masked compare a cycle and the bit search only on a mismatch
+        if ((mem_wr_data & ~WIDTH_MASK) !== '0 || (mem_wr_mask & ~MASK_USED) !== '0 ||
+            ((mem_wr_addr | mem_rd_addr) & ~ADDR_USED) !== '0 || (rep_row_en & ~ROW_EN_USED) !== '0 ||
+            (rep_row & ~ROW_USED) !== '0 || (rep_col_en & ~COL_EN_USED) !== '0 ||
+            (rep_col_io & ~COL_USED) !== '0) begin
+          check_unused();
+        end
         if ($isunknown({mem_rd_en, mem_wr_en})) report("unknown macro enable in test mode");
         if (ROM && (mem_wr_en !== 1'b0 || mem_wr_addr !== '0 || mem_wr_data !== '0 ||
                     mem_wr_mask !== '0)) begin
