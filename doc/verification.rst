@@ -852,12 +852,22 @@ golden under select 10 is checked against the build's ``rom_golden``, which
      - user programs with a signature element holding a write, a hammer op
        or a byte-mask op: PROG_ERR, nothing launched
      -
+   * - ``rom_ctl_unused_bits``
+     - ⇑(rD) alone on ta, so that no write sets the write data: bits 255:16
+       of ``mem_wr_data`` are 0 in every test-mode cycle, also from a random
+       start state
+     -
 
 A batch holds memories of one type, so ra and rb cannot share one batch.
 ``rom_latency`` runs them side by side in one group instead. With five ROMs
 and a 32-entry log, a signature record cannot meet a full log in
 ``tb_rom``, so ``rom_log_full`` and ``rom_ctl_log_hold`` check the
 signatures across log-full holds and ``rom_faults_*`` check the records.
+
+The four-state run of ``rom_ctl_unused_bits`` sees the unused write-data bits
+unknown until the first write. The simulator's random start left them at 0 on
+ta with seeds 1 to 3 and set them with seed 7, so the ``_random`` row runs
+seed 7. The Verilator row starts every register at a random value.
 
 Two-port tests
 ~~~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// ROM collars under ABORT, PAUSE, a full log and resets
+// ROM build under ABORT, PAUSE, a full log and resets, and its write-data pins in test mode
 
 // ABORT at a read of one ROM's pass under the ROM program. Every ROM still
 // reading then has its verdict pending, and a faulty one must give neither
@@ -278,8 +278,64 @@ task automatic test_rom_trst(input int seed);
   clear_irq();
 endtask
 
+// Test-mode cycles of one memory in which wr_data bits above its width are not all 0
+int     unused_mem = -1;
+longint unused_cycles = 0;
+longint unused_dirty = 0;
+longint unused_first = -1;
+
+always @(posedge clk) begin
+  if (unused_mem >= 0 && rst_n && mem_test[unused_mem] === 1'b1) begin
+    unused_cycles++;
+    if ((mem_wr_data[unused_mem] & ~word_mask(type_of(unused_mem))) !== '0) begin
+      unused_dirty++;
+      if (unused_first < 0) unused_first = cycle;
+    end
+  end
+end
+
+// A read-only user program on ta, so that no write ever sets the write-data register: the
+// bits above its 16 must still be 0 in every test-mode cycle, also from a random start
+task automatic test_rom_unused_bits(input int seed);
+  logic [NUM_MEMS-1:0] enables;
+  logic [31:0]         status;
+  int                  sram;
+  power_up();
+  sram    = first_of_type(TYPE_TA);
+  enables = NUM_MEMS'(1) << sram;
+  program_clear();
+  program_add(march_elem(ORDER_UP, WALK_FAST_COL, 1'b0, BG_SOLID, 0, 1, op_r(SRC_D)));
+  program_add(end_elem());
+  model_setup(0);
+  cmb_model_set_collars(NUM_COLLARS);
+  for (int m = 0; m < NUM_MEMS; m++) cmb_model_set_enable(m, int'(enables[m]));
+  cmb_model_set_budget(16'hFFFF);
+  cmb_model_set_diag_mode(int'(DIAG_GONOGO));
+  predict_and_arm(enables, 1'b0);
+  host_setup(0, enables);
+  reg_write(REG_MODE, 32'h0);
+  clear_irq();
+  unused_mem    = sram;
+  unused_cycles = 0;
+  unused_dirty  = 0;
+  unused_first  = -1;
+  reg_write(REG_CTRL, CMD_START);
+  wait_done(4 * model_total_ops(enables) + 20000, status);
+  unused_mem = -1;
+  check_results(enables, 1'b0, "read-only program on ta");
+  $display("read-only program on ta: mem %0d in test mode for %0d cycles, wr_data above bit %0d not 0 in %0d",
+           sram, unused_cycles, MEM_TYPES[TYPE_TA].width - 1, unused_dirty);
+  if (unused_cycles == 0) fail($sformatf("mem %0d never entered test mode", sram));
+  if (unused_dirty != 0) begin
+    fail($sformatf("mem %0d: mem_wr_data bits %0d and up not 0 in %0d of %0d test-mode cycles, first at cycle %0d",
+                   sram, MEM_TYPES[TYPE_TA].width, unused_dirty, unused_cycles, unused_first));
+  end
+  clear_irq();
+endtask
+
 `CMB_TEST("rom_abort",    test_rom_abort(test_seed))
 `CMB_TEST("rom_pause",    test_rom_pause(test_seed))
 `CMB_TEST("rom_log_hold", test_rom_log_hold(test_seed))
 `CMB_TEST("rom_reset",    test_rom_reset(test_seed))
 `CMB_TEST("rom_trst",     test_rom_trst(test_seed))
+`CMB_TEST("rom_unused_bits", test_rom_unused_bits(test_seed))
