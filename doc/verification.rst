@@ -852,6 +852,19 @@ golden under select 10 is checked against the build's ``rom_golden``, which
      - user programs with a signature element holding a write, a hammer op
        or a byte-mask op: PROG_ERR, nothing launched
      -
+   * - ``rom_ctl_timeout``
+     - INFIELD with ra's grant held low under select 10 (alone in first-fail
+       and full-log mode, and beside a faulty ra) and with ra and ta held
+       under a user program: the memory that timed out has GRANT_TIMEOUT,
+       PASSES 1, TESTED and FAIL clear, the seed or an empty vector in
+       RESULT_COLFAIL and no record, GROUP_FAIL and STATUS.FAIL come from
+       the other memories only, ERROR.GRANT_ERR is set and PASS clear
+     -
+   * - ``rom_ctl_grant_abort``
+     - ABORT while ra waits for its grant under select 10, alone and beside
+       a faulty ra whose pass has ended: no verdict, record or grant error
+       for the waiting ROM, PASSES 1 and the seed in RESULT_COLFAIL
+     -
    * - ``rom_ctl_unused_bits``
      - ⇑(rD) alone on ta, so that no write sets the write data: bits 255:16
        of ``mem_wr_data`` are 0 in every test-mode cycle, also from a random
@@ -1147,6 +1160,13 @@ after it.
      - ABORT while a memory waits for its grant: its request drops, and it
        reports neither GRANT_TIMEOUT nor GRANT_LOST
      - T10
+   * - ``tran_grant_timeout``
+     - after a whole run of select 12, tf, th and ra never granted in
+       first-fail and in full-log mode (a stuck bit in the other tf), then
+       ABORT while tf waits and the others restore: no FAIL, record or
+       column fail for the memories that never took their macro, TESTED
+       clear, PASSES 1, and their content unchanged
+     -
    * - ``tran_timer_runs``
      - PERIOD 1: two runs back to back, an overrun with DONE set, a START in
        the cycle of an expiry (an overrun, and the START runs) and a START one

@@ -69,6 +69,7 @@ endfunction
 `include "tests/cmb_tb_tests_tran_control.svh"
 `include "tests/cmb_tb_tests_tran_refused.svh"
 `include "tests/cmb_tb_tests_tran_grant.svh"
+`include "tests/cmb_tb_tests_grant_timeout.svh"
 `include "tests/cmb_tb_tests_tran_word.svh"
 `include "tests/cmb_tb_tests_tran_restore.svh"
 `include "tests/cmb_tb_tests_ecc.svh"
