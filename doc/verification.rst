@@ -144,6 +144,12 @@ Per-cycle checks
      - in test mode every write matches the next predicted op in address,
        data (unused bits 0) and mask; every read matches in address, and its
        data at the latency is compared with the expected data
+   * - unused bits
+     - in every cycle with ``mem_test`` high the bits a memory does not use
+       are 0, neither 1 nor unknown: ``mem_wr_data`` above the type's width,
+       ``mem_wr_mask`` above its mask bytes (all of it without a write
+       mask), both addresses above the bits its depth needs, and the repair
+       port beyond its spares
    * - functional mode
      - with ``mem_test`` low every ``mem_*`` request equals its ``func_*``
        input, and ``func_rd_data`` equals ``mem_rd_data``
@@ -846,12 +852,35 @@ golden under select 10 is checked against the build's ``rom_golden``, which
      - user programs with a signature element holding a write, a hammer op
        or a byte-mask op: PROG_ERR, nothing launched
      -
+   * - ``rom_ctl_timeout``
+     - INFIELD with ra's grant held low under select 10 (alone in first-fail
+       and full-log mode, and beside a faulty ra) and with ra and ta held
+       under a user program: the memory that timed out has GRANT_TIMEOUT,
+       PASSES 1, TESTED and FAIL clear, the seed or an empty vector in
+       RESULT_COLFAIL and no record, GROUP_FAIL and STATUS.FAIL come from
+       the other memories only, ERROR.GRANT_ERR is set and PASS clear
+     -
+   * - ``rom_ctl_grant_abort``
+     - ABORT while ra waits for its grant under select 10, alone and beside
+       a faulty ra whose pass has ended: no verdict, record or grant error
+       for the waiting ROM, PASSES 1 and the seed in RESULT_COLFAIL
+     -
+   * - ``rom_ctl_unused_bits``
+     - ⇑(rD) alone on ta, so that no write sets the write data: bits 255:16
+       of ``mem_wr_data`` are 0 in every test-mode cycle, also from a random
+       start state
+     -
 
 A batch holds memories of one type, so ra and rb cannot share one batch.
 ``rom_latency`` runs them side by side in one group instead. With five ROMs
 and a 32-entry log, a signature record cannot meet a full log in
 ``tb_rom``, so ``rom_log_full`` and ``rom_ctl_log_hold`` check the
 signatures across log-full holds and ``rom_faults_*`` check the records.
+
+The four-state run of ``rom_ctl_unused_bits`` sees the unused write-data bits
+unknown until the first write. The simulator's random start left them at 0 on
+ta with seeds 1 to 3 and set them with seed 7, so the ``_random`` row runs
+seed 7. The Verilator row starts every register at a random value.
 
 Two-port tests
 ~~~~~~~~~~~~~~
@@ -1131,6 +1160,13 @@ after it.
      - ABORT while a memory waits for its grant: its request drops, and it
        reports neither GRANT_TIMEOUT nor GRANT_LOST
      - T10
+   * - ``tran_grant_timeout``
+     - after a whole run of select 12, tf, th and ra never granted in
+       first-fail and in full-log mode (a stuck bit in the other tf), then
+       ABORT while tf waits and the others restore: no FAIL, record or
+       column fail for the memories that never took their macro, TESTED
+       clear, PASSES 1, and their content unchanged
+     -
    * - ``tran_timer_runs``
      - PERIOD 1: two runs back to back, an overrun with DONE set, a START in
        the cycle of an expiry (an overrun, and the START runs) and a START one
