@@ -789,7 +789,13 @@ high in the same cycle, since the deadline has then passed. ``grant_wait`` is
 high in seek and ask while ``test_en`` is high. In out the collar takes part
 in nothing: the front end sees ``test_en`` low, so no op is accepted, and
 ``busy`` and ``test_mode`` stay low. A launch that ends in out also clears
-TESTED, since the memory was never tested.
+TESTED, since the memory was never tested. Its pass end gives no result
+either. ``cmb_grant_ctl`` raises ``missed`` in the cycle of the drop and holds
+it until the next launch, and with it high the ROM collar takes no verdict
+and the SRAM collar applies no repair outcome (no soft repair, REPAIRED,
+UNREPAIRABLE or ``retest``). No op was accepted, so FAIL, the column fails,
+the class counters and the fail queue are untouched, and a ROM's signature
+register keeps the seed of the launch.
 
 In held, the first grant sampled low sets GRANT_LOST and gives one
 ``grant_event``. The macro is kept until the pass ends, and the request with
@@ -894,7 +900,8 @@ A collar whose type has spares holds a ``cmb_ra`` and a ``cmb_repair_reg``
      - pulses the RA's ``finish`` once per pass; every read of the pass has
        been compared by then
    * - RA ``done``
-     - in repair mode and for a pass not aborted, applies the table of
+     - in repair mode and for a pass that was not aborted and took its
+       macro, applies the table of
        "Repair passes" in doc/interface.rst: soft load, ``retest``, REPAIRED
        or UNREPAIRABLE
    * - ``clear`` (START)
@@ -1019,11 +1026,17 @@ its start value. With one stuck bit it checks FAIL, read records in full-log
 mode, exactly one read record in first-fail mode, none in go/no-go, and every
 signature record against the bench's own signature model fed from the lead
 reads at the pins, each placed after its element's read records and before
-later ones. ``collar_grant`` runs a tg collar in INFIELD mode against a stale
+later ones. ``collar_grant`` runs a tf collar in INFIELD mode against a stale
 grant, a grant 40 cycles late, no grant (timeout), a grant dropped while the
 macro is held, an ABORT while waiting, and INFIELD clear, and checks the
 request, the take and the release to the cycle, the result flags, TESTED and
-the number of grant events. For the ABORT, ``collar_tran`` cuts the program
+the number of grant events. A ra ROM collar runs the same launches under
+``golden`` with a golden value that never matches, so it must fail its
+verdict with one record where it took its macro, and keep FAIL clear, make
+no record and hold its seed where it timed out or was aborted. In repair mode
+the bench then runs three launches without a clear: a clean pass 1, a pass 2
+that times out and must give neither REPAIRED nor UNREPAIRABLE nor
+``retest``, and a clean pass 3 that gives REPAIRED. For the ABORT, ``collar_tran`` cuts the program
 short inside a writing pass, at its last step, between passes, in a read-only
 pass, in each iteration of select 14's loop and in every element of the
 pattern program (30 cases on tg, 24 on th), and appends the restore pass a
@@ -1157,7 +1170,8 @@ The pass ends as in the SRAM collar, in the first cycle in which ``test_en``
 is low and stages 1 to 3 and the reads waiting out the latency are empty. The
 last read has then been compressed. In that cycle we register the full
 difference S XOR golden, and the flag that a verdict is due, which is set when
-``op.golden`` is high and the launch was not aborted. The wide compare then
+``op.golden`` is high, the launch was not aborted and the collar took its
+macro. The wide compare then
 has a cycle of its own: in the next cycle a nonzero difference is the failing
 verdict. With the last op at the collar input in cycle t, the pass ends in
 cycle t + 3 + L, the verdict is taken in cycle t + 4 + L, and FAIL and the

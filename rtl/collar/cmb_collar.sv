@@ -158,6 +158,7 @@ module cmb_collar
   // Handshake
   logic                         take_part;
   logic                         grant_dropped;
+  logic                         grant_missed;
 
   // Results
   logic        [           1:0] lead_tail;
@@ -547,6 +548,7 @@ module cmb_collar
       .clear       (op.clear),
       .test_en     (op.test_en),
       .aborting    (op.aborting),
+      .missed      (grant_missed),
       .repair_mode (op.repair_mode),
       .max_passes  (op.max_passes),
       .chain_update(chain_update),
@@ -607,6 +609,7 @@ module cmb_collar
       .mem_req      (mem_req),
       .take_part    (take_part),
       .dropped      (grant_dropped),
+      .missed       (grant_missed),
       .grant_wait   (op.grant_wait),
       .grant_event  (op.grant_event),
       .grant_timeout(op.result.grant_timeout),

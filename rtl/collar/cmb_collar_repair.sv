@@ -11,6 +11,7 @@ module cmb_collar_repair
     input  logic                                    clear,
     input  logic                                    test_en,
     input  logic                                    aborting,
+    input  logic                                    missed,
     input  logic                                    repair_mode,
     input  logic    [        PASS_W-1:0]            max_passes,
     // A type without spares has no repair register to update
@@ -45,6 +46,7 @@ module cmb_collar_repair
   localparam logic [PASS_W-1:0] PASSES_MAX = '1;
 
   logic              pass_aborted;
+  logic              pass_dropped;
   logic              ra_done;
   logic              ra_new_alloc;
   logic              ra_unrepairable;
@@ -103,9 +105,11 @@ module cmb_collar_repair
     assign analysing       = 1'b0;
   end
 
-  // A pass cut short by ABORT is dropped, and a re-test needs a pass left
+  // A pass cut short by ABORT, or one that never took the macro, is dropped, and a re-test
+  // needs a pass left
+  assign pass_dropped = pass_aborted || missed;
   assign pass_limit = (max_passes == '0) ? PASS_W'(1) : max_passes;
-  assign soft_allowed = repair_mode && !pass_aborted && pass_fail && ra_new_alloc &&
+  assign soft_allowed = repair_mode && !pass_dropped && pass_fail && ra_new_alloc &&
                         !ra_unrepairable && (passes < pass_limit);
 
   always_ff @(posedge clk) begin
@@ -137,7 +141,7 @@ module cmb_collar_repair
       if (aborting && test_en) begin
         pass_aborted <= 1'b1;
       end
-      if (ra_done && repair_mode && !pass_aborted) begin
+      if (ra_done && repair_mode && !pass_dropped) begin
         retest       <= soft_allowed;
         repaired     <= !pass_fail && (passes > PASS_W'(1));
         unrepairable <= pass_fail && !soft_allowed;

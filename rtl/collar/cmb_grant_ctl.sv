@@ -18,6 +18,7 @@ module cmb_grant_ctl (
     output logic mem_req,
     output logic take_part,
     output logic dropped,
+    output logic missed,
     output logic grant_wait,
     output logic grant_event,
     output logic grant_timeout,
@@ -42,6 +43,7 @@ module cmb_grant_ctl (
   logic         lost_now;
   logic         lost_seen;
   logic         release_macro;
+  logic         missed_q;
 
   // A launch samples the grant in its own cycle, so the wait starts there
   assign seeking       = (state == GRANT_SEEK) || (state == GRANT_IDLE && launch && infield);
@@ -84,6 +86,19 @@ module cmb_grant_ctl (
     end
   end
 
+  // A launch that never took the macro gives no verdict and no repair outcome at its pass end.
+  // A drop in the launch cycle itself wins over the launch, and the flag is also high in the
+  // cycle of the drop, which can be the pass end when test_en falls while we wait.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      missed_q <= 1'b0;
+    end else if (dropped) begin
+      missed_q <= 1'b1;
+    end else if (launch) begin
+      missed_q <= 1'b0;
+    end
+  end
+
   // The mux follows this register alone, to keep the reset tree off some 300 select bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,6 +135,7 @@ module cmb_grant_ctl (
 
   assign take_part  = state != GRANT_OUT;
   assign dropped    = give_up || expired;
+  assign missed     = missed_q || dropped;
   assign grant_wait = test_en && (seeking || asking);
 
 endmodule

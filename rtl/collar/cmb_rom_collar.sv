@@ -94,6 +94,7 @@ module cmb_rom_collar
   // Handshake
   logic                            take_part;
   logic                            grant_dropped;
+  logic                            grant_missed;
 
   // Results
   logic                            busy;
@@ -237,7 +238,7 @@ module cmb_rom_collar
     if (!rst_n) begin
       verdict_due <= 1'b0;
     end else begin
-      verdict_due <= pass_end && op.golden && !pass_aborted;
+      verdict_due <= pass_end && op.golden && !pass_aborted && !grant_missed;
     end
   end
 
@@ -351,6 +352,7 @@ module cmb_rom_collar
       .mem_req      (mem_req),
       .take_part    (take_part),
       .dropped      (grant_dropped),
+      .missed       (grant_missed),
       .grant_wait   (op.grant_wait),
       .grant_event  (op.grant_event),
       .grant_timeout(op.result.grant_timeout),

@@ -1,10 +1,15 @@
-// Request and grant handshake of a collar: stale, late, missing and dropped grants, an ABORT while
-// waiting, and INFIELD clear
+// Request and grant handshake of an SRAM and a ROM collar: stale, late, missing and dropped
+// grants, an ABORT while waiting, INFIELD clear, and a re-test that times out
 module tb_collar_grant;
   import cmb_pkg::*;
 
-  localparam int unsigned TYPE = TYPE_TG;
+  localparam int unsigned TYPE = TYPE_TF;
   localparam int unsigned DEPTH = MEM_TYPES[TYPE].depth;
+
+  // ROM test type ra (48 x 24) with a golden value that no read stream of this bench gives
+  localparam int unsigned ROM_TYPE = TYPE_RA;
+  localparam int unsigned ROM_WIDTH = MEM_TYPES[ROM_TYPE].width;
+  localparam logic [DATA_W-1:0] ROM_SEED = (DATA_W'(1) << ROM_WIDTH) - DATA_W'(1);
   localparam int unsigned WATCHDOG = 100000;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned TRACE = 4096;
@@ -17,6 +22,7 @@ module tb_collar_grant;
     logic wait_flag;
     logic event_flag;
     logic pins;
+    logic rom_record;
   } sample_t;
 
   logic        clk;
@@ -24,6 +30,10 @@ module tb_collar_grant;
   logic        test_mode;
   logic        mem_req;
   logic        mem_grant;
+  logic        rom_test_mode;
+  logic        rom_req;
+  logic        rom_grant;
+  logic        repair_mode;
   int unsigned cycle;
   int          errors;
   sample_t     trace    [TRACE];
@@ -32,6 +42,11 @@ module tb_collar_grant;
   cmb_mem_if func_bus ();
   cmb_mem_if mem_bus ();
   cmb_fail_if fail_bus ();
+
+  cmb_op_if rom_bus ();
+  cmb_mem_if rom_func_bus ();
+  cmb_mem_if rom_mem_bus ();
+  cmb_fail_if rom_fail_bus ();
 
   cmb_collar #(
       .TYPE(TYPE)
@@ -45,6 +60,24 @@ module tb_collar_grant;
       .test_mode   (test_mode),
       .mem_req     (mem_req),
       .mem_grant   (mem_grant),
+      .chain_update(1'b0),
+      .chain_value ('0),
+      .repair_value()
+  );
+
+  cmb_rom_collar #(
+      .TYPE  (ROM_TYPE),
+      .GOLDEN('0)
+  ) u_rom_collar (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op          (rom_bus.collar),
+      .func        (rom_func_bus.slave),
+      .mem         (rom_mem_bus.master),
+      .fail        (rom_fail_bus.collar),
+      .test_mode   (rom_test_mode),
+      .mem_req     (rom_req),
+      .mem_grant   (rom_grant),
       .chain_update(1'b0),
       .chain_value ('0),
       .repair_value()
@@ -70,8 +103,41 @@ module tb_collar_grant;
   assign op_bus.transparent  = 1'b0;
   assign op_bus.golden       = 1'b0;
   assign op_bus.session      = '0;
-  assign op_bus.repair_mode  = 1'b0;
-  assign op_bus.max_passes   = '0;
+  assign op_bus.repair_mode  = repair_mode;
+  assign op_bus.max_passes   = PASS_W'(3);
+
+  assign rom_func_bus.rd_en      = 1'b0;
+  assign rom_func_bus.rd_addr    = '0;
+  assign rom_func_bus.wr_en      = 1'b0;
+  assign rom_func_bus.wr_addr    = '0;
+  assign rom_func_bus.wr_data    = '0;
+  assign rom_func_bus.wr_mask    = '0;
+  assign rom_func_bus.rep_row_en = '0;
+  assign rom_func_bus.rep_row    = '0;
+  assign rom_func_bus.rep_col_en = '0;
+  assign rom_func_bus.rep_col_io = '0;
+  assign rom_mem_bus.rd_data     = '0;
+  assign rom_fail_bus.diag_mode  = DIAG_FULL_LOG;
+  assign rom_fail_bus.pop        = rom_fail_bus.valid;
+
+  // The ROM runs the same launches as a signature element, with a verdict due
+  always_comb begin
+    rom_bus.desc           = op_bus.desc;
+    rom_bus.desc.signature = 1'b1;
+  end
+
+  assign rom_bus.op           = op_bus.op;
+  assign rom_bus.desc_valid   = op_bus.desc_valid;
+  assign rom_bus.test_en      = op_bus.test_en;
+  assign rom_bus.session      = op_bus.session;
+  assign rom_bus.clear        = op_bus.clear;
+  assign rom_bus.aborting     = op_bus.aborting;
+  assign rom_bus.repair_mode  = op_bus.repair_mode;
+  assign rom_bus.max_passes   = op_bus.max_passes;
+  assign rom_bus.golden       = 1'b1;
+  assign rom_bus.transparent  = 1'b0;
+  assign rom_bus.infield      = op_bus.infield;
+  assign rom_bus.grant_expire = op_bus.grant_expire;
 
   // Trace: entry c holds the values during cycle c
   always @(posedge clk) begin
@@ -89,7 +155,8 @@ module tb_collar_grant;
           test_mode: test_mode,
           wait_flag: op_bus.grant_wait,
           event_flag: op_bus.grant_event,
-          pins: mem_bus.rd_en || mem_bus.wr_en
+          pins: mem_bus.rd_en || mem_bus.wr_en,
+          rom_record: rom_fail_bus.valid
       };
     end
   end
@@ -122,6 +189,13 @@ module tb_collar_grant;
     return count;
   endfunction
 
+  function automatic int rom_records(input int from, input int to);
+    int count;
+    count = 0;
+    for (int c = from; c < to; c++) count += int'(trace[c].rom_record);
+    return count;
+  endfunction
+
   // Functional side: the grant follows the request after a delay, or as a scenario asks
   typedef enum int {
     PROMPT,
@@ -130,52 +204,59 @@ module tb_collar_grant;
     DROPPED
   } side_e;
 
-  side_e side;
-  int    delay;
-  int    drop_after;
-  int    stale_cycles;
+  side_e       side;
+  logic        rom_never;
+  int          delay;
+  int          drop_after;
+  logic  [1:0] requests;
+  logic  [1:0] grants;
+  int          stale_left   [2];
+  int          held         [2];
 
+  assign requests  = {rom_req, mem_req};
+  assign mem_grant = grants[0];
+  assign rom_grant = grants[1];
+
+  // Channel 0 is the SRAM's and channel 1 the ROM's. A stale grant stays high for the cycles
+  // that make_stale gives, then the channel acts as a prompt one.
   always @(posedge clk) begin
-    int held;
-    if (!rst_n) begin
-      mem_grant <= 1'b0;
-      held = 0;
-    end else begin
-      case (side)
-        NEVER: mem_grant <= 1'b0;
-        STALE: begin
-          if (stale_cycles > 0) begin
-            mem_grant <= 1'b1;
-            stale_cycles--;
-          end else begin
-            mem_grant <= 1'b0;
-            side = PROMPT;
-          end
-        end
-        default: begin
-          if (!mem_req) begin
-            mem_grant <= 1'b0;
-            held = 0;
-          end else begin
-            held++;
-            if (held > delay) mem_grant <= 1'b1;
-            if (side == DROPPED && held > delay + drop_after) mem_grant <= 1'b0;
-          end
-        end
-      endcase
+    for (int k = 0; k < 2; k++) begin
+      if (!rst_n) begin
+        grants[k] <= 1'b0;
+        held[k] = 0;
+        stale_left[k] = 0;
+      end else if (side == NEVER || (k == 1 && rom_never)) begin
+        grants[k] <= 1'b0;
+      end else if (side == STALE && stale_left[k] > 0) begin
+        grants[k] <= 1'b1;
+        stale_left[k]--;
+      end else if (!requests[k]) begin
+        grants[k] <= 1'b0;
+        held[k] = 0;
+      end else begin
+        held[k]++;
+        if (held[k] > delay) grants[k] <= 1'b1;
+        if (side == DROPPED && held[k] > delay + drop_after) grants[k] <= 1'b0;
+      end
     end
   end
+
+  task automatic make_stale(input int cycles);
+    stale_left[0] = cycles;
+    stale_left[1] = cycles;
+    side = STALE;
+  endtask
 
   // One read pass over the depth once the collar no longer waits, or after the deadline
   task automatic launch_and_run(input logic infield, input int expire_after, input logic abort,
                                 output int launch_cycle, output int expire_cycle,
-                                output int end_cycle);
+                                output int end_cycle, input logic fresh = 1'b1);
     desc_t    desc;
     op_word_t word;
     int       waited;
     op_bus.infield <= infield;
     @(posedge clk);
-    op_bus.clear <= 1'b1;
+    op_bus.clear <= fresh;
     @(posedge clk);
     op_bus.clear <= 1'b0;
     desc        = '0;
@@ -191,7 +272,8 @@ module tb_collar_grant;
     waited       = 0;
     @(posedge clk);
     // The group's grant_wait reaches the context through registers, so allow a few cycles
-    while ((op_bus.grant_wait || waited < 4) && !(abort && waited == expire_after)) begin
+    while ((op_bus.grant_wait || rom_bus.grant_wait || waited < 4) &&
+           !(abort && waited == expire_after)) begin
       if (waited == expire_after) begin
         op_bus.grant_expire <= 1'b1;
         expire_cycle = cycle + 1;
@@ -216,7 +298,7 @@ module tb_collar_grant;
       op_bus.op <= '0;
     end
     op_bus.test_en <= 1'b0;
-    repeat (12) @(posedge clk);
+    repeat (16) @(posedge clk);
     end_cycle = cycle;
     op_bus.grant_expire <= 1'b0;
     op_bus.aborting     <= 1'b0;
@@ -268,6 +350,45 @@ module tb_collar_grant;
     if (op_bus.fail) report($sformatf("%s: FAIL set", what));
   endtask
 
+  // The golden value never matches, so a ROM that took its macro fails its verdict with one
+  // record, and one that did not keeps its seed and makes neither
+  task automatic check_rom(input string what, input logic tested, input logic timeout,
+                           input logic lost, input int from, input int to);
+    logic        verdict;
+    logic [DATA_W-1:0] signature;
+    verdict = tested;
+    if (rom_bus.result.tested !== tested || rom_bus.result.grant_timeout !== timeout ||
+        rom_bus.result.grant_lost !== lost) begin
+      report($sformatf("%s: ROM tested %b timeout %b lost %b, expected %b %b %b", what,
+                       rom_bus.result.tested, rom_bus.result.grant_timeout,
+                       rom_bus.result.grant_lost, tested, timeout, lost));
+    end
+    if (rom_bus.result.fail !== verdict || rom_bus.fail !== verdict) begin
+      report($sformatf("%s: ROM FAIL %b, expected %b", what, rom_bus.result.fail, verdict));
+    end
+    if (rom_bus.result.unrepairable !== (verdict && repair_mode)) begin
+      report($sformatf("%s: ROM UNREPAIRABLE %b", what, rom_bus.result.unrepairable));
+    end
+    if (rom_records(from, to) != int'(verdict)) begin
+      report($sformatf("%s: %0d ROM records, expected %0d", what, rom_records(from, to),
+                       int'(verdict)));
+    end
+    signature = rom_bus.result.col_fail;
+    if (!tested && signature !== ROM_SEED) begin
+      report($sformatf("%s: ROM signature %h, expected the seed", what, signature));
+    end
+  endtask
+
+  task automatic check_repair(input string what, input logic [PASS_W-1:0] passes,
+                              input logic repaired);
+    if (op_bus.result.passes !== passes || op_bus.result.repaired !== repaired ||
+        op_bus.result.unrepairable !== 1'b0 || op_bus.retest !== 1'b0) begin
+      report($sformatf("%s: passes %0d REPAIRED %b UNREPAIRABLE %b retest %b, expected %0d %b 0 0",
+                       what, op_bus.result.passes, op_bus.result.repaired,
+                       op_bus.result.unrepairable, op_bus.retest, passes, repaired));
+    end
+  endtask
+
   initial begin
     int launch_cycle;
     int expire_cycle;
@@ -277,9 +398,10 @@ module tb_collar_grant;
     errors              = 0;
     cycle               = 0;
     side                = PROMPT;
+    rom_never           = 1'b0;
+    repair_mode         = 1'b0;
     delay               = 2;
     drop_after          = 5;
-    stale_cycles        = 0;
     rst_n               = 1'b0;
     op_bus.op           = '0;
     op_bus.desc         = '0;
@@ -294,14 +416,14 @@ module tb_collar_grant;
     repeat (4) @(posedge clk);
 
     // Stale grant: high from before the launch, low 6 cycles later, then a prompt handshake
-    stale_cycles = 10;
-    side         = STALE;
+    make_stale(10);
     repeat (4) @(posedge clk);
     launch_and_run(1'b1, 1000, 1'b0, launch_cycle, expire_cycle, end_cycle);
     if (first_cycle(launch_cycle, end_cycle, 0) <= launch_cycle) report("stale: grant not high at launch");
     check_take("stale", launch_cycle, end_cycle);
     check_release("stale", launch_cycle, end_cycle);
     check_results("stale", 1'b1, 1'b0, 1'b0, 0, launch_cycle, end_cycle);
+    check_rom("stale", 1'b1, 1'b0, 1'b0, launch_cycle, end_cycle);
 
     // Late grant, 40 cycles after the request
     side  = PROMPT;
@@ -310,6 +432,7 @@ module tb_collar_grant;
     check_take("late", launch_cycle, end_cycle);
     check_release("late", launch_cycle, end_cycle);
     check_results("late", 1'b1, 1'b0, 1'b0, 0, launch_cycle, end_cycle);
+    check_rom("late", 1'b1, 1'b0, 1'b0, launch_cycle, end_cycle);
 
     // No grant: the deadline drops the request, and the pass after it reaches no pin
     side = NEVER;
@@ -325,6 +448,7 @@ module tb_collar_grant;
     for (int c = launch_cycle; c < end_cycle; c++) pins += int'(trace[c].pins || trace[c].test_mode);
     if (pins != 0) report($sformatf("never: %0d cycles of test mode or pins", pins));
     check_results("never", 1'b0, 1'b1, 1'b0, 1, launch_cycle, end_cycle);
+    check_rom("never", 1'b0, 1'b1, 1'b0, launch_cycle, end_cycle);
 
     // Grant dropped 5 cycles after it rose, while the macro is taken
     side       = DROPPED;
@@ -334,6 +458,7 @@ module tb_collar_grant;
     check_take("dropped", launch_cycle, end_cycle);
     check_release("dropped", launch_cycle, end_cycle);
     check_results("dropped", 1'b1, 1'b0, 1'b1, 1, launch_cycle, end_cycle);
+    check_rom("dropped", 1'b1, 1'b0, 1'b1, launch_cycle, end_cycle);
 
     // ABORT while waiting: the request falls with neither flag
     side = NEVER;
@@ -342,16 +467,40 @@ module tb_collar_grant;
       report("abort: request not dropped in the cycle after the ABORT");
     end
     check_results("abort", 1'b0, 1'b0, 1'b0, 0, launch_cycle, end_cycle);
+    check_rom("abort", 1'b0, 1'b0, 1'b0, launch_cycle, end_cycle);
 
     // INFIELD clear: the request stays low, a high grant is ignored, the macro is taken at launch
-    side         = STALE;
-    stale_cycles = 1000;
+    make_stale(1000);
     launch_and_run(1'b0, 1000, 1'b0, launch_cycle, expire_cycle, end_cycle);
     for (int c = launch_cycle; c < end_cycle; c++) begin
       if (trace[c].req || trace[c].wait_flag) report($sformatf("infield clear: request or wait in %0d", c));
     end
     if (first_cycle(launch_cycle, end_cycle, 3) != launch_cycle + 1) report("infield clear: macro not taken after the launch");
     check_results("infield clear", 1'b1, 1'b0, 1'b0, 0, launch_cycle, end_cycle);
+    check_rom("infield clear", 1'b1, 1'b0, 1'b0, launch_cycle, end_cycle);
+
+    // Repair mode: pass 1 is clean on the SRAM while the ROM times out, pass 2 times out on
+    // both, and pass 3 is clean again. A pass that never took its macro gives neither REPAIRED
+    // nor UNREPAIRABLE and no re-test, while the clean pass 3 is REPAIRED.
+    repair_mode = 1'b1;
+    side        = PROMPT;
+    rom_never   = 1'b1;
+    launch_and_run(1'b1, 20, 1'b0, launch_cycle, expire_cycle, end_cycle);
+    check_results("re-test pass 1", 1'b1, 1'b0, 1'b0, 0, launch_cycle, end_cycle);
+    check_repair("re-test pass 1", PASS_W'(1), 1'b0);
+    check_rom("re-test pass 1", 1'b0, 1'b1, 1'b0, launch_cycle, end_cycle);
+
+    side = NEVER;
+    launch_and_run(1'b1, 20, 1'b0, launch_cycle, expire_cycle, end_cycle, 1'b0);
+    check_results("re-test pass 2", 1'b0, 1'b1, 1'b0, 1, launch_cycle, end_cycle);
+    check_repair("re-test pass 2", PASS_W'(2), 1'b0);
+    check_rom("re-test pass 2", 1'b0, 1'b1, 1'b0, launch_cycle, end_cycle);
+    if (rom_bus.result.passes !== PASS_W'(2)) report("re-test pass 2: ROM PASSES not 2");
+
+    side = PROMPT;
+    launch_and_run(1'b1, 20, 1'b0, launch_cycle, expire_cycle, end_cycle, 1'b0);
+    check_results("re-test pass 3", 1'b1, 1'b1, 1'b0, 0, launch_cycle, end_cycle);
+    check_repair("re-test pass 3", PASS_W'(3), 1'b1);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
