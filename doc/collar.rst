@@ -230,7 +230,9 @@ Addresses and write data
 In stage 2 the address generator gives the logical address for the pins and
 the physical row and column select for the data. The first background
 generator builds the write data from the current set and index, the op's data
-source and that row and column. Bits above B are driven 0.
+source and that row and column. The macro input register holds only these B
+bits, and the pin mux drives the bits of ``wr_data`` above B 0, so they are 0
+in every test-mode cycle, also before the first write of a run.
 
 Both 1RW and 1R1W types take reads on the read port and writes on the write
 port. Since one op is issued per cycle, a single-port macro never sees both
@@ -1045,6 +1047,15 @@ context would send. It checks ``restore_need`` against the words at the pins
 restore pass that the collar does not need, no record or FAIL, the flag low
 afterwards and every word back at its start value. The top-level tests run
 the collar with these assertions on.
+
+``collar_pins`` runs SRAM collars of types ta, tb, te, ea and rf and a ra ROM
+collar on one op stream: a read-only pass first, then plain and masked writes
+and a read. In every test-mode cycle it checks that the bits of ``wr_data``,
+``wr_mask``, ``rd_addr`` and ``wr_addr`` above the type's width, mask and
+depth are 0 and the repair port's unused spares are off, with an unknown
+counting as nonzero, and that a ROM's write and repair ports are 0. It runs
+from an unknown start in the four-state simulator, from a random one in
+Verilator and from a random start of ``cmb_collar`` in the simulator.
 
 ``collar_tran_ea`` and ``collar_tran_eb`` run the same bench on the ECC types
 ea and eb, where every read record and signature record leaves a stage later.

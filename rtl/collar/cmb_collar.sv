@@ -101,7 +101,7 @@ module cmb_collar
   logic        [    ADDR_W-1:0] mac_rd_addr;
   logic                         mac_wr_en;
   logic        [    ADDR_W-1:0] mac_wr_addr;
-  logic        [    DATA_W-1:0] mac_wr_data;
+  logic        [     WIDTH-1:0] mac_wr_data;
   logic        [    MASK_W-1:0] mac_wr_mask;
 
   // Reads waiting for the macro, index k is k cycles after the pins
@@ -303,7 +303,7 @@ module cmb_collar
 
   always_ff @(posedge clk) begin
     if (issue && op_q.write) begin
-      mac_wr_data <= {{(DATA_W - WIDTH) {1'b0}}, write_bg};
+      mac_wr_data <= write_bg;
     end
   end
 
@@ -658,7 +658,7 @@ module cmb_collar
   assign mem.rd_addr            = test_mode ? mac_rd_addr : func.rd_addr;
   assign mem.wr_en              = test_mode ? mac_wr_en : func.wr_en;
   assign mem.wr_addr            = test_mode ? mac_wr_addr : func.wr_addr;
-  assign mem.wr_data            = test_mode ? mac_wr_data : func.wr_data;
+  assign mem.wr_data            = test_mode ? DATA_W'(mac_wr_data) : func.wr_data;
   assign mem.wr_mask            = test_mode ? mac_wr_mask : func.wr_mask;
 
   assign func.rd_data           = mem.rd_data;

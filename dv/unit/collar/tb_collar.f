@@ -32,3 +32,4 @@ tb_collar_tran_ea.sv
 tb_collar_tran_eb.sv
 tb_collar_grant.sv
 tb_collar_ecc.sv
+tb_collar_pins.sv
