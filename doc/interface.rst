@@ -767,7 +767,7 @@ JTAG reset alone (``trst_n`` low, or Test-Logic-Reset)
    captures ``JST_PENDING`` and its Update-DR starts nothing. The controller
    follows TMS from the first rising edge of ``tck`` after ``trst_n`` rises.
 
-Power-up, before the first clock edge
+Power-up
    The flops hold unknown values from power-on until the first rising edge
    of ``clk`` with ``rst_n`` low. Four outputs are gated by the reset
    synchronizer's output, which falls as soon as ``rst_n`` falls, so they
