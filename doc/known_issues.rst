@@ -229,6 +229,24 @@ Tests and coverage
        model (top-level two-port tests) and the address generator's proof
        harness, which keeps its own copy; the ROM control tests keep their
        own polynomial table
+   * - The power-up tests of the JTAG path (``access_powerup_tck_stopped_*``,
+       ``top_rom_powerup_jtag_*``) find a bridge whose stored status can
+       read pending only on seeds that draw that start state, and the
+       four-state simulator randomizes one module per run
+     - the seeds were chosen where the earlier bridge failed, and a change
+       of the flop set can move what a seed draws; the checker's
+       ``a_pending_open`` (pending only while the handshake is open) holds
+       the rule on every seed, and the TAP and bridge start random together
+       only in the Verilator rows
+   * - ``top_rom_ctl_unused_bits_random`` runs on seed 7
+     - on seeds 1 to 3 the simulator's random start left the unused
+       write-data bits of memory 3 at 0, so those seeds did not show the
+       fault that the row is for
+   * - The repair outcome of a launch that never took its macro (no soft
+       repair, REPAIRED, UNREPAIRABLE or re-test) is tested in the collar
+       bench only (``collar_grant``)
+     - at the top level INFIELD with repair mode is refused (MODE_ERR), so
+       no repair pass can time out on its grant
 
 ROM signature test
 ------------------
