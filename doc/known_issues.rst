@@ -499,7 +499,7 @@ Fuse, chip build and sign-off
      - the unit constraints put its queue flags 30% of the period late; in
        the chip they come from registers in the same group and every
        collector meets with 599.1 ps or more (``make synth BUILD=chip``)
-   * - Layout hold slack at the BC corner is 20.7 ps, 0.7 ps over the
+   * - Layout hold slack at the BC corner is 24.7 ps, 4.7 ps over the
        20 ps sign-off margin
      - the flow repairs hold to 30 ps on global routes, so a netlist change
        can take it under the margin (``make pnr-check``)
