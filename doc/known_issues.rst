@@ -247,6 +247,11 @@ Tests and coverage
        bench only (``collar_grant``)
      - at the top level INFIELD with repair mode is refused (MODE_ERR), so
        no repair pass can time out on its grant
+   * - The collar unit benches (``tb_collar_take_part``, ``_pair``,
+       ``_tran``, ``_grant`` and ``_pins``) each repeat the collar instances
+       and the op-driving tasks
+     - one shared bench harness would serve them all; it is test code only
+       and has not been written
 
 ROM signature test
 ------------------
