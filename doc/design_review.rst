@@ -145,10 +145,9 @@ the plan.
      - The flop estimate of 350,000 is short of the real count.
      - minor
      - Estimate raised to about 500,000.
-     - measured at 595,315 flops, over the raised estimate, in the chip
-       synthesized whole (``make synth BUILD=chip``, syn/README.rst), of
-       which the fail queues hold 139,648; 589,944 in parts (``make
-       synth-split BUILD=chip``)
+     - measured at 696,243 flops, over the raised estimate, in the chip
+       synthesized whole (``make synth BUILD=chip``), of which the fail
+       queues hold 153,776
    * - S1
      - One bad fuse in an image's length field hides every later image at
        power-up.
@@ -314,8 +313,7 @@ also covers the one bit that its paired reads add to the stored fail entry.
      - ``top_pair_faults_full`` and ``top_pair_faults_first`` (every record
        against the model's, paired bit, neighbour address and op index of
        the write included); ``make synth BUILD=chip`` for the flop count
-       (the fail queues hold 139,648 flops, 687 to 783 per collar, one bit
-       per entry more than before)
+       (the fail queues hold 153,776 flops, 654 to 898 per collar)
 
 Transparent in-field test
 -------------------------

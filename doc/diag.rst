@@ -325,9 +325,9 @@ UNIT=... PARAMS=...`` on release 1.1:
 The collector alone misses because the unit constraints give its queue flags
 30% of the period outside. In the chip those flags come from the collars'
 queue counters in the same group, and the whole chip in one run (``make
-synth BUILD=chip``) gives every collector 599.1 ps or more at the same
-round-robin endpoint. The fail queues hold 139,648 flops in that run, 687 to
-783 per collar.
+synth BUILD=chip``) gives every collector 261.6 ps or more at the same
+round-robin endpoint. The fail queues hold 153,776 flops in that run, 654 to
+898 per collar.
 
 Verification
 ------------

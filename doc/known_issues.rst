@@ -472,13 +472,16 @@ Fuse, chip build and sign-off
      - synthesis counts wide nets as buffered in the part's own run but not
        in the joined netlist, so ``make synth-join`` judges border paths
        only and paths inside a part are judged by that part's own run
-   * - ``make synth-join BUILD=chip`` fails on this tree: -197.5 ps (TNS
+   * - ``make synth-join BUILD=chip`` failed on the tree before the last
+       changes to the JTAG bridge, the collars and the constraints
+       (``da39be0``), and was not run on this tree: -197.5 ps (TNS
        -23,276.1 ps) inside the top part, from the plan's type-accumulation
        flops through the pop decision and the program check's queue-read
        select (fan-outs of 99 and 113) into its head register
-     - the top part's own run meets by 55.7 ps (``make synth-split``) and
-       the whole chip in one run by 87.9 ps with every scheduler endpoint at
-       194.0 ps or more (``make synth``), so this is the joined netlist's
+     - the top part's own run met by 55.7 ps there (``make synth-split``),
+       and the whole chip in one run meets on this tree by 43.0 ps with
+       every scheduler endpoint at 149.1 ps or more (``make synth``), so
+       this is the joined netlist's
        unbuffered wide nets as above, but the top part's margin is under
        50 ps; taking the pop out of the head's select (two head entries
        read ahead, the pop choosing between them) is the planned fix, not
@@ -488,22 +491,23 @@ Fuse, chip build and sign-off
      - a flop there would delay ``so`` by a cycle, which the fuse walk's
        fixed three-cycle wait after a shift (``SHIFT_WAIT``) does not allow
        for
-   * - Fail queues take 139,648 flops on the chip table (687 to 783 per
+   * - Fail queues take 153,776 flops on the chip table (654 to 898 per
        collar)
      - the depth follows from the hold loop and each entry keeps the
        session captured at the fail and the paired bit (doc/diag.rst);
        measured by ``make synth BUILD=chip``
-   * - The chip build has 595,315 flops against the review's raised
-       estimate of about 500,000 (R13); release 1.0 had 584,338
+   * - The chip build has 696,243 flops against the review's raised
+       estimate of about 500,000 (R13); release 1.0 had 584,338 and
+       release 1.1 595,315
      - the collars hold most of them: their own pipeline registers, the
-       fail queues and the analyzers (syn/README.rst, ``make synth
-       BUILD=chip``); the build in parts has 589,944
+       fail queues, the analyzers, and the transparent datapaths and ECC
+       stages (``make synth BUILD=chip``)
    * - The fail collector alone misses by 16.1 ps under the unit
        constraints (``make synth-unit SYN_LIST=rtl/chip.f
        UNIT=cmb_fail_collect PARAMS=GROUP=4``)
      - the unit constraints put its queue flags 30% of the period late; in
        the chip they come from registers in the same group and every
-       collector meets with 599.1 ps or more (``make synth BUILD=chip``)
+       collector meets with 261.6 ps or more (``make synth BUILD=chip``)
    * - Layout hold slack at the BC corner is 24.7 ps, 4.7 ps over the
        20 ps sign-off margin
      - the flow repairs hold to 30 ps on global routes, so a netlist change
