@@ -508,6 +508,12 @@ Fuse, chip build and sign-off
      - the unit constraints put its queue flags 30% of the period late; in
        the chip they come from registers in the same group and every
        collector meets with 261.6 ps or more (``make synth BUILD=chip``)
+   * - The chip synthesis meets with 43.0 ps, and its layout estimate
+       leaves 2 ps, on a transparent datapath's ``last_src``
+       (``make synth BUILD=chip``)
+     - the chip build is not laid out; the layout build, whose lb collar
+       holds the same datapath, meets with 511.4 ps at WC after layout
+       (``make pnr-check``)
    * - Layout hold slack at the BC corner is 24.7 ps, 4.7 ps over the
        20 ps sign-off margin
      - the flow repairs hold to 30 ps on global routes, so a netlist change
