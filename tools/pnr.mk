@@ -51,11 +51,7 @@ define syn_run_pnr
 	  echo "result fail: no summary, see $(PNR_SYN)/synth.log" >> $(PNR_SYN)/summary.txt; \
 	  status=1; \
 	fi; \
-	if grep -q "SDC-002" $(PNR_SYN)/synth.log; then \
-	  grep "SDC-002" $(PNR_SYN)/synth.log | head -20; \
-	  sed -i "s/^result pass$$/result fail: constraints not applied (SDC-002)/" $(PNR_SYN)/summary.txt; \
-	  status=1; \
-	fi; \
+	$(call syn_sdc_check,$(PNR_SYN)/synth.log,$(PNR_SYN)/summary.txt) \
 	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(PNR_SYN)/summary.txt; \
 	grep -o "\[FLOW-040\] .*" $(PNR_SYN)/synth.log | sed "s/^.FLOW-040. /estimate /" >> $(PNR_SYN)/summary.txt; \
 	cat $(PNR_SYN)/summary.txt; \

@@ -45,6 +45,11 @@ syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
 SYN_UNIT_TAG = $(UNIT)$(if $(strip $(PARAMS)),_$(subst =,,$(subst $(syn_space),_,$(strip $(PARAMS)))))
 
+# Synthesis only warns about a constraint that names nothing or that it cannot
+# run (SDC-002) and goes on without it, so such a run fails
+syn_sdc_check = if grep -q "SDC-002" $(1); then grep "SDC-002" $(1) | head -20; \
+  sed -i "s/^result pass$$/result fail: constraints not applied (SDC-002)/" $(2); status=1; fi;
+
 # syn_run: top, file list, constraints, output folder, parameters, black
 # boxes. The summary gets the wall time, the peak memory and the layout
 # estimate from the log. The run fails on a latch, an untimed clock, negative
@@ -63,11 +68,7 @@ define syn_run
 	  echo "result fail: no summary, see $(4)/synth.log" >> $(4)/summary.txt; \
 	  status=1; \
 	fi; \
-	if grep -q "SDC-002" $(4)/synth.log; then \
-	  grep "SDC-002" $(4)/synth.log | head -20; \
-	  sed -i "s/^result pass$$/result fail: constraints not applied (SDC-002)/" $(4)/summary.txt; \
-	  status=1; \
-	fi; \
+	$(call syn_sdc_check,$(4)/synth.log,$(4)/summary.txt) \
 	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(4)/summary.txt; \
 	awk '/^peak_memory_mb/ {print $$1, int($$2 / 1024)}' $(4)/memory.txt >> $(4)/summary.txt; \
 	grep -o "\[FLOW-040\] .*" $(4)/synth.log | sed "s/^.FLOW-040. /estimate /" >> $(4)/summary.txt; \
@@ -148,11 +149,7 @@ define syn_time
 	  echo "result fail: no summary, see $(1)/time.log" >> $(1)/summary.txt; \
 	  status=1; \
 	fi; \
-	if grep -q "SDC-002" $(1)/time.log; then \
-	  grep "SDC-002" $(1)/time.log | head -20; \
-	  sed -i "s/^result pass$$/result fail: constraints not applied (SDC-002)/" $(1)/summary.txt; \
-	  status=1; \
-	fi; \
+	$(call syn_sdc_check,$(1)/time.log,$(1)/summary.txt) \
 	echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(1)/summary.txt; \
 	awk '/^peak_memory_mb/ {print $$1, int($$2 / 1024)}' $(1)/memory.txt >> $(1)/summary.txt; \
 	cat $(1)/summary.txt; \
