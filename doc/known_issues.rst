@@ -372,12 +372,6 @@ Transparent in-field test
        itself and the first element on such a set can never read the solid
        pattern that the elements before it left; the check refuses every
        such program at that element
-   * - CI time on two cores is known only for an earlier tree (53.4
-       minutes, branch ``ci`` at ``3cfcc02``); this tree adds the tb_ecc
-       build and its 23 top-level tests, and runs 240 mutant rows against
-       147 then
-     - the two-core run was not repeated; on eight cores this tree took
-       21.2 minutes (README), and its tests 6,331 CPU seconds
    * - The reference model does not model a transparent ABORT and its
        restore pass, the request and grant handshake or the period timer
      - the tests check these against the specification's rules directly:
