@@ -464,10 +464,8 @@ module tb_access;
     return base + REG_ADDR_W'($urandom_range(31, 0) * 4);
   endfunction
 
-  // Start: both resets, TAP in Run-Test/Idle with REGACC selected
-  task automatic start_up();
-    logic unused;
-    // Both resets fall after time 0, so the asynchronous resets see an edge
+  // Pins idle, resets high, TCK low with TMS high, no access expected
+  task automatic idle_pins();
     rst_n   = 1'b1;
     trst_n  = 1'b1;
     tck     = 1'b0;
@@ -482,6 +480,13 @@ module tb_access;
     pprot   = '0;
     clear_shadows();
     expect_idle(JST_NONE, '0, '0);
+  endtask
+
+  // Start: both resets, TAP in Run-Test/Idle with REGACC selected
+  task automatic start_up();
+    logic unused;
+    // Both resets fall after time 0, so the asynchronous resets see an edge
+    idle_pins();
     #0.1;
     rst_n  = 1'b0;
     trst_n = 1'b0;
@@ -496,20 +501,7 @@ module tb_access;
 
   // Power-up with TCK stopped through both resets, then TAP reset by TMS and REGACC
   task automatic power_up_tck_stopped();
-    rst_n   = 1'b1;
-    trst_n  = 1'b1;
-    tck     = 1'b0;
-    tms     = 1'b1;
-    tdi     = 1'b0;
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = '0;
-    pwdata  = '0;
-    pstrb   = '0;
-    pprot   = '0;
-    clear_shadows();
-    expect_idle(JST_NONE, '0, '0);
+    idle_pins();
     #0.1;
     rst_n  = 1'b0;
     trst_n = 1'b0;
