@@ -3033,7 +3033,10 @@ In INFIELD mode, at each launch of a memory:
 A memory that never takes its macro, because it timed out or an ABORT came
 while it waited, keeps TESTED clear, while PASSES and SESSION count its launch
 as for any memory, and a ROM's signature register holds the seed it was given
-at the launch.
+at the launch. An ABORT takes down the request of a memory that still waits
+for its grant 4 cycles after the cycle in which the ABORT is accepted. A
+memory whose deadline takes its request down before that has timed out, with
+GRANT_TIMEOUT set and counted in GRANT_ERRS.
 
 Each GRANT_TIMEOUT and each GRANT_LOST sets ERROR.GRANT_ERR, raises
 IRQ_STATUS.ERROR, clears STATUS.PASS for the run and counts in GRANT_ERRS,
